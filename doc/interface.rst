@@ -1,0 +1,638 @@
+..
+   ===========================================================================
+   interface.rst : ports, flit format, routing and registers
+   ===========================================================================
+
+################################################
+Elpasolite-HRR Interface Specification
+################################################
+
+1. Design
+=========
+
+Elpasolite-HRR is an input-queued router for dragonfly fabrics built as a
+hierarchical crossbar of T by T tiles. Every port has an ingress side and an
+egress side with a 256-bit flit, valid/ready handshakes, credit-based flow
+control over eight virtual channels, a 3-bit congestion hint and a sleep
+handshake toward the link layer. Configuration and the route tables are
+reached through one AMBA APB4 slave.
+
+A packet is one header flit followed by up to eight data flits. It is stored
+in the 384-flit input buffer of its ingress port, routed from its header by
+the port's own copy of the route tables, and forwarded through the row bus,
+one subswitch and one column channel to the output port's arbiter. Port p is
+placed in tile row p / T and tile column p mod T.
+
+Every port has a programmable role: endpoint, local, global or unused. A full
+router of the fabric uses 16 endpoint, 31 local and 16 global ports and one
+spare, in 513 groups of 32 routers.
+
+2. Configurations
+=================
+
+One configuration structure (``elh_pkg::cfg_t``) sets every size. The presets
+below are shipped. The preset is chosen at build time by the defines
+``ELH_PRESET_FULL`` and ``ELH_PRESET_FORMAL``; without either, the mid preset
+is built.
+
+.. table:: Table 1. Presets
+
+   ======================  ======  ======  ========
+   Parameter               full    mid     formal
+   ======================  ======  ======  ========
+   Ports                   64      16      4
+   Tiles per side (T)      8       4       2
+   Groups                  513     513     5
+   Routers per group       32      32      4
+   Endpoints per router    16      16      4
+   Input buffer (flits)    384     384     24
+   Input buffer banks      4       4       4
+   Row buffer (flits)      16      16      10
+   Column buffer (flits)   16      16      10
+   Egress FIFO (flits)     4       4       2
+   Far buffer (flits)      384     384     24
+   Flit data bits          256     256     64
+   ======================  ======  ======  ========
+
+Three build switches remove features: ``ELH_NO_NONMIN`` (non-minimal
+routing), ``ELH_NO_SLEEP`` (port sleep) and ``ELH_NO_COUNTERS`` (per-port
+counters). The BUILD register reports them.
+
+3. Clocks and Resets
+====================
+
+3.1 Clock domains
+-----------------
+
+The core runs on ``clk`` (333 MHz). The APB4 slave runs on ``pclk``, which is
+asynchronous to ``clk``. Every port signal except the APB pins is synchronous
+to ``clk``.
+
+3.2 Core reset
+--------------
+
+``rst_n`` is asserted asynchronously and released synchronously to ``clk``
+after two clock edges. While it is asserted, and until the table sweep ends,
+the ports behave as follows.
+
+.. table:: Table 2. Port behaviour during and after core reset
+
+   ====================  ==========================================  ============================
+   Signal                During reset and sweep                      After the sweep
+   ====================  ==========================================  ============================
+   in_ready              low                                         high
+   in_crd_valid          low                                         credit returns
+   in_hint               0                                           router backlog
+   out_valid             low                                         flits as credits allow
+   out_sleep_req         low                                         low in this release
+   PREADY / PSLVERR      every access completes with PSLVERR         normal accesses
+   irq                   low                                         low in this release
+   ====================  ==========================================  ============================
+
+A core reset empties every buffer, clears every register of the core domain
+to its reset value (Table 10), returns every credit counter to its reset
+value (the downstream buffer is assumed empty) and clears the route tables.
+The group tables are cleared by a sweep of ``groups - 1`` cycles (512 on the
+full and mid presets) that starts when the reset is released. The link
+partners must be reset together with the core, so both sides of every credit
+loop start empty.
+
+The first flit presented in the cycle in which ``in_ready`` rises is
+accepted. The first APB access that starts after the sweep ends completes
+normally.
+
+3.3 APB reset
+-------------
+
+``presetn`` is asserted asynchronously and released synchronously to
+``pclk``. A reset of the APB domain alone abandons the access in progress
+and leaves the core, its registers and its traffic untouched. The abandoned
+access may still take effect in the core: a write may be applied and a swap
+may happen. While ``presetn`` is asserted no access is accepted.
+
+After ``presetn`` is released the bridge starts no access until its
+synchronized handshake is idle and the core reports that it has finished
+the abandoned access. An access presented in the first ``pclk`` cycle after
+the release is therefore held with PREADY low until then, and then performed
+normally. It never completes with the result of the abandoned access.
+
+4. Ports
+========
+
+4.1 Per-port signals
+--------------------
+
+Every signal in Table 3 is an unpacked array with one element per port,
+indexed by port number. Flits are of the packed type ``flit_t`` (Section 5).
+
+.. table:: Table 3. Per-port signals
+
+   ==============  =====  ========  ===========================================================
+   Signal          Dir    Width     Function
+   ==============  =====  ========  ===========================================================
+   in_valid        in     1         ingress flit valid
+   in_ready        out    1         ingress ready, high whenever the core is out of reset and swept
+   in_flit         in     flit_t    ingress flit
+   in_crd_valid    out    1         one entry of the input buffer freed on VC in_crd_vc
+   in_crd_vc       out    3         VC of the returned credit
+   in_hint         out    3         router backlog toward its global ports, every cycle
+   out_valid       out    1         egress flit valid
+   out_ready       in     1         link layer takes the flit
+   out_flit        out    flit_t    egress flit
+   out_crd_valid   in     1         one entry of the far input buffer freed on VC out_crd_vc
+   out_crd_vc      in     3         VC of the returned credit
+   out_hint        in     3         congestion hint of the neighbour, sampled every cycle
+   out_sleep_req   out    1         router asks the egress lane to sleep
+   out_sleep_ack   in     1         link layer has put the egress lane to sleep
+   ==============  =====  ========  ===========================================================
+
+4.2 Global signals
+------------------
+
+The global signals are listed below.
+
+.. table:: Table 4. Global signals
+
+   ========  =====  =====  ===================================================
+   Signal    Dir    Width  Function
+   ========  =====  =====  ===================================================
+   clk       in     1      core clock
+   rst_n     in     1      core reset, active low
+   pclk      in     1      APB clock
+   presetn   in     1      APB reset, active low
+   PSEL      in     1      APB4 select
+   PENABLE   in     1      APB4 enable
+   PWRITE    in     1      APB4 write
+   PADDR     in     16     APB4 byte address
+   PWDATA    in     32     APB4 write data
+   PSTRB     in     4      APB4 write strobes
+   PPROT     in     3      APB4 protection (ignored)
+   PREADY    out    1      APB4 ready
+   PRDATA    out    32     APB4 read data
+   PSLVERR   out    1      APB4 error
+   irq       out    1      interrupt, low in this release
+   ========  =====  =====  ===================================================
+
+4.3 Handshakes
+--------------
+
+A flit is transferred in a cycle with valid and ready both high. The router
+holds ``out_valid`` and ``out_flit`` stable until the flit is taken. The
+upstream device may present a flit only against a credit (Section 6); it
+never needs to look at ``in_ready`` for flow control, because ``in_ready`` is
+high whenever the port can take flits. A flit presented while ``in_ready`` is
+low is not taken and is not counted against the credit loop.
+
+5. Flit Format
+==============
+
+5.1 Sideband
+------------
+
+The packed type ``flit_t`` holds, from the most significant bit, the VC, the
+head and tail marks, the poison bit and the data.
+
+.. table:: Table 5. Flit fields (full and mid presets, 262 bits)
+
+   ========  ==========  ============================================================
+   Field     Bits        Meaning
+   ========  ==========  ============================================================
+   vc        [261:259]   virtual channel, class times 4 plus level
+   head      [258]       first flit of a packet
+   tail      [257]       last flit of a packet (a one-flit packet has both marks)
+   poison    [256]       the packet is damaged; set by the router only on a tail
+   data      [255:0]     header fields on a head flit, payload otherwise
+   ========  ==========  ============================================================
+
+The formal preset uses the same layout with 64 data bits (``flit_small_t``).
+
+5.2 Header
+----------
+
+The head flit carries the header in the low bits of its data. Bits 33 and up
+are payload and are forwarded unchanged.
+
+.. table:: Table 6. Header fields
+
+   ============  ========  ==========================================================
+   Field         Bits      Meaning
+   ============  ========  ==========================================================
+   endpoint      [3:0]     destination endpoint within its router
+   router        [8:4]     destination router within its group
+   group         [18:9]    destination group
+   reserved      [19]      ignored and forwarded unchanged
+   class         [20]      traffic class, must equal vc[2]
+   ordered       [21]      packet must take the minimal route
+   nonmin        [22]      packet is on its way to an intermediate group
+   inter_group   [32:23]   intermediate group, meaningful while nonmin is set
+   ============  ========  ==========================================================
+
+6. Virtual Channels and Credits
+===============================
+
+6.1 Virtual channels
+--------------------
+
+There are two traffic classes with four levels each, and VC = class x 4 +
+level. A packet keeps its class across the fabric. Its level never falls
+(Section 8.4).
+
+6.2 Credit rule
+---------------
+
+Every credit loop, inside the router and on the links, follows one rule. A
+buffer of N entries shared by eight VCs reserves one entry for each VC, so
+N - 8 entries are shared. The sender mirrors the occupancy occ[v] of every VC
+of the receiving buffer. It may send a flit on VC v when
+
+* occ[v] = 0 (the flit takes the reserved entry of v), or
+* the shared part is not full, that is, the sum over all VCs of
+  max(occ[v] - 1, 0) is below N - 8.
+
+Sending a flit on VC v adds one to occ[v]; a credit returned on VC v
+subtracts one. For the input buffer N = 384 (24 on the formal preset). Both
+sides start empty after a core reset.
+
+6.3 Credit return
+-----------------
+
+The router returns one credit per cycle at most, on ``in_crd_valid`` with its
+VC on ``in_crd_vc``. A credit is returned for every flit taken at ingress,
+once the flit has left the input buffer or has been dropped (Section 9). When
+two entries are freed in one cycle the second credit follows in a later
+cycle; none is lost. Credits on ``out_crd_valid`` and ``out_crd_vc`` are
+applied by the router the same way.
+
+6.4 Hints
+---------
+
+``in_hint`` is driven every cycle with the router's backlog toward its global
+ports: the largest backlog of the ports whose role is global, quantized to 3
+bits (the backlog field of Section 7, divided by two). It is 0 when no port
+is global. ``out_hint`` is sampled every cycle and kept in the port's status
+word, so an idle link never leaves a stale value.
+
+7. Congestion Status
+====================
+
+Every output port keeps a status word that the adaptive stage of every input
+port reads two cycles later. Its backlog field is
+
+    backlog = min(15, (max(0, C - A) + B) / 32)
+
+where C is the number of far-buffer credits in use, A the port's cable credit
+allowance (PORT_CFG) and B the number of flits held in the port's column
+buffers. The status word also holds the last ``out_hint`` value and the sleep
+state of the egress lane.
+
+8. Routing
+==========
+
+8.1 Tables
+----------
+
+Each input port holds an active and a shadow copy of three tables. Every
+entry is 8 bits: a valid bit (bit 7), a reserved bit (bit 6) and a port
+number (bits 5:0).
+
+.. table:: Table 7. Route tables
+
+   ========  ======================  =============================================
+   Table     Entries                 Index
+   ========  ======================  =============================================
+   group     groups - 1 (512)        (g - own_group - 1) mod groups
+   router    routers per group (32)  destination router
+   endpoint  endpoints per router    destination endpoint
+   ========  ======================  =============================================
+
+Software writes an entry once through TBL_DATA, and the write reaches the
+shadow copy of every port. A write to SWAP exchanges the roles of all copies
+at once. After a swap, every port copies its new active tables into its new
+shadow in the background, so the shadow always holds the active tables plus
+the writes made since the swap. Writes and the next swap wait until every
+port has finished the copy (STATUS bit 1).
+
+8.2 Minimal route
+-----------------
+
+The target group is the intermediate group while the nonmin bit is set, and
+the destination group otherwise. A router whose own group equals the
+intermediate group clears the nonmin bit in the forwarded header and routes
+to the destination group; the inter_group field is forwarded unchanged. The
+minimal port is
+
+* the group table entry of the target group, when it differs from the own
+  group,
+* the router table entry of the destination router, when that differs from
+  the own router,
+* the endpoint table entry of the destination endpoint otherwise.
+
+The entry is a route miss when its valid bit is clear, its port number is not
+below the number of ports, or that port's role is unused.
+
+8.3 Non-minimal candidates
+--------------------------
+
+This section applies to builds with non-minimal routing enabled, once the
+adaptive stage is present; in this release every packet takes its minimal
+port. A packet is eligible for a non-minimal route when its level is 0, its
+nonmin bit is clear, it is unordered and its destination is in another group,
+and it did not arrive on a global port. Two candidates are drawn: an
+intermediate group drawn uniformly among the other groups, routed by the
+group table, and an awake global port of this router, whose intermediate
+group is the far-end group of that port (PORT_FAR). A candidate whose
+intermediate group equals the destination group is discarded. A diverted
+packet leaves with nonmin set and inter_group set to its intermediate group.
+Only intermediate groups whose onward port from the intermediate group is not
+shed are drawn (Section 11.3).
+
+8.4 Output VC
+-------------
+
+The output VC keeps the class. Its level is the input level plus one when the
+output port is global, plus one more when a packet that arrived on a local
+port is diverted onto a local port. A packet that would leave above level 3
+is a level error and is dropped (Section 9).
+
+The level allowed on arrival depends on the role of the ingress port.
+
+.. table:: Table 8. Levels allowed on arrival
+
+   ==========  ===============
+   Role        Levels
+   ==========  ===============
+   endpoint    0
+   local       0, 1, 2, 3
+   global      1, 2, 3
+   unused      none
+   ==========  ===============
+
+8.5 Header rewrite
+------------------
+
+The router rewrites only the nonmin bit, the inter_group field and the VC of a
+head flit. Every other header and payload bit leaves as it arrived. The VC of
+every flit of a packet is set to the packet's output VC.
+
+8.6 Ordering
+------------
+
+Two packets that enter on the same port and VC and leave on the same port
+leave in the order in which they entered. Flits of one packet leave in order
+and contiguously on their output VC: no other packet's flit is sent on that
+output VC between the head and the tail of a packet. Packets on different
+VCs, or from different input ports, may be interleaved in any order.
+
+9. Errors
+=========
+
+Every error case ends with its packet either delivered, delivered with a
+poisoned tail, or dropped. Every flit taken at ingress returns exactly one
+credit, whatever its outcome. Each case raises an internal event per port,
+which the per-port counters will count; in this release the events are not
+visible at the pins.
+
+.. table:: Table 9. Error cases
+
+   ===============================  ===================================================================
+   Case                             Outcome
+   ===============================  ===================================================================
+   malformed header                 the whole packet is dropped at ingress. A header is malformed
+                                    when its group is not below the number of groups, its router not
+                                    below routers per group, its endpoint not below endpoints per
+                                    router, its class differs from vc[2], or its level is not allowed
+                                    for the role of the ingress port (Table 8).
+   head on an open VC               a head flit that arrives on a VC whose previous packet has no tail
+                                    yet is dropped as malformed. The flits that follow continue the
+                                    open packet.
+   body flit without a head         a body or tail flit on a VC with no open packet is dropped.
+   packet longer than nine flits    the ninth flit leaves as the tail with poison set. The flits that
+                                    follow, up to and including the real tail, are dropped.
+   flit without a credit            a flit that arrives on VC v when the credit rule allows no entry
+                                    for v (Section 6.2) is dropped. A dropped head leaves the rest of
+                                    its packet headless. A dropped body flit sets poison on its
+                                    packet's tail. A dropped tail leaves its packet open.
+   route miss                       the packet is dropped when its header reaches the head of its
+                                    queue.
+   level error                      as a route miss.
+   single-bit error                 corrected. The packet is delivered intact.
+   double-bit error, header         the header is rebuilt from the fields stored with the route result
+                                    and leaves as a one-flit packet with head, tail and poison set.
+                                    Its data holds the destination, class, ordered bit, the rewritten
+                                    nonmin bit and inter_group, and zero in every other bit. The rest
+                                    of the packet is dropped.
+   double-bit error, middle flit    the failing flit leaves as the tail with poison set; its data is
+                                    undefined. The rest of the packet is dropped.
+   double-bit error, last flit      the failing flit leaves as the tail with poison set; its data is
+                                    undefined. The next packet on the VC is delivered whole.
+   ===============================  ===================================================================
+
+10. Sleep Handshake
+===================
+
+Sleep is controlled per egress lane by ``out_sleep_req`` and
+``out_sleep_ack``. The rules below bind the link layer and the router.
+
+1. The router raises ``out_sleep_req`` only when the lane is drained: its
+   egress FIFO is empty, no output VC is held and no flit for the port waits
+   in any column buffer.
+2. The router may lower ``out_sleep_req`` at any time, also before the
+   acknowledge.
+3. The link layer keeps taking flits until it raises ``out_sleep_ack``. It
+   raises ``out_sleep_ack`` only while ``out_sleep_req`` is high, and never
+   after the request has fallen.
+4. After ``out_sleep_req`` falls, the link layer lowers ``out_sleep_ack``
+   within its wake time W, which includes finishing an entry already under
+   way.
+5. The router drives ``out_valid`` high only while ``out_sleep_req`` and
+   ``out_sleep_ack`` are both low.
+6. Credit returns and hints cross the link in both directions whether or not
+   the data lane sleeps.
+
+A packet bound for a sleeping port waits no longer than W plus 64 cycles
+(Section 13). In this release the power controller is not built and
+``out_sleep_req`` stays low; a link layer that raises ``out_sleep_ack``
+without a request breaks rule 3.
+
+11. Power Management
+====================
+
+This section states the rules that the power controller must keep. The
+controller is not built in this release: every bank is awake and every clock
+gate enable is driven by buffer activity only.
+
+11.1 Port sleep
+---------------
+
+A port whose egress has sent nothing for the programmed idle time (4,000
+cycles by default), with nothing queued for it, raises ``out_sleep_req``. A
+port's wake starts when a route result at any input port selects the port
+while it is entering sleep, asleep or waking, and the port is held awake until
+that packet has left. Wakes of different ports therefore overlap, and a packet
+never waits for a wake that starts behind another port's wake.
+
+11.2 Input-buffer banks
+-----------------------
+
+At least one bank of every input port stays awake. A further bank is woken
+when the free space in the awake banks falls below a margin that covers the
+bank wake time at one write per cycle, and also when writes block reads while
+more than one packet is queued; writes are then steered away from the bank
+being read. An empty bank is shut down only when the free space of the
+remaining awake banks stays above the margin plus a hysteresis of one
+packet. A flit taken at ingress is never lost to a bank shutdown.
+
+11.3 Consolidation
+------------------
+
+At low load the controller sheds global ports down to a programmed number
+that stay awake. Every router sheds the same group offsets, in one fixed
+order, so the onward global port of a diverted packet in its intermediate
+group is awake. A shed port is costed at its wake cost by the adaptive stage.
+Traffic that must use it (ordered, above level 0 or minimal only) still wakes
+it.
+
+12. Registers
+=============
+
+12.1 Access rules
+-----------------
+
+The APB4 slave has a 16-bit byte address space of 32-bit registers. One
+access is performed at a time; it crosses into the core clock domain and back,
+so it takes several cycles of both clocks. An access completes with PSLVERR
+and has no effect when
+
+* PADDR[1:0] is not zero,
+* a write has PSTRB other than 4'hF,
+* the address is not mapped, or lies in a range reserved for a later release,
+* a port number is not below the number of ports,
+* TBL_DATA is accessed with a table select of 3 or an index beyond its table,
+* a read-only register is written,
+* the core is in reset or the table sweep is running, also when the core
+  enters reset while the access waits.
+
+PPROT is ignored. Writes to SWAP and TBL_DATA are held with PREADY low while
+any port copies its tables. A read of TBL_DATA is held until the table read
+completes; a read of an active group table waits for a cycle in which the
+port looks up no header.
+
+12.2 Register map
+-----------------
+
+All registers belong to the core clock domain and are cleared by a core
+reset. The map below is also given as a C header (``sw/elh_regs.h``).
+
+.. table:: Table 10. Register map
+
+   ================  ===========  ======  ======================================================
+   Offset            Name         Access  Fields (reset value 0 unless stated)
+   ================  ===========  ======  ======================================================
+   0x0000            ID           RO      0x454C4801
+   0x0004            CONFIG       RO      [6:0] ports, [11:8] tiles per side, [31:16] groups
+   0x0008            BUILD        RO      [0] non-minimal routing, [1] port sleep, [2] counters
+   0x0010            OWN          RW      [9:0] own group, [20:16] own router
+   0x0014            STATUS       RO      [0] sweep busy, [1] copy busy, [2] active copy
+   0x0018            SWAP         WO      bit 0 set: swap all copies. Reads return 0.
+   0x0020            TBL_INDEX    RW      [9:0] index, [13:12] table (0 group, 1 router,
+                                          2 endpoint), [16] read copy (0 shadow, 1 active),
+                                          [29:24] read port
+   0x0024            TBL_DATA     RW      write: entry [7] valid, [5:0] port into the shadow
+                                          copy of every port. Read: the entry selected by
+                                          TBL_INDEX, other bits 0.
+   0x0100 + 8p       PORT_CFG[p]  RW      [1:0] role (0 unused, 1 endpoint, 2 local,
+                                          3 global), [24:16] cable credit allowance in flits
+   0x0104 + 8p       PORT_FAR[p]  RW      [9:0] group at the far end of the port
+   0x0800 - 0x0FFF   reserved     --      error and power registers of a later release
+   0x1000 + 0x20p    reserved     --      per-port counters of a later release: at +4k,
+                                          k = 0 packets in, 1 flits in, 2 packets out,
+                                          3 flits out, 4 drops, 5 corrected ECC errors,
+                                          6 uncorrected ECC errors, 7 sleep entries
+   ================  ===========  ======  ======================================================
+
+The table index of a group-table entry is (g - own_group - 1) mod groups, as
+in Table 7. STATUS bit 2 toggles on every swap.
+
+13. Concurrent Requests
+=======================
+
+Where two requests meet on one resource, the outcome is as follows.
+
+.. table:: Table 11. Outcomes of concurrent requests
+
+   ====================================  ===============================================================
+   Requests                              Outcome
+   ====================================  ===============================================================
+   two packets on one output VC          the first head granted holds the VC until its tail. The order
+                                         between packets from different input ports or VCs is free; the
+                                         older packet is preferred.
+   table write and swap                  never meet, because the bridge performs one access at a time.
+                                         Both wait while any port copies its tables.
+   table write and lookup                never meet, because writes reach only the shadow copy.
+   swap and lookup                       every packet is routed entirely by one copy. A header taken at
+                                         ingress three or more core cycles before the SWAP access
+                                         starts is routed by the old copy. A header taken after the
+                                         SWAP access completes is routed by the new copy. In between
+                                         either copy may apply.
+   table read and lookup                 the lookup goes first. The read waits for an idle cycle.
+   sleep request and header              a header for the port withdraws the request (Section 10, rule
+                                         2) and waits at most one wake time plus 64 cycles.
+   core reset and APB access             the access completes with PSLVERR.
+   APB reset and core access             the abandoned access may take effect. The next access waits
+                                         until the core has finished it (Section 3.3).
+   ====================================  ===============================================================
+
+14. Performance
+===============
+
+The figures below are the targets. The README lists the measured values with
+the make target that measured each.
+
+.. table:: Table 12. Performance targets
+
+   =======================================================  ===========  ==================
+   Figure                                                   Target       Measured by
+   =======================================================  ===========  ==================
+   zero-load latency, header in to header out, minimal      <= 18        make measure,
+   route (cycles)                                                        make test (mid)
+   zero-load latency, non-minimal route (cycles)            <= 20        not built
+   accepted throughput, uniform load at line rate, 4-flit   >= 95 %      make measure
+   packets, full preset
+   accepted throughput, same with 9-flit packets            >= 92 %      make measure
+   accepted throughput, half of traffic to one remote       >= 80 %      not built
+   group drained at a quarter of line rate
+   input-buffer bank-cycles in shutdown at 10 % load        >= 60 %      not built
+   row-buffer clock enables off at 10 % load                >= 50 %      not built
+   global ports awake at 10 % load                          <= 8 of 16   not built
+   wait of a packet bound for a sleeping port               <= W + 64    not built
+   =======================================================  ===========  ==================
+
+Latency is counted from the cycle in which a head flit is taken at ingress to
+the cycle in which it is taken at egress, with ``out_ready`` high and the
+port idle. Line rate is one flit per 1.7 cycles on average. Accepted
+throughput is the number of flits delivered divided by the number offered
+over the measurement window.
+
+15. Test Hooks
+==============
+
+The simulation model of the RAM wrapper offers two functions for fault
+injection. They exist only in simulation.
+
+.. table:: Table 13. RAM model functions
+
+   ==============================  ======================================================
+   Function                        Effect
+   ==============================  ======================================================
+   peek(addr)                      returns the stored word at addr
+   poke(addr, value)               overwrites the stored word at addr
+   ==============================  ======================================================
+
+The input-buffer bank b of port p is the instance
+``g_port[p].u_in_port.g_bank[b].u_ram`` below ``elh_top``. It holds
+bank-depth words (96 on the full and mid presets). A stored word holds the
+flit data in its low bits, the poison bit above them and the SECDED check
+bits on top (10 check bits for 256 data bits, 8 for 64). The head and tail
+marks and the VC are kept outside the word. A flit can be located by its data
+bits, and flipping one or two bits of a word gives a single-bit or double-bit
+error on its next read.
