@@ -1,0 +1,2 @@
+-f rtl/common/common.f
+dv/unit/arb/tb_arb.sv

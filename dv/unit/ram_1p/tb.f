@@ -1,0 +1,2 @@
+-f rtl/common/common.f
+dv/unit/ram_1p/tb_ram_1p.sv

@@ -1,0 +1,2 @@
+-f rtl/common/common.f
+dv/unit/secded/tb_secded.sv

@@ -1,0 +1,2 @@
+-f rtl/common/common.f
+dv/unit/sync/tb_sync.sv

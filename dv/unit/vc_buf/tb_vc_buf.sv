@@ -1,0 +1,64 @@
+// ============================================================================
+// tb_vc_buf.sv : testbench for elh_vc_buf and elh_credit_mirror
+// ============================================================================
+
+module tb_vc_buf;
+
+  localparam int unsigned Watchdog = 400000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // --------------------------------------------------------------------------
+  // Benches
+  // --------------------------------------------------------------------------
+  // The row and column buffer depth, and the depth of the formal preset
+  string       test_name;
+  int unsigned seed;
+  logic        row_done;
+  logic        formal_done;
+  int unsigned cycle = 0;
+
+  vc_buf_bench #(
+      .Depth(16)
+  ) u_row (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .test_name(test_name),
+      .seed     (seed),
+      .done_o   (row_done)
+  );
+
+  vc_buf_bench #(
+      .Depth(10)
+  ) u_formal (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .test_name(test_name),
+      .seed     (seed + 1000),
+      .done_o   (formal_done)
+  );
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) begin
+      $display("FAIL %s: watchdog after %0d cycles", test_name, cycle);
+      $fatal(1);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Sequence
+  // --------------------------------------------------------------------------
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "directed";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    wait (row_done && formal_done);
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule

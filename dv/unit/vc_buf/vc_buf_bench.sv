@@ -1,0 +1,359 @@
+// ============================================================================
+// vc_buf_bench.sv : traffic and model for one elh_vc_buf depth
+// ============================================================================
+
+module vc_buf_bench #(
+    parameter int unsigned Depth = 16
+) (
+    input  logic        clk,
+    input  logic        rst_n,
+    input  string       test_name,
+    input  int unsigned seed,
+    output logic        done_o
+);
+
+  localparam int unsigned NumVcs = 8;
+  localparam int unsigned CntW = $clog2(Depth + 1);
+  localparam int unsigned SharedDepth = Depth - NumVcs;
+
+  typedef struct packed {
+    logic [2:0]  vc;
+    logic [31:0] serial;
+    logic [63:0] payload;
+  } word_t;
+
+  // --------------------------------------------------------------------------
+  // DUT and credit mirror
+  // --------------------------------------------------------------------------
+  logic               gate_en = 1'b1;
+  logic               early = 1'b0;
+  logic               wr_valid = 1'b0;
+  logic  [       2:0] wr_vc = '0;
+  word_t              wr_data = '0;
+  logic               rd_valid = 1'b0;
+  logic  [       2:0] rd_vc = '0;
+  logic  [NumVcs-1:0] head_valid;
+  word_t              head_data       [NumVcs];
+  logic  [  CntW-1:0] count           [NumVcs];
+  logic               empty;
+  logic               clk_on;
+
+  logic  [NumVcs-1:0] ok;
+  logic  [  CntW-1:0] occupancy       [NumVcs];
+  logic  [  CntW-1:0] total;
+
+  elh_vc_buf #(
+      .Depth (Depth),
+      .NumVcs(NumVcs),
+      .data_t(word_t)
+  ) u_dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .gate_en_i   (gate_en),
+      .early_i     (early),
+      .wr_valid_i  (wr_valid),
+      .wr_vc_i     (wr_vc),
+      .wr_data_i   (wr_data),
+      .rd_valid_i  (rd_valid),
+      .rd_vc_i     (rd_vc),
+      .head_valid_o(head_valid),
+      .head_data_o (head_data),
+      .count_o     (count),
+      .empty_o     (empty),
+      .clk_on_o    (clk_on)
+  );
+
+  elh_credit_mirror #(
+      .Depth (Depth),
+      .NumVcs(NumVcs)
+  ) u_mirror (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .take_i     (wr_valid),
+      .take_vc_i  (wr_vc),
+      .free_i     (rd_valid),
+      .free_vc_i  (rd_vc),
+      .ok_o       (ok),
+      .occupancy_o(occupancy),
+      .total_o    (total)
+  );
+
+  // --------------------------------------------------------------------------
+  // Model
+  // --------------------------------------------------------------------------
+  word_t       queue            [NumVcs][$];
+  int unsigned serial = 0;
+  int unsigned writes = 0;
+  int unsigned reads = 0;
+  int unsigned same_vc_both = 0;
+  int unsigned full_cycles = 0;
+  int unsigned refused = 0;
+
+  function automatic int unsigned model_total();
+    int unsigned sum = 0;
+    for (int v = 0; v < NumVcs; v++) sum += queue[v].size();
+    return sum;
+  endfunction
+
+  // The credit rule: a VC with no entry may always take one, others only
+  // while the shared part has room
+  function automatic bit model_ok(int vc);
+    int unsigned shared_used = 0;
+    for (int v = 0; v < NumVcs; v++) if (queue[v].size() > 1) shared_used += queue[v].size() - 1;
+    return queue[vc].size() == 0 || shared_used < SharedDepth;
+  endfunction
+
+  task automatic fail(string reason);
+    $display("FAIL %s: depth %0d: %s", test_name, Depth, reason);
+    $fatal(1);
+  endtask
+
+  // Compares the registered state with the model, after the falling edge
+  task automatic check_state();
+    int unsigned sum = model_total();
+    for (int v = 0; v < NumVcs; v++) begin
+      if (head_valid[v] !== (queue[v].size() != 0))
+        fail($sformatf("head_valid[%0d]=%0b", v, head_valid[v]));
+      if (queue[v].size() != 0 && head_data[v] !== queue[v][0]) begin
+        fail($sformatf(
+             "VC %0d head serial %0d, expected %0d", v, head_data[v].serial, queue[v][0].serial));
+      end
+      if (32'(count[v]) != queue[v].size()) fail($sformatf("count[%0d]=%0d", v, count[v]));
+      if (32'(occupancy[v]) != queue[v].size())
+        fail($sformatf("mirror occupancy[%0d]=%0d", v, occupancy[v]));
+      if (ok[v] !== model_ok(v)) fail($sformatf("mirror ok[%0d]=%0b", v, ok[v]));
+    end
+    if (32'(total) != sum) fail($sformatf("mirror total %0d, model %0d", total, sum));
+    if (empty !== (sum == 0)) fail("empty_o");
+    if (sum == Depth) full_cycles++;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Stimulus
+  // --------------------------------------------------------------------------
+  // write_percent and read_percent set the offered load of each cycle,
+  // vc_limit narrows the written VCs
+  task automatic drive(int unsigned write_percent, int unsigned read_percent,
+                       int unsigned vc_limit);
+    int candidates[$];
+    wr_valid = 1'b0;
+    rd_valid = 1'b0;
+
+    if ($urandom_range(99) < write_percent) begin
+      int vc = $urandom_range(vc_limit - 1);
+      if (ok[vc]) begin
+        serial++;
+        wr_valid = 1'b1;
+        wr_vc    = 3'(vc);
+        wr_data  = '{vc: 3'(vc), serial: serial, payload: {$urandom, $urandom}};
+      end else begin
+        refused++;
+      end
+    end
+
+    for (int v = 0; v < NumVcs; v++) if (queue[v].size() != 0) candidates.push_back(v);
+    if (candidates.size() != 0 && $urandom_range(99) < read_percent) begin
+      rd_valid = 1'b1;
+      rd_vc    = 3'(candidates[$urandom_range(candidates.size() - 1)]);
+    end
+    if (wr_valid && rd_valid && wr_vc == rd_vc) same_vc_both++;
+
+    #1;
+    if (clk_on !== (!gate_en || early || wr_valid || rd_valid || !empty)) fail("clk_on_o");
+  endtask
+
+  // Applies the driven operation to the model at the rising edge
+  task automatic cycle_end();
+    @(posedge clk);
+    if (rd_valid) begin
+      word_t word = queue[rd_vc].pop_front();
+      if (word.vc != rd_vc) fail("model corrupt");
+      reads++;
+    end
+    if (wr_valid) begin
+      queue[wr_vc].push_back(wr_data);
+      writes++;
+    end
+    @(negedge clk);
+    check_state();
+  endtask
+
+  task automatic run(int unsigned steps, int unsigned write_percent, int unsigned read_percent,
+                     int unsigned vc_limit);
+    for (int unsigned n = 0; n < steps; n++) begin
+      drive(write_percent, read_percent, vc_limit);
+      cycle_end();
+    end
+  endtask
+
+  task automatic drain();
+    int guard = 0;
+    while (model_total() != 0) begin
+      drive(0, 100, NumVcs);
+      cycle_end();
+      guard++;
+      if (guard > 4 * Depth) fail("drain did not finish");
+    end
+    wr_valid = 1'b0;
+    rd_valid = 1'b0;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Tests
+  // --------------------------------------------------------------------------
+  task automatic push(int vc);
+    serial++;
+    wr_valid = 1'b1;
+    wr_vc    = 3'(vc);
+    wr_data  = '{vc: 3'(vc), serial: serial, payload: {$urandom, $urandom}};
+    rd_valid = 1'b0;
+  endtask
+
+  task automatic test_directed();
+    // One flit visible in the next cycle
+    push(3);
+    cycle_end();
+    wr_valid = 1'b0;
+    cycle_end();
+
+    // Write and read of the same VC holding one flit
+    push(3);
+    rd_valid = 1'b1;
+    rd_vc    = 3'd3;
+    cycle_end();
+    push(3);
+    rd_valid = 1'b1;
+    rd_vc    = 3'd3;
+    cycle_end();
+    wr_valid = 1'b0;
+    rd_valid = 1'b1;
+    cycle_end();
+    rd_valid = 1'b0;
+    cycle_end();
+
+    // Fill VC 0 up to its reserved entry plus the whole shared part
+    for (int n = 0; n < SharedDepth + 1; n++) begin
+      if (!ok[0]) fail("VC 0 refused below the shared limit");
+      push(0);
+      cycle_end();
+    end
+    wr_valid = 1'b0;
+    cycle_end();
+    if (ok[0]) fail("VC 0 still allowed with the shared part full");
+    for (int v = 1; v < NumVcs; v++) if (!ok[v]) fail("reserved entry of an idle VC refused");
+
+    // Every other VC takes its reserved entry, which fills the buffer
+    for (int v = 1; v < NumVcs; v++) begin
+      push(v);
+      cycle_end();
+    end
+    wr_valid = 1'b0;
+    cycle_end();
+    if (model_total() != Depth) fail("buffer not full");
+    if (ok != '0) fail("credit left with the buffer full");
+
+    // Read and write in one cycle while full
+    rd_valid = 1'b1;
+    rd_vc    = 3'd5;
+    cycle_end();
+    rd_valid = 1'b0;
+    push(5);
+    cycle_end();
+    wr_valid = 1'b0;
+    drain();
+    if (writes == 0 || reads != writes) fail("directed traffic lost");
+  endtask
+
+  task automatic test_random();
+    for (int phase = 0; phase < 40; phase++) begin
+      int unsigned write_percent = $urandom_range(100);
+      int unsigned read_percent = $urandom_range(100);
+      int unsigned vc_limit = $urandom_range(2) == 0 ? $urandom_range(1, 3) : NumVcs;
+      gate_en = $urandom_range(3) != 0;
+      early   = $urandom_range(5) == 0;
+      run(500, write_percent, read_percent, vc_limit);
+    end
+    drain();
+    if (same_vc_both == 0) fail("no cycle with write and read on one VC");
+  endtask
+
+  task automatic test_fill();
+    for (int round = 0; round < 30; round++) begin
+      run(4 * Depth, 100, 0, $urandom_range(1, NumVcs));
+      run(2 * Depth, 100, 100, NumVcs);
+      run(Depth, 50, 100, NumVcs);
+      drain();
+    end
+    if (full_cycles == 0) fail("buffer never full");
+  endtask
+
+  // One busy VC against occasional others
+  task automatic test_single_vc();
+    for (int n = 0; n < 10000; n++) begin
+      if ($urandom_range(9) == 0) drive(100, 30, NumVcs);
+      else drive(95, 30, 1);
+      cycle_end();
+    end
+    drain();
+    if (refused == 0) fail("credit rule never refused a write");
+  endtask
+
+  // The gated clock stops once the buffer is empty and idle
+  task automatic test_gating();
+    int unsigned edges;
+    gate_en = 1'b1;
+    early   = 1'b0;
+    for (int round = 0; round < 50; round++) begin
+      run($urandom_range(1, 40), 70, 50, NumVcs);
+      drain();
+      edges = 0;
+      fork
+        begin
+          repeat (5) @(posedge clk);
+        end
+        begin
+          forever begin
+            @(posedge u_dut.gclk);
+            edges++;
+          end
+        end
+      join_any
+      disable fork;
+      if (edges != 0) fail("gated clock running while empty and idle");
+      if (clk_on) fail("clk_on_o high while empty and idle");
+      early = 1'b1;
+      #1;
+      if (!clk_on) fail("early_i did not turn the clock on");
+      early   = 1'b0;
+      gate_en = 1'b0;
+      #1;
+      if (!clk_on) fail("gate_en_i low did not force the clock on");
+      gate_en = 1'b1;
+      @(negedge clk);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Sequence
+  // --------------------------------------------------------------------------
+  initial begin
+    done_o = 1'b0;
+    wait (rst_n);
+    void'($urandom(seed));
+    @(negedge clk);
+    check_state();
+
+    case (test_name)
+      "directed":  test_directed();
+      "random":    test_random();
+      "fill":      test_fill();
+      "single_vc": test_single_vc();
+      "gating":    test_gating();
+      default:     fail("unknown test");
+    endcase
+
+    if (writes == 0 || reads != writes) fail($sformatf("%0d writes, %0d reads", writes, reads));
+    done_o = 1'b1;
+  end
+
+endmodule

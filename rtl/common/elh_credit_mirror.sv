@@ -1,0 +1,143 @@
+// ============================================================================
+// elh_credit_mirror.sv : shared-buffer credit counters per VC
+// ============================================================================
+
+module elh_credit_mirror #(
+    parameter  int unsigned Depth  = 16,
+    parameter  int unsigned NumVcs = 8,
+    localparam int unsigned CntW   = $clog2(Depth + 1)
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        take_i,
+    input  logic [elh_pkg::VcWidth-1:0] take_vc_i,
+    input  logic                        free_i,
+    input  logic [elh_pkg::VcWidth-1:0] free_vc_i,
+    output logic [          NumVcs-1:0] ok_o,
+    output logic [            CntW-1:0] occupancy_o[NumVcs],
+    output logic [            CntW-1:0] total_o
+);
+
+  localparam int unsigned SharedDepth = Depth - NumVcs;
+
+  // --------------------------------------------------------------------------
+  // Counters
+  // --------------------------------------------------------------------------
+  // shared_used_q counts the entries above the first one of each VC. It moves
+  // by at most one per cycle, so the rule needs no sum over the VCs.
+  logic [  CntW-1:0] occupancy_q      [NumVcs];
+  logic [NumVcs-1:0] idle_q;
+  logic [  CntW-1:0] total_q;
+  logic [  CntW-1:0] shared_used_q;
+  logic              shared_room_q;
+
+  logic              same_vc;
+  logic              take_shared;
+  logic              free_shared;
+  logic [  CntW-1:0] shared_used_next;
+  logic [  CntW-1:0] occupancy_next   [NumVcs];
+
+  assign same_vc = take_i && free_i && (take_vc_i == free_vc_i);
+  assign take_shared = take_i && !same_vc && !idle_q[take_vc_i];
+  assign free_shared = free_i && !same_vc && (occupancy_q[free_vc_i] > CntW'(1));
+
+  always_comb begin
+    shared_used_next = shared_used_q;
+    if (take_shared && !free_shared) begin
+      shared_used_next = shared_used_q + 1'b1;
+    end else if (free_shared && !take_shared) begin
+      shared_used_next = shared_used_q - 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned v = 0; v < NumVcs; v++) begin
+      occupancy_next[v] = occupancy_q[v];
+      if (!same_vc) begin
+        if (take_i && (take_vc_i == elh_pkg::VcWidth'(v))) begin
+          occupancy_next[v] = occupancy_q[v] + 1'b1;
+        end
+        if (free_i && (free_vc_i == elh_pkg::VcWidth'(v))) begin
+          occupancy_next[v] = occupancy_q[v] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned v = 0; v < NumVcs; v++) begin
+        occupancy_q[v] <= '0;
+      end
+      idle_q        <= '1;
+      total_q       <= '0;
+      shared_used_q <= '0;
+      shared_room_q <= SharedDepth > 0;
+    end else begin
+      for (int unsigned v = 0; v < NumVcs; v++) begin
+        occupancy_q[v] <= occupancy_next[v];
+        idle_q[v]      <= occupancy_next[v] == '0;
+      end
+      if (take_i && !free_i) begin
+        total_q <= total_q + 1'b1;
+      end else if (free_i && !take_i) begin
+        total_q <= total_q - 1'b1;
+      end
+      shared_used_q <= shared_used_next;
+      shared_room_q <= shared_used_next < CntW'(SharedDepth);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+  assign ok_o        = idle_q | {NumVcs{shared_room_q}};
+  assign occupancy_o = occupancy_q;
+  assign total_o     = total_q;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The reset also disables the checks, which is not a synchronous use.
+  /* verilator lint_off SYNCASYNCNET */
+  initial begin
+    assert (Depth >= NumVcs)
+    else $fatal(1, "elh_credit_mirror: Depth below NumVcs");
+    assert (NumVcs <= (1 << elh_pkg::VcWidth))
+    else $fatal(1, "elh_credit_mirror: NumVcs above the VC field");
+  end
+
+  logic [31:0] occupancy_sum;
+  logic [31:0] shared_sum;
+
+  always_comb begin
+    occupancy_sum = '0;
+    shared_sum    = '0;
+    for (int unsigned v = 0; v < NumVcs; v++) begin
+      occupancy_sum += 32'(occupancy_q[v]);
+      if (occupancy_q[v] > 1) begin
+        shared_sum += 32'(occupancy_q[v]) - 1;
+      end
+    end
+  end
+
+  a_take_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) take_i |-> ok_o[take_vc_i]);
+  a_take_vc :
+  assert property (@(posedge clk) disable iff (!rst_n) take_i |-> (32'(take_vc_i) < NumVcs));
+  a_free_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_i |-> (32'(free_vc_i) < NumVcs) && (occupancy_q[free_vc_i] != '0));
+  a_total_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(total_q) <= Depth);
+  a_total_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy_sum == 32'(total_q));
+  a_shared_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) shared_sum == 32'(shared_used_q));
+  a_shared_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(shared_used_q) <= SharedDepth);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
