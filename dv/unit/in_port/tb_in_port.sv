@@ -1,0 +1,1733 @@
+// ============================================================================
+// tb_in_port.sv : input port and route stage unit testbench
+// ============================================================================
+
+module tb_in_port;
+
+  import elh_pkg::*;
+  import tb_in_port_pkg::*;
+
+  typedef flit_default_t flit_t;
+  typedef iflit_default_t iflit_t;
+
+  // --------------------------------------------------------------------------
+  // Limits
+  // --------------------------------------------------------------------------
+  localparam int unsigned ClaimedLatency = 6;
+  localparam int unsigned LatencyLimit = 7;
+  localparam longint SweepLimit = longint'(G) - 1 + 8;
+  localparam longint ReadLimit = 20000;
+  localparam longint DrainLimit = 40000;
+  localparam int unsigned TableSize = 1 << TableIdxWidth;
+  localparam int GroupEntries = int'(G) - 1;
+
+  // Fixed group-table entries, one route per tile column, then an invalid
+  // entry and a global port for the level error
+  localparam int ProbeIndex = 0;
+  localparam int InvalidIndex = int'(T);
+  localparam int GlobalIndex = int'(T) + 1;
+  localparam int FreeIndex = int'(T) + 2;
+  localparam int UnusedPort = int'(P) - 1;
+
+  // --------------------------------------------------------------------------
+  // Clock, reset, DUT
+  // --------------------------------------------------------------------------
+  logic                       clk;
+  logic                       rst_n;
+
+  logic                       in_valid;
+  logic                       in_ready;
+  flit_t                      in_flit;
+  crd_t                       crd;
+  own_cfg_t                   own;
+  port_cfg_t                  port_cfg   [P];
+  tbl_wr_t                    tbl_wr;
+  logic                       tbl_swap;
+  tbl_rd_req_t                tbl_rd_req;
+  tbl_rd_rsp_t                tbl_rd_rsp;
+  logic                       copy_busy;
+  logic                       sweep_busy;
+  logic        [NumBanks-1:0] bank_awake;
+  status_t                    status     [P];
+  logic                       row_valid;
+  iflit_t                     row_flit;
+  crd_t                       row_crd    [T];
+  in_event_t                  event_bits;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  elh_in_port #(
+      .Cfg    (Cfg),
+      .flit_t (flit_t),
+      .iflit_t(iflit_t),
+      .Port   (Port)
+  ) dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid_i  (in_valid),
+      .in_ready_o  (in_ready),
+      .in_flit_i   (in_flit),
+      .crd_o       (crd),
+      .own_i       (own),
+      .port_cfg_i  (port_cfg),
+      .tbl_wr_i    (tbl_wr),
+      .tbl_swap_i  (tbl_swap),
+      .tbl_rd_req_i(tbl_rd_req),
+      .tbl_rd_rsp_o(tbl_rd_rsp),
+      .copy_busy_o (copy_busy),
+      .sweep_busy_o(sweep_busy),
+      .bank_awake_i(bank_awake),
+      .status_i    (status),
+      .row_valid_o (row_valid),
+      .row_flit_o  (row_flit),
+      .row_crd_i   (row_crd),
+      .event_o     (event_bits)
+  );
+
+  // --------------------------------------------------------------------------
+  // Test knobs and random numbers
+  // --------------------------------------------------------------------------
+  string       test_name;
+  int unsigned seed;
+  longint      cycle_limit;
+  int unsigned rng_state;
+
+  function automatic int unsigned rand32();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic int rand_below(int limit);
+    return (limit <= 1) ? 0 : int'(rand32() % limit);
+  endfunction
+
+  function automatic int rand_range(int low, int high);
+    return low + rand_below(high - low + 1);
+  endfunction
+
+  function automatic bit chance(int pct);
+    return rand_below(100) < pct;
+  endfunction
+
+  function automatic void fail(string reason);
+    $display("FAIL %s: %s", test_name, reason);
+    $fatal(1);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Configuration seen by the port
+  // --------------------------------------------------------------------------
+  role_e port_role [P];
+  int    own_group;
+  int    own_router;
+
+  always_comb begin
+    own.own_group  = GroupWidth'(own_group);
+    own.own_router = RouterWidth'(own_router);
+    for (int p = 0; p < P; p++) begin
+      port_cfg[p].role      = port_role[p];
+      port_cfg[p].far_group = GroupWidth'(p);
+      port_cfg[p].allowance = '0;
+      status[p]             = '0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Table model
+  // --------------------------------------------------------------------------
+  entry_t model_table [2][3][TableSize];
+  bit     port_known  [2][3][TableSize];
+  int     active_copy;
+  longint swap_flip;
+  int     swap_old;
+
+  function automatic void clear_table_model();
+    for (int copy = 0; copy < 2; copy++) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        for (int index = 0; index < TableSize; index++) begin
+          model_table[copy][kind][index] = '0;
+          port_known[copy][kind][index]  = 1'b0;
+        end
+      end
+    end
+    active_copy = 0;
+    swap_flip   = -100;
+    swap_old    = 0;
+  endfunction
+
+  function automatic bit usable(int port);
+    return port < int'(P) && port_role[port] != RoleUnused;
+  endfunction
+
+  function automatic route_t route_of(data_t data, logic [VcWidth-1:0] vc, int copy);
+    route_t result;
+    hdr_t   header;
+    entry_t entry;
+    int     target;
+    int     level;
+    header      = header_of(data);
+    result.kind = OutDeliver;
+    result.port = -1;
+    result.vc   = '0;
+    result.data = rewrite_head(data, own_group);
+    if (header_malformed(data, vc, port_role[Port])) begin
+      result.kind = OutMalformed;
+      return result;
+    end
+
+    target = (header.nonmin && int'(header.inter_group) != own_group) ?
+        int'(header.inter_group) : int'(header.group);
+    if (target >= int'(G)) fail("testbench: intermediate group outside the fabric");
+    if (target != own_group) entry = model_table[copy][TableGroup][group_index(target, own_group)];
+    else if (int'(header.router) != own_router)
+      entry = model_table[copy][TableRouter][int'(header.router)];
+    else entry = model_table[copy][TableEndpoint][int'(header.endpoint)];
+
+    if (!entry.valid || !usable(int'(entry.port))) begin
+      result.kind = OutMiss;
+      return result;
+    end
+    level = int'(vc[1:0]) + ((port_role[int'(entry.port)] == RoleGlobal) ? 1 : 0);
+    if (level > 3) begin
+      result.kind = OutLevel;
+      return result;
+    end
+    result.port = int'(entry.port);
+    result.vc   = {vc[2], 2'(level)};
+    return result;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Stimulus state
+  // --------------------------------------------------------------------------
+  typedef struct {
+    flit_t flit;
+    bit    forced;
+    int    gap;
+  } item_t;
+
+  typedef struct {
+    longint             due;
+    logic [VcWidth-1:0] vc;
+  } row_return_t;
+
+  typedef enum int {
+    OpWrite,
+    OpSwap,
+    OpRead
+  } op_e;
+
+  typedef struct {
+    op_e    op;
+    table_e kind;
+    int     index;
+    entry_t entry;
+    bit     active;
+  } op_t;
+
+  typedef enum int {
+    OpIdle,
+    OpReading,
+    OpSwapping
+  } op_state_e;
+
+  longint                   cycle;
+  int                       link_occ           [ NumVcs];
+  int                       row_occ            [      T] [NumVcs];
+  bit                       row_hold           [      T];
+  int                       row_delay_min;
+  int                       row_delay_max;
+  row_return_t              row_pending        [      T] [     $];
+  int                       column_flits       [      T];
+
+  item_t                    script_q           [      $];
+  bit                       present_ok;
+
+  bit                       random_on;
+  int                       random_rate;
+  int                       random_packets;
+  int                       random_len_min;
+  int                       random_len_max;
+  int                       random_cap;
+  bit                       random_both;
+  logic        [NumVcs-1:0] random_vc_mask;
+  logic        [     T-1:0] random_column_mask;
+  flit_t                    random_pending     [ NumVcs] [     $];
+
+  op_t                      op_q               [      $];
+  op_state_e                op_state;
+  longint                   op_start;
+  entry_t                   read_expect;
+  bit                       read_port_known;
+  bit                       copy_seen;
+
+  bit                       in_reset;
+  bit                       ready_seen;
+  bit                       sweep_seen;
+  longint                   release_cycle;
+  int                       sweep_cycles;
+
+  // --------------------------------------------------------------------------
+  // Expectation state
+  // --------------------------------------------------------------------------
+  vc_state_t                vc_state           [ NumVcs];
+  expect_t                  expect_q           [ NumVcs] [     $];
+  int                       next_packet;
+  int                       serial;
+  int                       events_expected    [EvCount];
+  int                       events_seen        [EvCount];
+  int                       ecc_bank_q         [      $];
+  int                       ecc_addr_q         [      $];
+  bit                       age_known;
+  int                       age_offset;
+  int                       packet_choice      [int];
+  int                       last_latency;
+  int                       port_flits         [      P];
+  int                       flits_in;
+  int                       flits_out;
+
+  // --------------------------------------------------------------------------
+  // Data and packet construction
+  // --------------------------------------------------------------------------
+  function automatic data_t random_data();
+    data_t data;
+    for (int i = 0; i < int'(DataW); i += 32) data[i+:32] = rand32();
+    data[DataW-1-:SerialW] = SerialW'(serial);
+    serial++;
+    return data;
+  endfunction
+
+  function automatic data_t head_data(int group, int router, int endpoint, bit tclass, bit ordered,
+                                      bit nonmin, int inter_group);
+    data_t data;
+    hdr_t  header;
+    data               = random_data();
+    header             = header_of(data);
+    header.group       = GroupWidth'(group);
+    header.router      = RouterWidth'(router);
+    header.endpoint    = EndpointWidth'(endpoint);
+    header.tclass      = tclass;
+    header.ordered     = ordered;
+    header.nonmin      = nonmin;
+    header.inter_group = GroupWidth'(inter_group);
+    data[HdrWidth-1:0] = header;
+    return data;
+  endfunction
+
+  function automatic int other_group();
+    int group;
+    group = rand_below(int'(G) - 1);
+    return (group >= own_group) ? group + 1 : group;
+  endfunction
+
+  // Head routed by the fixed group-table entry of one tile column
+  function automatic data_t probe_head(int column, int vc);
+    return head_data(
+        (own_group + 1 + ProbeIndex + column) % int'(G),
+        rand_below(
+            int'(R)
+        ),
+        rand_below(
+            int'(E)
+        ),
+        vc[2],
+        rand32() % 2 == 1,
+        1'b0,
+        rand_below(
+            int'(G))
+    );
+  endfunction
+
+  function automatic flit_t make_flit(int vc, bit head, bit tail, data_t data);
+    flit_t flit;
+    flit.vc     = VcWidth'(vc);
+    flit.head   = head;
+    flit.tail   = tail;
+    flit.poison = 1'b0;
+    flit.data   = data;
+    return flit;
+  endfunction
+
+  function automatic void queue_flit(flit_t flit, bit forced = 1'b0, int gap = 0);
+    item_t item;
+    item.flit = flit;
+    item.forced = forced;
+    item.gap = gap;
+    script_q.push_back(item);
+  endfunction
+
+  // Packet of the given length, flits recorded in flits[] for later lookup
+  function automatic void build_packet(int vc, data_t head, int length, output flit_t flits[$]);
+    flits.delete();
+    for (int i = 0; i < length; i++) begin
+      flits.push_back(make_flit(vc, i == 0, i == length - 1, (i == 0) ? head : random_data()));
+    end
+  endfunction
+
+  function automatic void queue_packet(int vc, data_t head, int length);
+    flit_t flits[$];
+    build_packet(vc, head, length, flits);
+    foreach (flits[i]) queue_flit(flits[i]);
+  endfunction
+
+  // Random header that both copies deliver when random_both is set
+  function automatic data_t deliverable_head(int vc);
+    data_t  data;
+    route_t route;
+    route_t other;
+    int     kind;
+    int     group;
+    int     router;
+    int     endpoint;
+    bit     nonmin;
+    int     inter_group;
+    for (int tries = 0; tries < 500; tries++) begin
+      kind        = rand_below(100);
+      router      = rand_below(int'(R));
+      endpoint    = rand_below(int'(E));
+      group       = other_group();
+      nonmin      = 1'b0;
+      inter_group = rand_below(int'(G));
+      if (kind >= 50 && kind < 75) begin
+        group = own_group;
+        if (R > 1) while (router == own_router) router = rand_below(int'(R));
+      end else if (kind >= 75) begin
+        group  = own_group;
+        router = own_router;
+      end
+      if (chance(25)) begin
+        nonmin = 1'b1;
+        if (chance(50)) inter_group = own_group;
+      end
+      data  = head_data(group, router, endpoint, vc[2], chance(30), nonmin, inter_group);
+      route = route_of(data, VcWidth'(vc), active_copy);
+      if (route.kind != OutDeliver) continue;
+      if (!random_column_mask[route.port%T]) continue;
+      if (random_both) begin
+        other = route_of(data, VcWidth'(vc), active_copy ^ 1);
+        if (other.kind != OutDeliver || !random_column_mask[other.port%T]) continue;
+      end
+      return data;
+    end
+    fail($sformatf("testbench: no deliverable destination for VC %0d", vc));
+    return '0;
+  endfunction
+
+  function automatic void generate_packet(int vc);
+    flit_t flits[$];
+    build_packet(vc, deliverable_head(vc), rand_range(random_len_min, random_len_max), flits);
+    if (chance(6)) flits[flits.size()-1].poison = 1'b1;
+    foreach (flits[i]) random_pending[vc].push_back(flits[i]);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Ingress model
+  // --------------------------------------------------------------------------
+  function automatic void push_expect(int vc, bit head, bit tail, logic poison, bit poison_any,
+                                      data_t data);
+    expect_t item;
+    item.pkt        = vc_state[vc].pkt;
+    item.index      = vc_state[vc].count - 1;
+    item.port       = vc_state[vc].port;
+    item.vc         = vc_state[vc].vc;
+    item.alt        = vc_state[vc].alt;
+    item.alt_port   = vc_state[vc].alt_port;
+    item.alt_vc     = vc_state[vc].alt_vc;
+    item.head       = head;
+    item.tail       = tail;
+    item.poison     = poison;
+    item.poison_any = poison_any;
+    item.data_any   = 1'b0;
+    item.data       = data;
+    item.taken      = vc_state[vc].taken;
+    expect_q[vc].push_back(item);
+  endfunction
+
+  // A header taken up to three cycles before the swap edge may be routed by
+  // either copy, so both routes are kept for it.
+  function automatic route_t head_route(flit_t flit, output bit alt, output route_t other);
+    route_t route;
+    alt   = 1'b0;
+    other = '{kind: OutDeliver, port: -1, vc: '0, data: '0};
+    if (cycle >= swap_flip - 3 && cycle <= swap_flip) begin
+      route = route_of(flit.data, flit.vc, swap_old);
+      other = route_of(flit.data, flit.vc, swap_old ^ 1);
+      if (route.kind != other.kind) fail("testbench: header in the swap window with two outcomes");
+      alt = route.port != other.port || route.vc != other.vc;
+    end else begin
+      route = route_of(flit.data, flit.vc, active_copy);
+    end
+    return route;
+  endfunction
+
+  function automatic void take_head(flit_t flit);
+    int     vc;
+    bit     alt;
+    route_t route;
+    route_t other;
+    vc                    = int'(flit.vc);
+    route                 = head_route(flit, alt, other);
+    vc_state[vc]          = '{default: 0};
+    vc_state[vc].open     = !flit.tail;
+    vc_state[vc].count    = 1;
+    vc_state[vc].pkt      = next_packet;
+    vc_state[vc].port     = route.port;
+    vc_state[vc].vc       = route.vc;
+    vc_state[vc].alt      = alt;
+    vc_state[vc].alt_port = other.port;
+    vc_state[vc].alt_vc   = other.vc;
+    vc_state[vc].taken    = cycle;
+    vc_state[vc].discard  = route.kind != OutDeliver;
+    next_packet++;
+    case (route.kind)
+      OutMalformed: events_expected[EvMalformed]++;
+      OutMiss:      events_expected[EvRouteMiss]++;
+      OutLevel:     events_expected[EvLevel]++;
+      default:      push_expect(vc, 1'b1, flit.tail, flit.poison, 1'b0, route.data);
+    endcase
+  endfunction
+
+  function automatic void take_flit(flit_t flit, bit credit);
+    int vc;
+    vc = int'(flit.vc);
+    flits_in++;
+
+    // No credit for the flit
+    if (!credit) begin
+      events_expected[EvNoCredit]++;
+      if (!flit.head && vc_state[vc].open) begin
+        if (flit.tail) vc_state[vc].tail_lost = 1'b1;
+        else vc_state[vc].poison_tail = 1'b1;
+      end
+      return;
+    end
+
+    // Head
+    if (flit.head) begin
+      if (vc_state[vc].open) events_expected[EvMalformed]++;
+      else take_head(flit);
+      return;
+    end
+
+    // Body and tail
+    if (!vc_state[vc].open) begin
+      events_expected[EvHeadless]++;
+      return;
+    end
+    if (vc_state[vc].overlong) begin
+      if (flit.tail) vc_state[vc].open = 1'b0;
+      return;
+    end
+    vc_state[vc].count++;
+    if (vc_state[vc].discard) begin
+      if (flit.tail) vc_state[vc].open = 1'b0;
+      return;
+    end
+    if (vc_state[vc].count == MaxPacketFlits && !flit.tail) begin
+      events_expected[EvOverlong]++;
+      push_expect(vc, 1'b0, 1'b1, 1'b1, 1'b0, flit.data);
+      vc_state[vc].overlong = 1'b1;
+      return;
+    end
+    push_expect(vc, 1'b0, flit.tail, flit.poison | (flit.tail & vc_state[vc].poison_tail),
+                flit.tail & vc_state[vc].tail_lost, flit.data);
+    if (flit.tail) vc_state[vc].open = 1'b0;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Row bus check
+  // --------------------------------------------------------------------------
+  function automatic string describe(iflit_t seen);
+    return $sformatf(
+        "port %0d vc %0d in_vc %0d head %0b tail %0b poison %0b data %h",
+        seen.out_port,
+        seen.flit.vc,
+        seen.in_vc,
+        seen.flit.head,
+        seen.flit.tail,
+        seen.flit.poison,
+        seen.flit.data
+    );
+  endfunction
+
+  function automatic void check_row_flit(iflit_t seen);
+    expect_t               item;
+    int                    vc;
+    int                    choice;
+    int                    port;
+    int                    age_delta;
+    logic    [VcWidth-1:0] out_vc;
+    vc = int'(seen.in_vc);
+    if (expect_q[vc].size() == 0)
+      fail($sformatf("cycle %0d: unexpected flit: %s", cycle, describe(seen)));
+    item = expect_q[vc].pop_front();
+
+    // Route, possibly from either copy around a swap
+    if (packet_choice.exists(item.pkt)) choice = packet_choice[item.pkt];
+    else if (item.alt && int'(seen.out_port) == item.alt_port && seen.flit.vc == item.alt_vc)
+      choice = 1;
+    else choice = 0;
+    packet_choice[item.pkt] = choice;
+    port = (choice != 0) ? item.alt_port : item.port;
+    out_vc = (choice != 0) ? item.alt_vc : item.vc;
+
+    if (int'(seen.out_port) != port || seen.flit.vc !== out_vc || seen.flit.head !== item.head ||
+        seen.flit.tail !== item.tail || (!item.poison_any && seen.flit.poison !== item.poison) ||
+        (!item.data_any && seen.flit.data !== item.data) ||
+        $isunknown(
+            {seen.age, seen.out_port, seen.in_vc, seen.flit.vc, seen.flit.head, seen.flit.tail}
+        )) begin
+      $display("packet %0d flit %0d taken at cycle %0d", item.pkt, item.index, item.taken);
+      $display("expected port %0d vc %0d in_vc %0d head %0b tail %0b poison %0b%s data %h", port,
+               out_vc, vc, item.head, item.tail, item.poison, item.poison_any ? "(any)" : "",
+               item.data);
+      $display("seen     %s", describe(seen));
+      fail($sformatf(
+           "cycle %0d: row flit differs from the model (packet %0d flit %0d)",
+           cycle,
+           item.pkt,
+           item.index
+           ));
+    end
+
+    // Age stamp is the head arrival cycle plus a fixed offset
+    age_delta = int'((longint'(seen.age) - item.taken) % longint'(AgeMod));
+    if (age_delta < 0) age_delta += AgeMod;
+    if (!age_known) begin
+      age_known  = 1'b1;
+      age_offset = age_delta;
+    end else if (age_delta != age_offset) begin
+      fail($sformatf(
+           "cycle %0d: packet %0d flit %0d age %0d, expected %0d",
+           cycle,
+           item.pkt,
+           item.index,
+           seen.age,
+           (item.taken + longint'(age_offset)) % longint'(AgeMod)
+           ));
+    end
+
+    if (item.head) last_latency = int'(cycle - item.taken);
+    port_flits[port]++;
+    flits_out++;
+  endfunction
+
+  function automatic void take_row_flit(iflit_t seen);
+    int column;
+    int delay;
+    row_return_t ret;
+    if (int'(seen.out_port) >= int'(P)) fail($sformatf("row flit to port %0d", seen.out_port));
+    column = int'(seen.out_port) % int'(T);
+    if (!credit_ok(row_occ[column], int'(RowDepth), int'(seen.in_vc))) begin
+      fail($sformatf(
+           "cycle %0d: row flit to column %0d on VC %0d without a row credit",
+           cycle,
+           column,
+           seen.in_vc
+           ));
+    end
+    row_occ[column][seen.in_vc]++;
+    column_flits[column]++;
+    delay   = rand_range(row_delay_min, row_delay_max);
+    ret.due = cycle + longint'(delay);
+    ret.vc  = seen.in_vc;
+    row_pending[column].push_back(ret);
+    check_row_flit(seen);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Events
+  // --------------------------------------------------------------------------
+  function automatic void count_events();
+    logic [EvCount-1:0] bits;
+    bits = {
+      event_bits.ecc_uncorrected,
+      event_bits.ecc_corrected,
+      event_bits.drop_level,
+      event_bits.drop_route_miss,
+      event_bits.drop_no_credit,
+      event_bits.drop_overlong,
+      event_bits.drop_headless,
+      event_bits.drop_malformed
+    };
+    for (int kind = 0; kind < EvCount; kind++) if (bits[kind]) events_seen[kind]++;
+    if (event_bits.ecc_corrected) begin
+      if (ecc_bank_q.size() == 0)
+        fail($sformatf("cycle %0d: ecc_corrected without an injected error", cycle));
+      if (int'(event_bits.ecc_bank) != ecc_bank_q[0] || int'(event_bits.ecc_addr) != ecc_addr_q[0]) begin
+        fail($sformatf(
+             "cycle %0d: ecc_corrected at bank %0d address %0d, injected at bank %0d address %0d",
+             cycle,
+             event_bits.ecc_bank,
+             event_bits.ecc_addr,
+             ecc_bank_q[0],
+             ecc_addr_q[0]
+             ));
+      end
+      void'(ecc_bank_q.pop_front());
+      void'(ecc_addr_q.pop_front());
+    end
+  endfunction
+
+  function automatic void check_events();
+    for (int kind = 0; kind < EvCount; kind++) begin
+      if (events_seen[kind] != events_expected[kind]) begin
+        fail($sformatf(
+             "%s pulsed %0d times, expected %0d",
+             event_name(
+                 kind
+             ),
+             events_seen[kind],
+             events_expected[kind]
+             ));
+      end
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Engine: samples the port at every edge and drives the next cycle
+  // --------------------------------------------------------------------------
+  function automatic void clear_state();
+    for (int v = 0; v < NumVcs; v++) begin
+      link_occ[v] = 0;
+      vc_state[v] = '{default: 0};
+      expect_q[v].delete();
+      random_pending[v].delete();
+      for (int c = 0; c < T; c++) row_occ[c][v] = 0;
+    end
+    for (int c = 0; c < T; c++) begin
+      row_pending[c].delete();
+      row_hold[c]     = 1'b0;
+      column_flits[c] = 0;
+    end
+    for (int kind = 0; kind < EvCount; kind++) begin
+      events_expected[kind] = 0;
+      events_seen[kind]     = 0;
+    end
+    script_q.delete();
+    op_q.delete();
+    ecc_bank_q.delete();
+    ecc_addr_q.delete();
+    packet_choice.delete();
+    random_on  = 1'b0;
+    op_state   = OpIdle;
+    age_known  = 1'b0;
+    present_ok = 1'b1;
+    clear_table_model();
+  endfunction
+
+  function automatic void drive_row_credits();
+    for (int c = 0; c < T; c++) begin
+      row_crd[c] <= '0;
+      if (!row_hold[c] && row_pending[c].size() > 0 && row_pending[c][0].due <= cycle) begin
+        row_crd[c] <= '{valid: 1'b1, vc: row_pending[c][0].vc};
+        void'(row_pending[c].pop_front());
+      end
+    end
+  endfunction
+
+  function automatic void start_op();
+    op_t op;
+    op = op_q.pop_front();
+    case (op.op)
+      OpWrite: begin
+        tbl_wr <= '{
+            valid: 1'b1,
+            tbl: op.kind,
+            index: TableIdxWidth'(op.index),
+            entry: op.entry
+        };
+        model_table[active_copy^1][op.kind][op.index] = op.entry;
+        port_known[active_copy^1][op.kind][op.index]  = 1'b1;
+      end
+      OpSwap: begin
+        swap_flip = cycle + 4;
+        swap_old  = active_copy;
+        copy_seen = 1'b0;
+        op_state  = OpSwapping;
+      end
+      default: begin
+        tbl_rd_req <= '{
+            valid: 1'b1,
+            active: op.active,
+            tbl: op.kind,
+            index: TableIdxWidth'(op.index)
+        };
+        read_expect     = model_table[active_copy^int'(!op.active)][op.kind][op.index];
+        read_port_known = port_known[active_copy^int'(!op.active)][op.kind][op.index];
+        op_start        = cycle;
+        op_state        = OpReading;
+      end
+    endcase
+  endfunction
+
+  function automatic void drive_table_ops();
+    tbl_wr     <= '0;
+    tbl_swap   <= 1'b0;
+    tbl_rd_req <= '0;
+    case (op_state)
+      OpReading: begin
+        if (cycle - op_start > ReadLimit) fail("table read never answered");
+      end
+      OpSwapping: begin
+        if (cycle == swap_flip - 1) tbl_swap <= 1'b1;
+        if ((cycle == swap_flip + 1 || cycle == swap_flip + 2) && copy_busy) copy_seen = 1'b1;
+        if (cycle > swap_flip + 2) begin
+          if (!copy_seen) fail("copy_busy did not rise after a swap");
+          if (!copy_busy) op_state = OpIdle;
+        end
+      end
+      default: begin
+        if (op_q.size() > 0 && ready_seen && !copy_busy && !sweep_busy) start_op();
+      end
+    endcase
+  endfunction
+
+  function automatic int link_total();
+    int total;
+    total = 0;
+    for (int v = 0; v < NumVcs; v++) total += link_occ[v];
+    return total;
+  endfunction
+
+  function automatic void present(flit_t flit, bit credit);
+    in_valid <= 1'b1;
+    in_flit  <= flit;
+    present_ok = credit;
+  endfunction
+
+  function automatic void drive_ingress();
+    int candidates[$];
+    int vc;
+    if (in_valid && !in_ready) return;
+    in_valid <= 1'b0;
+    if (script_q.size() > 0) begin
+      if (script_q[0].gap > 0) begin
+        script_q[0].gap--;
+      end else if (script_q[0].forced || credit_ok(
+              link_occ, int'(InDepth), int'(script_q[0].flit.vc)
+          )) begin
+        present(script_q[0].flit, credit_ok(link_occ, int'(InDepth), int'(script_q[0].flit.vc)));
+        void'(script_q.pop_front());
+      end
+      return;
+    end
+    if (!random_on || !chance(random_rate)) return;
+    if (random_cap > 0 && link_total() >= random_cap) return;
+    for (int v = 0; v < NumVcs; v++) begin
+      if (random_vc_mask[v] && (random_pending[v].size() > 0 || random_packets > 0) && credit_ok(
+              link_occ, int'(InDepth), v
+          )) begin
+        candidates.push_back(v);
+      end
+    end
+    if (candidates.size() == 0) return;
+    vc = candidates[rand_below(candidates.size())];
+    if (random_pending[vc].size() == 0) begin
+      generate_packet(vc);
+      random_packets--;
+    end
+    present(random_pending[vc].pop_front(), 1'b1);
+  endfunction
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > cycle_limit) fail($sformatf("watchdog: cycle %0d", cycle));
+    if (!rst_n) begin
+      if (in_ready !== 1'b0) fail("in_ready high in reset");
+      if (row_valid !== 1'b0) fail("row_valid high in reset");
+      if (crd.valid !== 1'b0) fail("credit returned in reset");
+      in_reset = 1'b1;
+      clear_state();
+      in_valid   <= 1'b0;
+      tbl_wr     <= '0;
+      tbl_swap   <= 1'b0;
+      tbl_rd_req <= '0;
+      for (int c = 0; c < T; c++) row_crd[c] <= '0;
+    end else begin
+      if (in_reset) begin
+        in_reset      = 1'b0;
+        ready_seen    = 1'b0;
+        sweep_seen    = 1'b0;
+        release_cycle = cycle;
+      end
+
+      // Sweep and ready
+      if (in_ready === 1'bx) fail("in_ready unknown");
+      if (!ready_seen) begin
+        if (sweep_busy) sweep_seen = 1'b1;
+        if (in_ready) begin
+          ready_seen   = 1'b1;
+          sweep_cycles = int'(cycle - release_cycle);
+          if (!sweep_seen) fail("sweep_busy never high after reset");
+          if (sweep_cycles < GroupEntries || longint'(sweep_cycles) > SweepLimit) begin
+            fail($sformatf(
+                 "in_ready rose %0d cycles after reset, sweep of %0d entries",
+                 sweep_cycles,
+                 GroupEntries
+                 ));
+          end
+        end else if (cycle - release_cycle > SweepLimit) begin
+          fail($sformatf("in_ready still low %0d cycles after reset", SweepLimit));
+        end
+      end else if (!in_ready) begin
+        fail($sformatf("cycle %0d: in_ready fell", cycle));
+      end
+      if (in_ready && sweep_busy) fail("in_ready high during the sweep");
+
+      // Swap flips now and fills the new shadow once the window has passed
+      if (cycle == swap_flip) active_copy ^= 1;
+      if (cycle == swap_flip + 1) begin
+        for (int kind = 0; kind < 3; kind++) begin
+          model_table[active_copy^1][kind] = model_table[active_copy][kind];
+          port_known[active_copy^1][kind]  = port_known[active_copy][kind];
+        end
+      end
+
+      // Ingress and credit return
+      if (in_valid && in_ready) begin
+        take_flit(in_flit, present_ok);
+        link_occ[in_flit.vc]++;
+      end
+      if (crd.valid === 1'bx) fail("crd_o unknown");
+      if (crd.valid) begin
+        if (link_occ[crd.vc] <= 0)
+          fail($sformatf("cycle %0d: credit on VC %0d with no flit outstanding", cycle, crd.vc));
+        link_occ[crd.vc]--;
+      end
+
+      // Row bus
+      if (row_valid === 1'bx) fail("row_valid unknown");
+      if (row_valid) take_row_flit(row_flit);
+      for (int c = 0; c < T; c++) if (row_crd[c].valid) row_occ[c][row_crd[c].vc]--;
+
+      // Events and table reads
+      count_events();
+      if (tbl_rd_rsp.valid) begin
+        if (op_state != OpReading) fail("table read response without a request");
+        if (tbl_rd_rsp.entry.valid != read_expect.valid ||
+            (read_port_known && tbl_rd_rsp.entry.port != read_expect.port)) begin
+          fail($sformatf(
+               "table read: valid %0b port %0d, expected valid %0b port %0d%s",
+               tbl_rd_rsp.entry.valid,
+               tbl_rd_rsp.entry.port,
+               read_expect.valid,
+               read_expect.port,
+               read_port_known ? "" : " (any)"
+               ));
+        end
+        op_state = OpIdle;
+      end
+
+      drive_row_credits();
+      drive_table_ops();
+      drive_ingress();
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Sequencing helpers
+  // --------------------------------------------------------------------------
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_ready();
+    while (!ready_seen || in_reset) @(posedge clk);
+  endtask
+
+  task automatic apply_reset(int hold);
+    @(negedge clk);
+    rst_n = 1'b0;
+    #1;
+    if (in_ready !== 1'b0) fail("in_ready not low at once in reset");
+    repeat (hold) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic wait_ops();
+    @(posedge clk);
+    while (op_q.size() > 0 || op_state != OpIdle || copy_busy) @(posedge clk);
+  endtask
+
+  task automatic wait_sent();
+    @(posedge clk);
+    while (script_q.size() > 0 || in_valid) @(posedge clk);
+  endtask
+
+  function automatic bit quiet();
+    for (int v = 0; v < NumVcs; v++) begin
+      if (expect_q[v].size() > 0 || link_occ[v] != 0 || random_pending[v].size() > 0) return 1'b0;
+    end
+    for (int c = 0; c < T; c++) begin
+      if (row_pending[c].size() > 0) return 1'b0;
+      for (int v = 0; v < NumVcs; v++) if (row_occ[c][v] != 0) return 1'b0;
+    end
+    return script_q.size() == 0 && !in_valid && (!random_on || random_packets == 0);
+  endfunction
+
+  task automatic drain();
+    longint start;
+    for (int c = 0; c < T; c++) row_hold[c] = 1'b0;
+    start = cycle;
+    while (!quiet()) begin
+      @(posedge clk);
+      if (cycle - start > DrainLimit) begin
+        for (int v = 0; v < NumVcs; v++) begin
+          $display("VC %0d: %0d flits expected, %0d link credits out", v, expect_q[v].size(),
+                   link_occ[v]);
+          if (expect_q[v].size() > 0) begin
+            $display("  next: packet %0d flit %0d port %0d", expect_q[v][0].pkt,
+                     expect_q[v][0].index, expect_q[v][0].port);
+          end
+        end
+        fail("drain: flits or credits still outstanding");
+      end
+    end
+    wait_cycles(40);
+    if (!quiet()) fail("drain: traffic after the port was quiet");
+    random_on = 1'b0;
+  endtask
+
+  task automatic queue_op(op_e op, table_e kind = TableGroup, int index = 0, entry_t entry = '0,
+                          bit active = 1'b0);
+    op_t item;
+    item.op     = op;
+    item.kind   = kind;
+    item.index  = index;
+    item.entry  = entry;
+    item.active = active;
+    op_q.push_back(item);
+  endtask
+
+  function automatic entry_t make_entry(bit valid, int port);
+    entry_t entry;
+    entry.valid    = valid;
+    entry.reserved = 1'b0;
+    entry.port     = PortWidth'(port);
+    return entry;
+  endfunction
+
+  function automatic int random_usable_port();
+    int port;
+    do port = rand_below(int'(P)); while (!usable(port));
+    return port;
+  endfunction
+
+  // Roles by tile row: local, global, endpoint, then mixed
+  task automatic setup_config(bit unused_port);
+    own_group  = rand_below(int'(G));
+    own_router = rand_below(int'(R));
+    for (int p = 0; p < P; p++) begin
+      case (p / int'(T))
+        0:       port_role[p] = RoleLocal;
+        1:       port_role[p] = RoleGlobal;
+        2:       port_role[p] = RoleEndpoint;
+        default: port_role[p] = role_e'(rand_range(1, 3));
+      endcase
+    end
+    port_role[Port] = RoleLocal;
+    if (unused_port) port_role[UnusedPort] = RoleUnused;
+    wait_cycles(4);
+  endtask
+
+  function automatic entry_t fixed_group_entry(int index);
+    if (index < InvalidIndex) return make_entry(1'b1, ProbeIndex + index);
+    if (index == InvalidIndex) return make_entry(1'b0, random_usable_port());
+    if (index == GlobalIndex) return make_entry(1'b1, int'(T));
+    return make_entry(1'b1, random_usable_port());
+  endfunction
+
+  function automatic entry_t fixed_router_entry(int index);
+    if (R > 1 && P < 64 && index == (own_router + 1) % int'(R)) return make_entry(1'b1, int'(P));
+    return make_entry(1'b1, random_usable_port());
+  endfunction
+
+  function automatic entry_t fixed_endpoint_entry(int index);
+    if (index == 0) return make_entry(1'b1, UnusedPort);
+    return make_entry(1'b1, random_usable_port());
+  endfunction
+
+  // Write every entry into the shadow, swap, and let the copy make both equal
+  task automatic fill_tables();
+    for (int i = 0; i < GroupEntries; i++) queue_op(OpWrite, TableGroup, i, fixed_group_entry(i));
+    for (int i = 0; i < R; i++) queue_op(OpWrite, TableRouter, i, fixed_router_entry(i));
+    for (int i = 0; i < E; i++) queue_op(OpWrite, TableEndpoint, i, fixed_endpoint_entry(i));
+    queue_op(OpSwap);
+    wait_ops();
+  endtask
+
+  task automatic start_random(int packets, int rate, int len_min, int len_max);
+    random_packets     = packets;
+    random_rate        = rate;
+    random_len_min     = len_min;
+    random_len_max     = len_max;
+    random_cap         = 0;
+    random_both        = 1'b0;
+    random_vc_mask     = '1;
+    random_column_mask = '1;
+    random_on          = 1'b1;
+  endtask
+
+  task automatic wait_random_done();
+    @(posedge clk);
+    while (random_packets > 0) @(posedge clk);
+  endtask
+
+  // Exactly RowDepth flits leave for a column whose credits are held
+  task automatic probe_row_credits();
+    int start;
+    for (int c = 0; c < T; c++) begin
+      row_hold[c] = 1'b1;
+      start       = column_flits[c];
+      for (int v = 0; v < NumVcs; v++) queue_packet(v, probe_head(c, v), 3);
+      wait_sent();
+      wait_cycles(60);
+      if (column_flits[c] - start != int'(RowDepth)) begin
+        fail($sformatf(
+             "%0d flits sent to column %0d against %0d held row credits",
+             column_flits[c] - start,
+             c,
+             RowDepth
+             ));
+      end
+      drain();
+    end
+  endtask
+
+  task automatic finish_test();
+    drain();
+    check_events();
+    probe_row_credits();
+    drain();
+    check_events();
+    if (ecc_bank_q.size() > 0) fail("injected single-bit error never reported");
+    for (int kind = 0; kind < EvCount; kind++) begin
+      $display("%-16s %0d seen, %0d expected", event_name(kind), events_seen[kind],
+               events_expected[kind]);
+    end
+    $display("flits in %0d, flits out %0d, sweep %0d cycles", flits_in, flits_out, sweep_cycles);
+    $display("PASS %s", test_name);
+    $finish;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Bank hooks
+  // --------------------------------------------------------------------------
+  function automatic word_t bank_peek(int bank, int address);
+    case (bank)
+      0:       return dut.g_bank[0].u_ram.peek(address);
+      1:       return dut.g_bank[1].u_ram.peek(address);
+      2:       return dut.g_bank[2].u_ram.peek(address);
+      default: return dut.g_bank[3].u_ram.peek(address);
+    endcase
+  endfunction
+
+  function automatic void bank_poke(int bank, int address, word_t value);
+    case (bank)
+      0:       dut.g_bank[0].u_ram.poke(address, value);
+      1:       dut.g_bank[1].u_ram.poke(address, value);
+      2:       dut.g_bank[2].u_ram.poke(address, value);
+      default: dut.g_bank[3].u_ram.poke(address, value);
+    endcase
+  endfunction
+
+  // Locate a flit by its payload bits, which carry a unique serial number
+  function automatic void find_word(data_t data, output int bank, output int address);
+    int    found;
+    word_t word;
+    found = 0;
+    bank    = 0;
+    address = 0;
+    for (int b = 0; b < NumBanks; b++) begin
+      if (!bank_awake[b]) continue;
+      for (int a = 0; a < BankDepth; a++) begin
+        word = bank_peek(b, a);
+        if (word[DataW-1:HdrWidth] == data[DataW-1:HdrWidth]) begin
+          found++;
+          bank    = b;
+          address = a;
+        end
+      end
+    end
+    if (found != 1) fail($sformatf("flit %h found %0d times in the banks", data, found));
+  endfunction
+
+  function automatic void flip_bits(data_t data, int first, int second);
+    int    bank;
+    int    address;
+    word_t word;
+    find_word(data, bank, address);
+    word = bank_peek(bank, address);
+    word[first] = !word[first];
+    if (second >= 0) word[second] = !word[second];
+    bank_poke(bank, address, word);
+    if (second < 0) begin
+      ecc_bank_q.push_back(bank);
+      ecc_addr_q.push_back(address);
+      events_expected[EvCorrected]++;
+    end else begin
+      events_expected[EvUncorrected]++;
+    end
+    $display("cycle %0d: flipped bit %0d%s of bank %0d address %0d", cycle, first,
+             second >= 0 ? $sformatf(" and %0d", second) : "", bank, address);
+  endfunction
+
+  // A double-bit error turns the flit into a poisoned tail and cuts the packet
+  function automatic void expect_cut(int vc, data_t data);
+    int index;
+    int pkt;
+    index = -1;
+    foreach (expect_q[vc][i]) begin
+      if (expect_q[vc][i].data[DataW-1:HdrWidth] == data[DataW-1:HdrWidth]) index = i;
+    end
+    if (index < 0) fail("testbench: corrupted flit not in the expectation");
+    pkt                            = expect_q[vc][index].pkt;
+    expect_q[vc][index].tail       = 1'b1;
+    expect_q[vc][index].poison     = 1'b1;
+    expect_q[vc][index].poison_any = 1'b0;
+    if (expect_q[vc][index].head) expect_q[vc][index].data = rebuild_head(expect_q[vc][index].data);
+    else expect_q[vc][index].data_any = 1'b1;
+    while (index + 1 < expect_q[vc].size() && expect_q[vc][index+1].pkt == pkt) begin
+      expect_q[vc].delete(index + 1);
+    end
+    if (vc_state[vc].open && vc_state[vc].pkt == pkt) vc_state[vc].discard = 1'b1;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Tests
+  // --------------------------------------------------------------------------
+  task automatic test_latency();
+    int worst;
+    int vc;
+    worst = 0;
+    for (int i = 0; i < 16; i++) begin
+      vc                 = i % NumVcs;
+      random_column_mask = '1;
+      random_both        = 1'b0;
+      queue_packet(vc, deliverable_head(vc), 1 + i % 3);
+      drain();
+      $display("MEASURE in_port_latency vc %0d: %0d cycles", vc, last_latency);
+      if (last_latency > worst) worst = last_latency;
+      if (last_latency > LatencyLimit)
+        fail($sformatf("header latency %0d cycles, limit %0d", last_latency, LatencyLimit));
+    end
+    if (worst != ClaimedLatency)
+      $display("note: worst header latency %0d cycles, pipeline budget %0d", worst, ClaimedLatency);
+  endtask
+
+  task automatic vary_backpressure(int rounds, int hold_pct);
+    for (int round = 0; round < rounds && random_packets > 0; round++) begin
+      for (int c = 0; c < T; c++) row_hold[c] = chance(hold_pct);
+      row_delay_min = rand_range(1, 4);
+      row_delay_max = row_delay_min + rand_range(0, 40);
+      wait_cycles(rand_range(50, 300));
+    end
+    for (int c = 0; c < T; c++) row_hold[c] = 1'b0;
+  endtask
+
+  task automatic test_random();
+    int rate;
+    rate = (seed % 3 == 0) ? 100 : 60;
+    start_random(1500, rate, 1, 9);
+    vary_backpressure(1000, (seed % 3 == 2) ? 60 : 25);
+    wait_random_done();
+  endtask
+
+  // Error cases, each followed by a good packet on the same VC
+  task automatic good_packet(int vc);
+    queue_packet(vc, probe_head(rand_below(int'(T)), vc), 2);
+  endtask
+
+  task automatic with_role(role_e role, int vc_bad, int vc_good);
+    drain();
+    port_role[Port] = role;
+    wait_cycles(4);
+    if (vc_bad >= 0) queue_packet(vc_bad, probe_head(0, vc_bad), 3);
+    if (vc_good >= 0) queue_packet(vc_good, probe_head(1 % int'(T), vc_good), 2);
+    drain();
+  endtask
+
+  task automatic test_errors();
+    flit_t first[$];
+    flit_t second[$];
+    int    router;
+
+    row_delay_min = 1;
+    row_delay_max = 6;
+
+    // Malformed headers
+    if (G < (1 << GroupWidth)) begin
+      queue_packet(0, head_data(
+                   rand_range(int'(G), (1 << GroupWidth) - 1), 0, 0, 1'b0, 1'b0, 1'b0, 0), 3);
+      good_packet(0);
+    end
+    if (R < (1 << RouterWidth)) begin
+      queue_packet(
+          1, head_data(
+          other_group(), rand_range(int'(R), (1 << RouterWidth) - 1), 0, 1'b0, 1'b0, 1'b0, 0), 3);
+      good_packet(1);
+    end
+    if (E < (1 << EndpointWidth)) begin
+      queue_packet(
+          2, head_data(
+          other_group(), 0, rand_range(int'(E), (1 << EndpointWidth) - 1), 1'b0, 1'b0, 1'b0, 0), 3);
+      good_packet(2);
+    end
+    begin
+      data_t data;
+      data = probe_head(0, 1);
+      data[HdrClassBit] = 1'b1;
+      queue_packet(1, data, 2);
+      good_packet(1);
+      data = probe_head(1 % int'(T), 6);
+      data[HdrClassBit] = 1'b0;
+      queue_packet(6, data, 4);
+      good_packet(6);
+    end
+    drain();
+
+    // Levels allowed by the role of the port
+    with_role(RoleEndpoint, 1, 0);
+    with_role(RoleEndpoint, 7, 4);
+    with_role(RoleGlobal, 4, 6);
+    with_role(RoleGlobal, 0, 1);
+    with_role(RoleUnused, 0, -1);
+    with_role(RoleUnused, 5, -1);
+    with_role(RoleLocal, -1, 3);
+
+    // Head on an open VC, whose flits extend the open packet
+    build_packet(2, probe_head(0, 2), 3, first);
+    build_packet(2, probe_head(1 % int'(T), 2), 3, second);
+    queue_flit(first[0]);
+    queue_flit(first[1]);
+    foreach (second[i]) queue_flit(second[i]);
+    good_packet(2);
+
+    // Body and tail without a head
+    build_packet(3, probe_head(0, 3), 3, first);
+    queue_flit(first[1]);
+    queue_flit(first[2]);
+    good_packet(3);
+    drain();
+
+    // Longer than nine flits
+    queue_packet(5, probe_head(0, 5), 12);
+    good_packet(5);
+    queue_packet(5, probe_head(1 % int'(T), 5), 10);
+    queue_packet(5, probe_head(0, 5), 9);
+    good_packet(5);
+    drain();
+
+    // Route misses from an invalid entry, a port outside the router and an unused port
+    queue_packet(0, head_data((own_group + 1 + InvalidIndex) % int'(G), 0, 0, 1'b0, 1'b0, 1'b0, 0),
+                 4);
+    good_packet(0);
+    if (R > 1 && P < 64) begin
+      router = (own_router + 1) % int'(R);
+      queue_packet(1, head_data(own_group, router, 0, 1'b0, 1'b0, 1'b0, 0), 3);
+      good_packet(1);
+    end
+    queue_packet(5, head_data(own_group, own_router, 0, 1'b1, 1'b0, 1'b0, 0), 2);
+    good_packet(5);
+    drain();
+
+    // Level error toward a global port, and the highest level that passes
+    queue_packet(3, head_data((own_group + 1 + GlobalIndex) % int'(G), 0, 0, 1'b0, 1'b0, 1'b0, 0),
+                 3);
+    good_packet(3);
+    queue_packet(2, head_data((own_group + 1 + GlobalIndex) % int'(G), 0, 0, 1'b0, 1'b0, 1'b0, 0),
+                 3);
+    queue_packet(7, head_data((own_group + 1 + GlobalIndex) % int'(G), 1, 1, 1'b1, 1'b1, 1'b0, 0),
+                 1);
+    good_packet(7);
+    drain();
+
+    // Intermediate group equal to the own group clears nonmin, another one routes
+    queue_packet(0, head_data(own_group, own_router, 1, 1'b0, 1'b0, 1'b1, own_group), 2);
+    queue_packet(0, head_data(
+                 own_group, own_router, 1, 1'b0, 1'b0, 1'b1, (own_group + 1 + ProbeIndex) % int'(G)
+                 ), 2);
+    queue_packet(4, head_data(
+                 (own_group + 1 + InvalidIndex) % int'(G),
+                 0,
+                 0,
+                 1'b1,
+                 1'b0,
+                 1'b1,
+                 (own_group + 1 + ProbeIndex + 1) % int'(G)
+                 ), 3);
+    drain();
+  endtask
+
+  // Fill the buffer on one VC toward a held column until the credit rule stops it
+  task automatic fill_to_full(int column, int vc, bit leave_open, output flit_t open_flits[$]);
+    int occupancy[NumVcs];
+    int room;
+    int length;
+    row_hold[column] = 1'b1;
+    queue_packet(vc, probe_head(column, vc), MaxPacketFlits);
+    wait_sent();
+    wait_cycles(60);
+    occupancy = link_occ;
+    room      = 0;
+    while (credit_ok(
+        occupancy, int'(InDepth), vc
+    )) begin
+      occupancy[vc]++;
+      room++;
+    end
+    if (leave_open) room -= 2;
+    while (room > 0) begin
+      length = (room > int'(MaxPacketFlits)) ? int'(MaxPacketFlits) : room;
+      queue_packet(vc, probe_head(column, vc), length);
+      room -= length;
+    end
+    if (leave_open) begin
+      build_packet(vc, probe_head(column, vc), 6, open_flits);
+      queue_flit(open_flits[0]);
+      queue_flit(open_flits[1]);
+    end
+    wait_sent();
+    wait_cycles(30);
+    if (credit_ok(link_occ, int'(InDepth), vc)) fail("testbench: buffer not full after filling");
+  endtask
+
+  task automatic test_nocredit();
+    flit_t packet[$];
+    flit_t unused[$];
+    int    column;
+    int    vc;
+    int    other;
+
+    column        = rand_below(int'(T));
+    vc            = rand_below(NumVcs);
+    other         = (vc + 1) % NumVcs;
+    row_delay_min = 1;
+    row_delay_max = 8;
+
+    // Head without a credit, while an empty VC keeps its own entry
+    fill_to_full(column, vc, 1'b0, unused);
+    queue_packet(other, probe_head(column, other), 1);
+    build_packet(vc, probe_head(column, vc), 3, packet);
+    queue_flit(packet[0], 1'b1);
+    wait_sent();
+    wait_cycles(20);
+    drain();
+    queue_flit(packet[1]);
+    queue_flit(packet[2]);
+    good_packet(vc);
+    drain();
+
+    // Body without a credit, delivered one flit short with a poisoned tail
+    fill_to_full(column, vc, 1'b1, packet);
+    queue_flit(packet[2], 1'b1);
+    wait_sent();
+    wait_cycles(20);
+    drain();
+    queue_flit(packet[3]);
+    queue_flit(packet[4]);
+    queue_flit(packet[5]);
+    good_packet(vc);
+    drain();
+
+    // Tail without a credit, packet open until a later tail
+    fill_to_full(column, vc, 1'b1, packet);
+    packet[2].tail = 1'b1;
+    queue_flit(packet[2], 1'b1);
+    wait_sent();
+    wait_cycles(20);
+    drain();
+    queue_flit(make_flit(vc, 1'b0, 1'b1, random_data()));
+    good_packet(vc);
+    drain();
+  endtask
+
+  task automatic test_onebank();
+    start_random(600, 100, 2, 9);
+    random_cap    = (BankDepth > 32) ? int'(BankDepth) - 16 : int'(BankDepth) - 2;
+    row_delay_min = 1;
+    row_delay_max = 3;
+    wait_random_done();
+  endtask
+
+  task automatic test_edge();
+    int shared;
+    for (int c = 0; c < T; c++) row_hold[c] = 1'b1;
+    start_random(500, 100, 2, 9);
+    row_delay_min = 10;
+    row_delay_max = 60;
+    do begin
+      @(posedge clk);
+      shared = 0;
+      for (int v = 0; v < NumVcs; v++) if (link_occ[v] > 1) shared += link_occ[v] - 1;
+    end while (shared < int'(InDepth) - int'(NumVcs) - 1);
+    $display("cycle %0d: one shared entry left, %0d flits stored", cycle, link_total());
+    for (int c = 0; c < T; c++) row_hold[c] = 1'b0;
+    wait_random_done();
+  endtask
+
+  // Hold a packet behind a blocked column, corrupt one of its words, release
+  task automatic ecc_case(string name, int length, int target, int first_bit, int second_bit,
+                          bit follow, bit open_end, bit nonmin_head);
+    flit_t packet[$];
+    int    column;
+    int    vc;
+    data_t head;
+
+    column           = rand_below(int'(T));
+    vc               = rand_below(NumVcs);
+    row_hold[column] = 1'b1;
+    $display("cycle %0d: %s on VC %0d toward column %0d", cycle, name, vc, column);
+
+    queue_packet(vc, probe_head(column, vc), MaxPacketFlits);
+    queue_packet(vc, probe_head(column, vc), 1);
+    head = probe_head(column, vc);
+    if (nonmin_head) begin
+      head[HdrNonminBit] = 1'b1;
+      head[HdrInterLsb+:GroupWidth] = GroupWidth'(own_group);
+    end
+    build_packet(vc, head, length, packet);
+    for (int i = 0; i < (open_end ? target + 1 : length); i++) queue_flit(packet[i]);
+    if (follow && !open_end) queue_packet(vc, probe_head(column, vc), 3);
+    wait_sent();
+    wait_cycles(30);
+
+    flip_bits(packet[target].data, first_bit, second_bit);
+    if (second_bit >= 0) expect_cut(vc, packet[target].data);
+    row_hold[column] = 1'b0;
+
+    if (open_end) begin
+      while (expect_q[vc].size() > 0) @(posedge clk);
+      for (int i = target + 1; i < length; i++) queue_flit(packet[i]);
+      queue_packet(vc, probe_head(column, vc), 3);
+    end
+    drain();
+  endtask
+
+  task automatic test_ecc();
+    int payload;
+    payload = HdrWidth + 3;
+    ecc_case("single-bit error in a body flit", 4, 1, payload, -1, 1'b0, 1'b0, 1'b0);
+    ecc_case("single-bit error in a header field", 4, 0, HdrRouterLsb, -1, 1'b0, 1'b0, 1'b0);
+    ecc_case("single-bit error in the poison bit", 4, 3, DataW, -1, 1'b0, 1'b0, 1'b0);
+    ecc_case("single-bit error in a check bit", 4, 2, WordW - 1, -1, 1'b0, 1'b0, 1'b0);
+    ecc_case("double-bit error in a header", 4, 0, HdrRouterLsb, HdrGroupLsb + 1, 1'b1, 1'b0, 1'b0);
+    ecc_case("double-bit error in a rewritten header", 3, 0, payload, HdrGroupLsb, 1'b1, 1'b0,
+             1'b1);
+    ecc_case("double-bit error in a one-flit packet", 1, 0, payload, payload + 2, 1'b1, 1'b0, 1'b0);
+    ecc_case("double-bit error in a middle flit", 5, 2, payload, payload + 5, 1'b1, 1'b0, 1'b0);
+    ecc_case("double-bit error in a last flit", 4, 3, payload, DataW - 1, 1'b1, 1'b0, 1'b0);
+    ecc_case("double-bit error before the rest arrives", 6, 2, payload + 1, DataW, 1'b0, 1'b1,
+             1'b0);
+  endtask
+
+  // One flow across a swap, then table traffic while packets flow
+  task automatic test_swap();
+    int     index;
+    int     old_port;
+    int     new_port;
+    int     moved_before;
+    entry_t entry;
+    int     kind;
+
+    do
+      index = rand_below(int'(R));
+    while (index == own_router || index == (own_router + 1) % int'(R));
+    old_port = int'(model_table[active_copy][TableRouter][index].port);
+    do
+      new_port = rand_below(int'(P));
+    while (new_port == old_port || port_role[new_port] != RoleLocal);
+    queue_op(OpWrite, TableRouter, index, make_entry(1'b1, new_port));
+    wait_ops();
+    queue_op(OpRead, TableRouter, index, '0, 1'b0);
+    queue_op(OpRead, TableRouter, index, '0, 1'b1);
+    wait_ops();
+
+    row_delay_min = 1;
+    row_delay_max = 4;
+    moved_before  = port_flits[new_port];
+    for (int i = 0; i < 40; i++)
+      queue_packet(0, head_data(own_group, index, 0, 1'b0, 1'b0, 1'b0, 0), 3);
+    wait_cycles(50);
+    queue_op(OpSwap);
+    wait_sent();
+    drain();
+    if (port_flits[new_port] == moved_before || port_flits[old_port] == 0)
+      fail("flow did not move to the new route");
+    wait_ops();
+    queue_op(OpRead, TableRouter, index, '0, 1'b1);
+    queue_op(OpRead, TableRouter, index, '0, 1'b0);
+    wait_ops();
+
+    // Writes, swaps and reads of both copies during traffic
+    start_random(1200, 60, 1, 9);
+    random_both = 1'b1;
+    while (random_packets > 0) begin
+      kind = rand_below(100);
+      if (kind < 50) begin
+        case (rand_below(
+            3
+        ))
+          0: begin
+            if (FreeIndex < GroupEntries) begin
+              queue_op(OpWrite, TableGroup, rand_range(FreeIndex, GroupEntries - 1), make_entry(
+                       chance(90), random_usable_port()));
+            end
+          end
+          1: begin
+            index = rand_below(int'(R));
+            if (!(R > 1 && P < 64 && index == (own_router + 1) % int'(R))) begin
+              queue_op(OpWrite, TableRouter, index, make_entry(chance(90), random_usable_port()));
+            end
+          end
+          default: begin
+            index = rand_range(1, int'(E) - 1);
+            queue_op(OpWrite, TableEndpoint, index, make_entry(chance(90), random_usable_port()));
+          end
+        endcase
+      end else if (kind < 60) begin
+        queue_op(OpSwap);
+      end else begin
+        entry = '0;
+        case (rand_below(
+            3
+        ))
+          0:       queue_op(OpRead, TableGroup, rand_below(GroupEntries), entry, chance(50));
+          1:       queue_op(OpRead, TableRouter, rand_below(int'(R)), entry, chance(50));
+          default: queue_op(OpRead, TableEndpoint, rand_below(int'(E)), entry, chance(50));
+        endcase
+      end
+      wait_ops();
+      wait_cycles(rand_range(1, 30));
+    end
+    drain();
+
+    // Every router and endpoint entry of both copies, and a sample of groups
+    for (int active = 0; active < 2; active++) begin
+      for (int i = 0; i < R; i++) queue_op(OpRead, TableRouter, i, '0, active[0]);
+      for (int i = 0; i < E; i++) queue_op(OpRead, TableEndpoint, i, '0, active[0]);
+      for (int i = 0; i < 32; i++)
+      queue_op(OpRead, TableGroup, rand_below(GroupEntries), '0, active[0]);
+    end
+    wait_ops();
+  endtask
+
+  // Reset with a flit waiting, taken when in_ready rises, then every entry reads invalid
+  task automatic test_sweep();
+    start_random(100, 60, 1, 9);
+    wait_random_done();
+    drain();
+    apply_reset(3);
+    queue_packet(0, probe_head(0, 0), 1);
+    wait_ready();
+    for (int active = 0; active < 2; active++) begin
+      for (int i = 0; i < GroupEntries; i++) queue_op(OpRead, TableGroup, i, '0, active[0]);
+      for (int i = 0; i < R; i++) queue_op(OpRead, TableRouter, i, '0, active[0]);
+      for (int i = 0; i < E; i++) queue_op(OpRead, TableEndpoint, i, '0, active[0]);
+    end
+    wait_ops();
+    drain();
+    if (events_seen[EvRouteMiss] != 1) fail("flit waiting through the sweep was not taken once");
+    fill_tables();
+    start_random(200, 60, 1, 9);
+    wait_random_done();
+  endtask
+
+  task automatic test_reset();
+    start_random(100000, 80, 1, 9);
+    row_delay_min = 1;
+    row_delay_max = 20;
+    wait_cycles(rand_range(1500, 2500));
+    @(posedge clk);
+    #3;
+    rst_n = 1'b0;
+    #1;
+    if (in_ready !== 1'b0) fail("in_ready not low at once in reset");
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    wait_ready();
+    fill_tables();
+    start_random(800, 80, 1, 9);
+    wait_random_done();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Main
+  // --------------------------------------------------------------------------
+  initial begin
+    // Give the asynchronous reset a real falling edge, because flops start from
+    // random values and would otherwise reset only at the first clock edge.
+    rst_n = 1'b1;
+    #1;
+    rst_n = 1'b0;
+
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("max_cycles=%d", cycle_limit)) cycle_limit = 400000;
+    rng_state = seed * 32'h9E37_79B9 + 32'h1234_5678;
+    if (rng_state == 0) rng_state = 1;
+
+    cycle              = 0;
+    next_packet        = 0;
+    serial             = 0;
+    flits_in           = 0;
+    flits_out          = 0;
+    last_latency       = 0;
+    sweep_cycles       = 0;
+    ready_seen         = 1'b0;
+    sweep_seen         = 1'b0;
+    in_reset           = 1'b1;
+    random_column_mask = '1;
+    random_vc_mask     = '1;
+    random_both        = 1'b0;
+    random_cap         = 0;
+    random_rate        = 0;
+    random_len_min     = 1;
+    random_len_max     = 1;
+    release_cycle      = 0;
+    row_delay_min      = 1;
+    row_delay_max      = 12;
+    random_packets     = 0;
+    own_group          = 0;
+    own_router         = 0;
+    for (int p = 0; p < P; p++) begin
+      port_role[p]  = RoleLocal;
+      port_flits[p] = 0;
+    end
+    clear_state();
+
+    in_valid   = 1'b0;
+    in_flit    = '0;
+    tbl_wr     = '0;
+    tbl_swap   = 1'b0;
+    tbl_rd_req = '0;
+    for (int c = 0; c < T; c++) row_crd[c] = '0;
+    bank_awake = (test_name == "onebank") ? NumBanks'(1) : '1;
+
+    setup_config(test_name == "errors");
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    wait_ready();
+    fill_tables();
+
+    case (test_name)
+      "latency":  test_latency();
+      "random":   test_random();
+      "errors":   test_errors();
+      "nocredit": test_nocredit();
+      "onebank":  test_onebank();
+      "edge":     test_edge();
+      "ecc":      test_ecc();
+      "swap":     test_swap();
+      "sweep":    test_sweep();
+      "reset":    test_reset();
+      default:    fail($sformatf("unknown test %s", test_name));
+    endcase
+    finish_test();
+  end
+
+endmodule

@@ -1,0 +1,785 @@
+// ============================================================================
+// elh_in_port.sv : input port with SECDED buffer and scheduler
+// ============================================================================
+
+module elh_in_port #(
+    parameter  elh_pkg::cfg_t Cfg     = elh_pkg::CfgDefault,
+    parameter  type           flit_t  = elh_pkg::flit_default_t,
+    parameter  type           iflit_t = elh_pkg::iflit_default_t,
+    parameter  int unsigned   Port    = 0,
+    localparam int unsigned   P       = Cfg.num_ports,
+    localparam int unsigned   T       = Cfg.tiles_per_side
+) (
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         in_valid_i,
+    output logic                                         in_ready_o,
+    input  flit_t                                        in_flit_i,
+    output elh_pkg::crd_t                                crd_o,
+    input  elh_pkg::own_cfg_t                            own_i,
+    input  elh_pkg::port_cfg_t                           port_cfg_i  [P],
+    input  elh_pkg::tbl_wr_t                             tbl_wr_i,
+    input  logic                                         tbl_swap_i,
+    input  elh_pkg::tbl_rd_req_t                         tbl_rd_req_i,
+    output elh_pkg::tbl_rd_rsp_t                         tbl_rd_rsp_o,
+    output logic                                         copy_busy_o,
+    output logic                                         sweep_busy_o,
+    input  logic                 [elh_pkg::NumBanks-1:0] bank_awake_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Read only by the adaptive stage, which minimal routing does not have.
+    input  elh_pkg::status_t                             status_i    [P],
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                         row_valid_o,
+    output iflit_t                                       row_flit_o,
+    input  elh_pkg::crd_t                                row_crd_i   [T],
+    output elh_pkg::in_event_t                           event_o
+);
+
+  import elh_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Sizes and types
+  // --------------------------------------------------------------------------
+  localparam int unsigned DataW = $bits(flit_t) - VcWidth - 3;
+  localparam int unsigned BankDepth = Cfg.bank_depth;
+  localparam int unsigned BufDepth = in_buf_depth(Cfg.bank_depth);
+  localparam int unsigned BankW = $clog2(NumBanks);
+  localparam int unsigned AddrW = BankDepth > 1 ? $clog2(BankDepth) : 1;
+  localparam int unsigned WordW = DataW + 1 + secded_check_bits(DataW + 1);
+  localparam int unsigned ColW = T > 1 ? $clog2(T) : 1;
+  localparam int unsigned CountW = $clog2(BufDepth + 1);
+  localparam int unsigned EccAddrW = $bits(event_o.ecc_addr);
+
+  typedef struct packed {
+    logic [BankW-1:0] bank;
+    logic [AddrW-1:0] addr;
+  } ptr_t;
+
+  // Route result and the header fields needed to rebuild the header
+  typedef struct packed {
+    logic [PortWidth-1:0]     port;
+    logic [VcWidth-1:0]       vc;
+    logic [ColW-1:0]          col;
+    logic                     miss;
+    logic                     level_err;
+    logic                     nonmin;
+    logic [AgeWidth-1:0]      age;
+    logic [GroupWidth-1:0]    inter_group;
+    logic                     ordered;
+    logic [GroupWidth-1:0]    group;
+    logic [RouterWidth-1:0]   router;
+    logic [EndpointWidth-1:0] endpoint;
+  } route_t;
+
+  // Queue head as the scheduler sees it
+  typedef struct packed {
+    logic                first;
+    logic                last;
+    logic                miss;
+    logic                bad;
+    logic [ColW-1:0]     col;
+    logic [AgeWidth-1:0] age;
+  } front_t;
+
+  // --------------------------------------------------------------------------
+  // Ingress register
+  // --------------------------------------------------------------------------
+  logic                 ready_q;
+  logic                 accept;
+  logic                 ingress_valid_q;
+  flit_t                ingress_flit_q;
+  logic  [AgeWidth-1:0] age_q;
+
+  assign accept     = in_valid_i && ready_q;
+  assign in_ready_o = ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q         <= 1'b0;
+      ingress_valid_q <= 1'b0;
+      age_q           <= '0;
+    end else begin
+      ready_q         <= !sweep_busy_o;
+      ingress_valid_q <= accept;
+      age_q           <= age_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      ingress_flit_q <= in_flit_i;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Check, table index, encode, bank choice
+  // --------------------------------------------------------------------------
+  hdr_t                ingress_hdr;
+  logic [ VcWidth-1:0] ingress_vc;
+  logic [  NumVcs-1:0] link_ok;
+  logic                place_ok;
+  logic                store;
+  logic                drop;
+  logic                store_tail;
+  logic                store_poison;
+  logic                drop_malformed;
+  logic                drop_headless;
+  logic                drop_overlong;
+  logic                drop_no_credit;
+  logic [   BankW-1:0] alloc_bank;
+  logic [   AddrW-1:0] alloc_addr;
+  logic [   WordW-1:0] store_word;
+  logic [NumBanks-1:0] bank_usable;
+
+  assign ingress_hdr = hdr_t'(ingress_flit_q.data[HdrWidth-1:0]);
+  assign ingress_vc  = ingress_flit_q.vc;
+
+  elh_in_check #(
+      .Cfg(Cfg)
+  ) u_check (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .valid_i         (ingress_valid_q),
+      .vc_i            (ingress_vc),
+      .head_i          (ingress_flit_q.head),
+      .tail_i          (ingress_flit_q.tail),
+      .poison_i        (ingress_flit_q.poison),
+      .hdr_i           (ingress_hdr),
+      .role_i          (port_cfg_i[Port].role),
+      .credit_ok_i     (link_ok),
+      .place_ok_i      (place_ok),
+      .store_o         (store),
+      .drop_o          (drop),
+      .tail_o          (store_tail),
+      .poison_o        (store_poison),
+      .drop_malformed_o(drop_malformed),
+      .drop_headless_o (drop_headless),
+      .drop_overlong_o (drop_overlong),
+      .drop_no_credit_o(drop_no_credit)
+  );
+
+  elh_secded_enc #(
+      .DataWidth(DataW + 1)
+  ) u_encode (
+      .data_i({store_poison, ingress_flit_q.data}),
+      .code_o(store_word)
+  );
+
+  // Pop side of the queues, driven by the scheduler below
+  logic               pop;
+  logic [VcWidth-1:0] pop_vc;
+  ptr_t               pop_ptr;
+  logic               pop_read;
+
+  elh_in_free #(
+      .BankDepth(BankDepth)
+  ) u_free (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .usable_i    (bank_usable),
+      .alloc_i     (store),
+      .place_ok_o  (place_ok),
+      .alloc_bank_o(alloc_bank),
+      .alloc_addr_o(alloc_addr),
+      .free_i      (pop),
+      .free_bank_i (pop_ptr.bank),
+      .free_addr_i (pop_ptr.addr)
+  );
+
+  // Link credit mirror: stored flits until their entry is freed
+  logic [CountW-1:0] link_occupancy[NumVcs];
+  logic [CountW-1:0] link_total;
+
+  elh_credit_mirror #(
+      .Depth (BufDepth),
+      .NumVcs(NumVcs)
+  ) u_link_credit (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .take_i     (store),
+      .take_vc_i  (ingress_vc),
+      .free_i     (pop),
+      .free_vc_i  (pop_vc),
+      .ok_o       (link_ok),
+      .occupancy_o(link_occupancy),
+      .total_o    (link_total)
+  );
+
+  elh_in_credit #(
+      .Depth(BufDepth)
+  ) u_credit_return (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .drop_i   (drop),
+      .drop_vc_i(ingress_vc),
+      .free_i   (pop),
+      .free_vc_i(pop_vc),
+      .crd_o    (crd_o)
+  );
+
+  // --------------------------------------------------------------------------
+  // Route lookup
+  // --------------------------------------------------------------------------
+  logic                 route_valid;
+  logic [PortWidth-1:0] route_port;
+  logic [  VcWidth-1:0] route_vc;
+  logic                 route_miss;
+  logic                 route_level_err;
+  logic                 route_nonmin;
+
+  elh_route #(
+      .Cfg (Cfg),
+      .Port(Port)
+  ) u_route (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .own_i          (own_i),
+      .port_cfg_i     (port_cfg_i),
+      .tbl_wr_i       (tbl_wr_i),
+      .tbl_swap_i     (tbl_swap_i),
+      .tbl_rd_req_i   (tbl_rd_req_i),
+      .tbl_rd_rsp_o   (tbl_rd_rsp_o),
+      .copy_busy_o    (copy_busy_o),
+      .sweep_busy_o   (sweep_busy_o),
+      .lookup_valid_i (store && ingress_flit_q.head),
+      .lookup_hdr_i   (ingress_hdr),
+      .lookup_vc_i    (ingress_vc),
+      .min_valid_o    (route_valid),
+      .min_port_o     (route_port),
+      .min_vc_o       (route_vc),
+      .min_miss_o     (route_miss),
+      .min_level_err_o(route_level_err),
+      .min_nonmin_o   (route_nonmin)
+  );
+
+  // --------------------------------------------------------------------------
+  // Table read and buffer write stage
+  // --------------------------------------------------------------------------
+  logic                write_valid_q;
+  ptr_t                write_ptr_q;
+  logic [   WordW-1:0] write_word_q;
+  logic [ VcWidth-1:0] write_vc_q;
+  logic                write_head_q;
+  logic                write_tail_q;
+  logic [AgeWidth-1:0] write_age_q;
+  hdr_t                write_hdr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q <= 1'b0;
+    end else begin
+      write_valid_q <= store;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store) begin
+      write_ptr_q  <= '{bank: alloc_bank, addr: alloc_addr};
+      write_word_q <= store_word;
+      write_vc_q   <= ingress_vc;
+      write_head_q <= ingress_flit_q.head;
+      write_tail_q <= store_tail;
+      write_age_q  <= age_q;
+      write_hdr_q  <= ingress_hdr;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Candidate choice stage
+  // --------------------------------------------------------------------------
+  // Only the minimal candidate exists so far; the adaptive choice joins here.
+  logic                  link_valid_q;
+  ptr_t                  link_ptr_q;
+  logic   [ VcWidth-1:0] link_vc_q;
+  logic                  link_head_q;
+  logic                  link_tail_q;
+  logic   [AgeWidth-1:0] link_age_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Class and nonmin come from the route result, the reserved bit stays in the
+  // stored flit.
+  hdr_t                  link_hdr_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  route_t                chosen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_valid_q <= 1'b0;
+    end else begin
+      link_valid_q <= write_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_valid_q) begin
+      link_ptr_q  <= write_ptr_q;
+      link_vc_q   <= write_vc_q;
+      link_head_q <= write_head_q;
+      link_tail_q <= write_tail_q;
+      link_age_q  <= write_age_q;
+      link_hdr_q  <= write_hdr_q;
+    end
+  end
+
+  always_comb begin
+    chosen             = '0;
+    chosen.port        = route_port;
+    chosen.vc          = route_vc;
+    chosen.col         = route_port[ColW-1:0];
+    chosen.miss        = route_miss;
+    chosen.level_err   = route_level_err;
+    chosen.nonmin      = route_nonmin;
+    chosen.age         = link_age_q;
+    chosen.inter_group = link_hdr_q.inter_group;
+    chosen.ordered     = link_hdr_q.ordered;
+    chosen.group       = link_hdr_q.group;
+    chosen.router      = link_hdr_q.router;
+    chosen.endpoint    = link_hdr_q.endpoint;
+  end
+
+  // --------------------------------------------------------------------------
+  // Per-entry state beside the banks
+  // --------------------------------------------------------------------------
+  ptr_t                next_mem     [NumBanks] [BankDepth];
+  logic                head_mark_mem[NumBanks] [BankDepth];
+  logic                tail_mark_mem[NumBanks] [BankDepth];
+  route_t              route_mem    [NumBanks] [BankDepth];
+
+  // front_q holds what the scheduler needs of each queue head, so the wide
+  // per-entry arrays are read once per pop rather than once per VC.
+  ptr_t                head_q       [  NumVcs];
+  ptr_t                tail_q       [  NumVcs];
+  logic   [CountW-1:0] count_q      [  NumVcs];
+  front_t              front_q      [  NumVcs];
+
+  always_ff @(posedge clk) begin
+    if (link_valid_q) begin
+      head_mark_mem[link_ptr_q.bank][link_ptr_q.addr] <= link_head_q;
+      tail_mark_mem[link_ptr_q.bank][link_ptr_q.addr] <= link_tail_q;
+      if (count_q[link_vc_q] != '0) begin
+        next_mem[tail_q[link_vc_q].bank][tail_q[link_vc_q].addr] <= link_ptr_q;
+      end
+      if (link_head_q) begin
+        route_mem[link_ptr_q.bank][link_ptr_q.addr] <= chosen;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Queues per VC
+  // --------------------------------------------------------------------------
+  ptr_t   pop_next;
+  front_t next_front;
+  front_t link_front;
+
+  assign pop_next = next_mem[pop_ptr.bank][pop_ptr.addr];
+
+  always_comb begin
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the fields of the scheduler are taken from the entry.
+    route_t next_route;
+    /* verilator lint_on UNUSEDSIGNAL */
+    next_route       = route_mem[pop_next.bank][pop_next.addr];
+    next_front.first = head_mark_mem[pop_next.bank][pop_next.addr];
+    next_front.last  = tail_mark_mem[pop_next.bank][pop_next.addr];
+    next_front.miss  = next_route.miss;
+    next_front.bad   = next_route.miss || next_route.level_err;
+    next_front.col   = next_route.col;
+    next_front.age   = next_route.age;
+  end
+
+  always_comb begin
+    link_front.first = link_head_q;
+    link_front.last  = link_tail_q;
+    link_front.miss  = chosen.miss;
+    link_front.bad   = chosen.miss || chosen.level_err;
+    link_front.col   = chosen.col;
+    link_front.age   = link_age_q;
+  end
+
+  for (genvar v = 0; v < NumVcs; v++) begin : g_queue
+    logic append;
+    logic remove;
+
+    assign append = link_valid_q && link_vc_q == VcWidth'(v);
+    assign remove = pop && pop_vc == VcWidth'(v);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_q[v]  <= '0;
+        tail_q[v]  <= '0;
+        count_q[v] <= '0;
+        front_q[v] <= '0;
+      end else begin
+        count_q[v] <= count_q[v] + CountW'(append) - CountW'(remove);
+        if (append) begin
+          tail_q[v] <= link_ptr_q;
+        end
+        if (append && (count_q[v] == '0 || (count_q[v] == CountW'(1) && remove))) begin
+          head_q[v]  <= link_ptr_q;
+          front_q[v] <= link_front;
+        end else if (remove) begin
+          head_q[v]  <= pop_next;
+          front_q[v] <= next_front;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Read scheduling
+  // --------------------------------------------------------------------------
+  logic [  NumVcs-1:0] row_ok      [     T];
+  logic [  NumVcs-1:0] drop_q;
+  logic [    ColW-1:0] follow_col_q[NumVcs];
+  logic [AgeWidth-1:0] follow_age_q[NumVcs];
+
+  logic [  NumVcs-1:0] discard;
+  logic [    ColW-1:0] want_col    [NumVcs];
+  logic [AgeWidth-1:0] want_age    [NumVcs];
+  logic [  NumVcs-1:0] want;
+  logic [  NumVcs-1:0] grant;
+
+  for (genvar v = 0; v < NumVcs; v++) begin : g_head
+    logic occupied;
+    logic clash;
+
+    assign occupied    = count_q[v] != '0;
+    assign discard[v]  = front_q[v].first ? front_q[v].bad : drop_q[v];
+    assign want_col[v] = front_q[v].first ? front_q[v].col : follow_col_q[v];
+    assign want_age[v] = front_q[v].first ? front_q[v].age : follow_age_q[v];
+
+    // The bank written in this cycle was fixed a cycle ago, so the read goes
+    // elsewhere and never collides with the write.
+    assign clash       = write_valid_q && write_ptr_q.bank == head_q[v].bank;
+    assign want[v]     = occupied && (discard[v] || (!clash && row_ok[want_col[v]][v]));
+  end
+
+  elh_arb_age #(
+      .N   (NumVcs),
+      .AgeW(AgeWidth)
+  ) u_sched_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_i    (want),
+      .age_i    (want_age),
+      .advance_i(pop),
+      .gnt_o    (grant),
+      .gnt_idx_o(pop_vc)
+  );
+
+  front_t            pop_front;
+  logic              pop_first;
+  logic              pop_last;
+  logic   [ColW-1:0] pop_col;
+  logic              pop_discard;
+
+  assign pop         = |grant;
+  assign pop_ptr     = head_q[pop_vc];
+  assign pop_front   = front_q[pop_vc];
+  assign pop_first   = pop_front.first;
+  assign pop_last    = pop_front.last;
+  assign pop_col     = want_col[pop_vc];
+  assign pop_discard = discard[pop_vc];
+  assign pop_read    = pop && !pop_discard;
+
+  always_ff @(posedge clk) begin
+    if (pop_read && pop_first) begin
+      follow_col_q[pop_vc] <= pop_front.col;
+      follow_age_q[pop_vc] <= pop_front.age;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Banks
+  // --------------------------------------------------------------------------
+  logic [WordW-1:0] bank_rdata[NumBanks];
+  logic [NumBanks-1:0] bank_write;
+  logic [NumBanks-1:0] bank_read;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    logic awake;
+
+    assign bank_write[b]  = write_valid_q && write_ptr_q.bank == BankW'(b);
+    assign bank_read[b]   = pop_read && pop_ptr.bank == BankW'(b);
+    assign bank_usable[b] = bank_awake_i[b] && awake;
+
+    elh_ram_1p #(
+        .Depth(BankDepth),
+        .Width(WordW)
+    ) u_ram (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .shutdown_i(!bank_awake_i[b]),
+        .awake_o   (awake),
+        .req_i     (bank_write[b] || bank_read[b]),
+        .we_i      (bank_write[b]),
+        .addr_i    (bank_write[b] ? write_ptr_q.addr : pop_ptr.addr),
+        .wdata_i   (write_word_q),
+        .rdata_o   (bank_rdata[b])
+    );
+  end
+
+  // --------------------------------------------------------------------------
+  // SECDED check and header rewrite stage
+  // --------------------------------------------------------------------------
+  logic                 check_valid_q;
+  ptr_t                 check_ptr_q;
+  logic   [VcWidth-1:0] check_vc_q;
+  logic                 check_first_q;
+  logic                 check_last_q;
+  route_t               current_q     [NumVcs];
+  route_t               check_route;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid_q <= 1'b0;
+    end else begin
+      check_valid_q <= pop_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop_read) begin
+      check_ptr_q   <= pop_ptr;
+      check_vc_q    <= pop_vc;
+      check_first_q <= pop_first;
+      check_last_q  <= pop_last;
+    end
+  end
+
+  logic   [DataW:0] corrected;
+  logic             single_error;
+  logic             double_error;
+  logic             squash;
+  logic             deliver;
+  hdr_t             rebuilt;
+  iflit_t           row_flit;
+
+  elh_secded_dec #(
+      .DataWidth(DataW + 1)
+  ) u_decode (
+      .code_i(bank_rdata[check_ptr_q.bank]),
+      .data_o(corrected),
+      .sbe_o (single_error),
+      .dbe_o (double_error)
+  );
+
+  // A flit read right behind a failing one of the same packet is squashed.
+  assign squash  = check_valid_q && drop_q[check_vc_q] && !check_first_q;
+  assign deliver = check_valid_q && !squash;
+
+  always_comb begin
+    rebuilt             = '0;
+    rebuilt.inter_group = check_route.inter_group;
+    rebuilt.nonmin      = check_route.nonmin;
+    rebuilt.ordered     = check_route.ordered;
+    rebuilt.tclass      = check_route.vc[VcWidth-1];
+    rebuilt.group       = check_route.group;
+    rebuilt.router      = check_route.router;
+    rebuilt.endpoint    = check_route.endpoint;
+  end
+
+  always_comb begin
+    row_flit             = '0;
+    row_flit.age         = check_route.age;
+    row_flit.out_port    = check_route.port;
+    row_flit.in_vc       = check_vc_q;
+    row_flit.flit.vc     = check_route.vc;
+    row_flit.flit.head   = check_first_q;
+    row_flit.flit.tail   = check_last_q || double_error;
+    row_flit.flit.poison = corrected[DataW] || double_error;
+    row_flit.flit.data   = corrected[DataW-1:0];
+    if (check_first_q) begin
+      if (double_error) begin
+        row_flit.flit.data = DataW'(rebuilt);
+      end else begin
+        row_flit.flit.data[HdrNonminBit] = check_route.nonmin;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_valid_o <= 1'b0;
+    end else begin
+      row_valid_o <= deliver;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (deliver) begin
+      row_flit_o <= row_flit;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Packet discard state per VC
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_q <= '0;
+    end else begin
+      for (int unsigned v = 0; v < NumVcs; v++) begin
+        if (pop && pop_vc == VcWidth'(v) && (pop_first || (pop_discard && pop_last))) begin
+          drop_q[v] <= 1'b0;
+        end
+        if (squash && check_vc_q == VcWidth'(v) && check_last_q) begin
+          drop_q[v] <= 1'b0;
+        end
+        if (pop && pop_vc == VcWidth'(v) && pop_first && pop_discard && !pop_last) begin
+          drop_q[v] <= 1'b1;
+        end
+        if (deliver && double_error && !check_last_q && check_vc_q == VcWidth'(v)) begin
+          drop_q[v] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // The header entry is read here, a cycle after its pop. It cannot be
+  // reused before then, because a freed entry is written three cycles later.
+  assign check_route = check_first_q ? route_mem[check_ptr_q.bank][check_ptr_q.addr] :
+                                       current_q[check_vc_q];
+
+  always_ff @(posedge clk) begin
+    if (check_valid_q && check_first_q) begin
+      current_q[check_vc_q] <= check_route;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Row buffer credits
+  // --------------------------------------------------------------------------
+  elh_in_row_credit #(
+      .Cfg(Cfg)
+  ) u_row_credit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .take_i       (pop_read),
+      .take_col_i   (pop_col),
+      .take_vc_i    (pop_vc),
+      .restore_i    (squash),
+      .restore_col_i(check_route.col),
+      .restore_vc_i (check_vc_q),
+      .row_crd_i    (row_crd_i),
+      .ok_o         (row_ok)
+  );
+
+  // --------------------------------------------------------------------------
+  // Events
+  // --------------------------------------------------------------------------
+  in_event_t event_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_q <= '0;
+    end else begin
+      event_q.drop_malformed  <= drop_malformed;
+      event_q.drop_headless   <= drop_headless;
+      event_q.drop_overlong   <= drop_overlong;
+      event_q.drop_no_credit  <= drop_no_credit;
+      event_q.drop_route_miss <= pop && pop_discard && pop_first && pop_front.miss;
+      event_q.drop_level      <= pop && pop_discard && pop_first && !pop_front.miss;
+      event_q.ecc_corrected   <= deliver && single_error;
+      event_q.ecc_uncorrected <= deliver && double_error;
+      if (deliver && (single_error || double_error)) begin
+        event_q.ecc_bank <= check_ptr_q.bank;
+        event_q.ecc_addr <= EccAddrW'(check_ptr_q.addr);
+      end
+    end
+  end
+
+  assign event_o = event_q;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The reset also disables the checks, which is not a synchronous use.
+  /* verilator lint_off SYNCASYNCNET */
+  initial begin
+    assert (T >= 2 && (T & (T - 1)) == 0)
+    else $fatal(1, "elh_in_port: tiles per side must be a power of two");
+    assert (AddrW <= EccAddrW)
+    else $fatal(1, "elh_in_port: bank address wider than the event field");
+    assert (Port < P)
+    else $fatal(1, "elh_in_port: port index out of range");
+  end
+
+  logic [31:0] listed;
+  logic [31:0] in_flight [NumVcs];
+  logic        out_open_q[NumVcs];
+
+  always_comb begin
+    listed = '0;
+    for (int unsigned v = 0; v < NumVcs; v++) begin
+      listed += 32'(count_q[v]);
+      in_flight[v] = 32'(count_q[v]) + 32'(write_valid_q && write_vc_q == VcWidth'(v)) +
+                     32'(link_valid_q && link_vc_q == VcWidth'(v));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned v = 0; v < NumVcs; v++) begin
+        out_open_q[v] <= 1'b0;
+      end
+    end else if (row_valid_o) begin
+      out_open_q[row_flit_o.in_vc] <= !row_flit_o.flit.tail;
+    end
+  end
+
+  a_ready_swept :
+  assert property (@(posedge clk) disable iff (!rst_n) in_ready_o |-> !sweep_busy_o);
+  a_bank_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) (bank_write & bank_read) == '0);
+  a_arrival_placed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_valid_q && link_ok[ingress_vc] && (store || drop_no_credit) |-> place_ok);
+  a_route_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      route_valid == (link_valid_q && link_head_q));
+  a_list_total :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      listed + 32'(write_valid_q) + 32'(link_valid_q) == 32'(link_total));
+  a_pop_listed :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> count_q[pop_vc] != '0);
+  a_read_awake :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_read |-> bank_usable[pop_ptr.bank]);
+  a_write_awake :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid_q |-> bank_usable[write_ptr_q.bank]);
+  a_row_framing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_valid_o |-> row_flit_o.flit.head == !out_open_q[row_flit_o.in_vc]);
+  a_row_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_valid_o |-> row_flit_o.flit.vc[VcWidth-1] == row_flit_o.in_vc[VcWidth-1] &&
+                      row_flit_o.flit.vc[LevelWidth-1:0] >= row_flit_o.in_vc[LevelWidth-1:0]);
+  a_pop_first_discard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop && pop_first |-> pop_discard == pop_front.bad);
+  a_front_marks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop |-> pop_first == head_mark_mem[pop_ptr.bank][pop_ptr.addr] &&
+              pop_last == tail_mark_mem[pop_ptr.bank][pop_ptr.addr]);
+  a_check_routed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_valid_q |-> !check_route.miss && !check_route.level_err);
+  a_row_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_valid_o |-> 32'(row_flit_o.out_port) < P);
+
+  for (genvar v = 0; v < NumVcs; v++) begin : g_check
+    a_occupancy_matches :
+    assert property (@(posedge clk) disable iff (!rst_n) in_flight[v] == 32'(link_occupancy[v]));
+    a_count_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(count_q[v]) <= BufDepth);
+    a_single_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        count_q[v] == CountW'(1) |-> head_q[v] == tail_q[v]);
+  end
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,6 @@
+rtl/elh_route.sv
+rtl/elh_in_check.sv
+rtl/elh_in_free.sv
+rtl/elh_in_credit.sv
+rtl/elh_in_row_credit.sv
+rtl/elh_in_port.sv
