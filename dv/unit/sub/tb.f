@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/fabric.f
+dv/unit/sub/tb_sub.sv

@@ -1,0 +1,390 @@
+// ============================================================================
+// elh_sub_alloc.sv : two-stage subswitch allocator
+// ============================================================================
+
+module elh_sub_alloc #(
+    parameter  elh_pkg::cfg_t Cfg     = elh_pkg::CfgDefault,
+    parameter  type           iflit_t = elh_pkg::iflit_default_t,
+    parameter  int unsigned   Col     = 0,
+    localparam int unsigned   T       = Cfg.tiles_per_side,
+    localparam int unsigned   IdxW    = T > 1 ? $clog2(T) : 1
+) (
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic          [ elh_pkg::NumVcs-1:0] head_valid_i[T],
+    input  logic          [ elh_pkg::NumVcs-1:0] head_more_i [T],
+    input  iflit_t                               head_flit_i [T][elh_pkg::NumVcs],
+    output logic                                 rd_valid_o  [T],
+    output logic          [elh_pkg::VcWidth-1:0] rd_vc_o     [T],
+    output logic                                 ch_valid_o  [T],
+    output iflit_t                               ch_flit_o   [T],
+    input  elh_pkg::crd_t                        ch_crd_i    [T]
+);
+
+  import elh_pkg::*;
+
+  localparam int unsigned CrdW = $clog2(Cfg.col_buf_depth + 1);
+
+  typedef logic [IdxW-1:0] idx_t;
+  typedef logic [VcWidth-1:0] vc_t;
+  typedef logic [AgeWidth-1:0] age_t;
+
+  // Column channel of an output port: out_port / T
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the port field of the flit is looked at
+  function automatic idx_t chan_of(iflit_t flit);
+    return flit.out_port[IdxW+:IdxW];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // --------------------------------------------------------------------------
+  // Column buffer credits and VC ownership
+  // --------------------------------------------------------------------------
+  logic [NumVcs-1:0] crd_ok     [T];
+  logic [  CrdW-1:0] crd_occ    [T] [NumVcs];
+  logic [  CrdW-1:0] crd_total  [T];
+  logic [NumVcs-1:0] held_q     [T];
+  idx_t              owner_row_q[T] [NumVcs];
+  vc_t               owner_vc_q [T] [NumVcs];
+
+  logic [     T-1:0] gnt_any;
+  idx_t              gnt_idx    [T];
+  vc_t               gnt_outvc  [T];
+  logic              gnt_head   [T];
+  logic              gnt_tail   [T];
+
+  for (genvar j = 0; j < T; j++) begin : g_mirror
+    elh_credit_mirror #(
+        .Depth (Cfg.col_buf_depth),
+        .NumVcs(NumVcs)
+    ) u_mirror (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .take_i     (gnt_any[j]),
+        .take_vc_i  (gnt_outvc[j]),
+        .free_i     (ch_crd_i[j].valid),
+        .free_vc_i  (ch_crd_i[j].vc),
+        .ok_o       (crd_ok[j]),
+        .occupancy_o(crd_occ[j]),
+        .total_o    (crd_total[j])
+    );
+  end
+
+  // A granted head without tail takes the VC, the granted tail frees it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int j = 0; j < T; j++) begin
+        held_q[j] <= '0;
+        for (int v = 0; v < NumVcs; v++) begin
+          owner_row_q[j][v] <= '0;
+          owner_vc_q[j][v]  <= '0;
+        end
+      end
+    end else begin
+      for (int j = 0; j < T; j++) begin
+        if (gnt_any[j]) begin
+          if (gnt_head[j] && !gnt_tail[j]) begin
+            held_q[j][gnt_outvc[j]]      <= 1'b1;
+            owner_row_q[j][gnt_outvc[j]] <= gnt_idx[j];
+            owner_vc_q[j][gnt_outvc[j]]  <= rd_vc_o[gnt_idx[j]];
+          end else if (gnt_tail[j]) begin
+            held_q[j][gnt_outvc[j]] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Proposal registers
+  // --------------------------------------------------------------------------
+  // A chained proposal names the flit behind the one proposed a cycle before
+  // on the same VC. It is live only if that one was granted, because the
+  // head data of the list then shows the chained flit.
+  logic [T-1:0] prop_valid_q;
+  logic [T-1:0] prop_chained_q;
+  vc_t          prop_vc_q      [T];
+  idx_t         prop_chan_q    [T];
+  vc_t          prop_outvc_q   [T];
+  logic [T-1:0] prop_head_q;
+  age_t         prop_age_q     [T];
+  logic [T-1:0] gnt_last_q;
+  logic [T-1:0] prop_live;
+
+  for (genvar i = 0; i < T; i++) begin : g_live
+    assign prop_live[i] = prop_valid_q[i] && (!prop_chained_q[i] || gnt_last_q[i]);
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 1: each row buffer proposes one VC head
+  // --------------------------------------------------------------------------
+  logic [NumVcs-1:0] cand_req    [T];
+  logic [NumVcs-1:0] cand_chained[T];
+  logic [NumVcs-1:0] cand_head   [T];
+  age_t              cand_age    [T] [NumVcs];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The index output is used, the one-hot grant is not
+  logic [NumVcs-1:0] pick        [T];
+  /* verilator lint_on UNUSEDSIGNAL */
+  vc_t               pick_vc     [T];
+
+  always_comb begin
+    for (int i = 0; i < T; i++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        idx_t   chan;
+        vc_t    outvc;
+        logic   exists;
+        logic   own_ok;
+        iflit_t flit;
+
+        flit               = head_flit_i[i][v];
+        chan               = chan_of(flit);
+        outvc              = flit.flit.vc;
+        cand_age[i][v]     = flit.age;
+        cand_chained[i][v] = prop_live[i] && (prop_vc_q[i] == vc_t'(v));
+        cand_head[i][v]    = !cand_chained[i][v] && flit.flit.head;
+
+        // Behind a pending flit only the rest of the same packet qualifies
+        if (cand_chained[i][v]) begin
+          exists = head_more_i[i][v] && !flit.flit.tail;
+          own_ok = 1'b1;
+        end else begin
+          exists = head_valid_i[i][v];
+          own_ok = flit.flit.head ? !held_q[chan][outvc]
+                                  : held_q[chan][outvc] &&
+                                    owner_row_q[chan][outvc] == idx_t'(i) &&
+                                    owner_vc_q[chan][outvc] == vc_t'(v);
+        end
+
+        cand_req[i][v] = exists && own_ok && crd_ok[chan][outvc];
+      end
+    end
+  end
+
+  for (genvar i = 0; i < T; i++) begin : g_stage1
+    elh_arb_age #(
+        .N   (NumVcs),
+        .AgeW(AgeWidth)
+    ) u_arb (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .req_i    (cand_req[i]),
+        .age_i    (cand_age[i]),
+        .advance_i(1'b1),
+        .gnt_o    (pick[i]),
+        .gnt_idx_o(pick_vc[i])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prop_valid_q   <= '0;
+      prop_chained_q <= '0;
+      gnt_last_q     <= '0;
+    end else begin
+      for (int i = 0; i < T; i++) begin
+        prop_valid_q[i]   <= |cand_req[i];
+        prop_chained_q[i] <= cand_chained[i][pick_vc[i]];
+        gnt_last_q[i]     <= rd_valid_o[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < T; i++) begin
+      if (|cand_req[i]) begin
+        prop_vc_q[i]    <= pick_vc[i];
+        prop_chan_q[i]  <= chan_of(head_flit_i[i][pick_vc[i]]);
+        prop_outvc_q[i] <= head_flit_i[i][pick_vc[i]].flit.vc;
+        prop_head_q[i]  <= cand_head[i][pick_vc[i]];
+        prop_age_q[i]   <= cand_age[i][pick_vc[i]];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 2: each column channel picks one proposal
+  // --------------------------------------------------------------------------
+  // Credits and ownership are rechecked here against state that already holds
+  // every earlier grant, so nothing is granted twice.
+  logic   [T-1:0] prop_ok;
+  logic   [T-1:0] chan_req [T];
+  logic   [T-1:0] chan_gnt [T];
+  iflit_t         prop_flit[T];
+
+  always_comb begin
+    for (int i = 0; i < T; i++) begin
+      idx_t chan;
+      vc_t  outvc;
+      logic own_ok;
+
+      chan = prop_chan_q[i];
+      outvc = prop_outvc_q[i];
+      prop_flit[i] = head_flit_i[i][prop_vc_q[i]];
+      own_ok = prop_head_q[i] ? !held_q[chan][outvc]
+                              : held_q[chan][outvc] &&
+                                owner_row_q[chan][outvc] == idx_t'(i) &&
+                                owner_vc_q[chan][outvc] == prop_vc_q[i];
+      prop_ok[i] = prop_live[i] && own_ok && crd_ok[chan][outvc];
+    end
+
+    for (int j = 0; j < T; j++) begin
+      for (int i = 0; i < T; i++) begin
+        chan_req[j][i] = prop_ok[i] && prop_chan_q[i] == idx_t'(j);
+      end
+    end
+  end
+
+  for (genvar j = 0; j < T; j++) begin : g_stage2
+    elh_arb_age #(
+        .N   (T),
+        .AgeW(AgeWidth)
+    ) u_arb (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .req_i    (chan_req[j]),
+        .age_i    (prop_age_q),
+        .advance_i(1'b1),
+        .gnt_o    (chan_gnt[j]),
+        .gnt_idx_o(gnt_idx[j])
+    );
+
+    assign gnt_any[j]   = |chan_req[j];
+    assign gnt_outvc[j] = prop_outvc_q[gnt_idx[j]];
+    assign gnt_head[j]  = prop_head_q[gnt_idx[j]];
+    assign gnt_tail[j]  = prop_flit[gnt_idx[j]].flit.tail;
+  end
+
+  always_comb begin
+    for (int i = 0; i < T; i++) begin
+      rd_valid_o[i] = 1'b0;
+      for (int j = 0; j < T; j++) begin
+        rd_valid_o[i] |= chan_gnt[j][i];
+      end
+      rd_vc_o[i] = prop_vc_q[i];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Column channel outputs
+  // --------------------------------------------------------------------------
+  logic [T-1:0] ch_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ch_valid_q <= '0;
+    end else begin
+      ch_valid_q <= gnt_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < T; j++) begin
+      if (gnt_any[j]) begin
+        ch_flit_o[j] <= prop_flit[gnt_idx[j]];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < T; j++) begin
+      ch_valid_o[j] = ch_valid_q[j];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The reset also disables the checks, which is not a synchronous use.
+  /* verilator lint_off SYNCASYNCNET */
+  initial begin
+    assert (T >= 2 && (T & (T - 1)) == 0 && T * T == Cfg.num_ports)
+    else $fatal(1, "elh_sub_alloc: needs T a power of two and T * T ports");
+  end
+
+  for (genvar i = 0; i < T; i++) begin : g_assert_row
+    // The live proposal describes the flit at the head of its list
+    a_prop_head_valid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        prop_live[i] |-> head_valid_i[i][prop_vc_q[i]]);
+    a_prop_chan :
+    assert property (@(posedge clk) disable iff (!rst_n) prop_live[i] |-> chan_of(
+        prop_flit[i]
+    ) == prop_chan_q[i]);
+    a_prop_outvc :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        prop_live[i] |-> prop_flit[i].flit.vc == prop_outvc_q[i]);
+    a_prop_head :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        prop_live[i] |-> prop_flit[i].flit.head == prop_head_q[i]);
+    a_prop_age :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        prop_live[i] |-> prop_flit[i].age == prop_age_q[i]);
+    a_prop_column :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        prop_live[i] |-> T == 1 || 32'(prop_flit[i].out_port) % T == Col);
+    a_read_live :
+    assert property (@(posedge clk) disable iff (!rst_n) rd_valid_o[i] |-> prop_live[i]);
+  end
+
+  for (genvar j = 0; j < T; j++) begin : g_assert_chan
+    a_one_grant :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(chan_gnt[j]));
+    a_grant_credit :
+    assert property (@(posedge clk) disable iff (!rst_n) gnt_any[j] |-> crd_ok[j][gnt_outvc[j]]);
+    a_head_free_vc :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        gnt_any[j] && gnt_head[j] |-> !held_q[j][gnt_outvc[j]]);
+    a_body_own_vc :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        gnt_any[j] && !gnt_head[j] |->
+        held_q[j][gnt_outvc[j]] &&
+        owner_row_q[j][gnt_outvc[j]] == gnt_idx[j] &&
+        owner_vc_q[j][gnt_outvc[j]] == prop_vc_q[gnt_idx[j]]);
+    a_credit_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(crd_total[j]) <= Cfg.col_buf_depth);
+
+    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+      a_credit_vc_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) 32'(crd_occ[j][v]) <= Cfg.col_buf_depth);
+      a_owner_in_range :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          held_q[j][v] |-> 32'(owner_row_q[j][v]) < T);
+    end
+  end
+
+  // A row buffer list owns at most one column channel VC
+  for (genvar i = 0; i < T; i++) begin : g_assert_owner
+    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+      int unsigned owned;
+
+      always_comb begin
+        owned = 0;
+        for (int j = 0; j < T; j++) begin
+          for (int w = 0; w < NumVcs; w++) begin
+            if (held_q[j][w] && owner_row_q[j][w] == idx_t'(i) && owner_vc_q[j][w] == vc_t'(v)) begin
+              owned++;
+            end
+          end
+        end
+      end
+
+      a_one_owned :
+      assert property (@(posedge clk) disable iff (!rst_n) owned <= 1);
+    end
+  end
+
+  // A row buffer reads at most one flit a cycle
+  for (genvar i = 0; i < T; i++) begin : g_assert_read
+    logic [T-1:0] reads;
+    for (genvar j = 0; j < T; j++) begin : g_chan
+      assign reads[j] = chan_gnt[j][i];
+    end
+    a_read_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(reads));
+  end
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
