@@ -1,0 +1,2 @@
+rtl/elh_col.sv
+rtl/elh_out_port.sv
