@@ -1,0 +1,1055 @@
+// ============================================================================
+// tb_csr.sv : register file and APB bridge testbench
+// ============================================================================
+
+module tb_csr;
+
+  import elh_pkg::*;
+
+  localparam cfg_t Cfg = CfgDefault;
+  localparam int unsigned P = Cfg.num_ports;
+  localparam int unsigned GroupEntries = Cfg.num_groups - 1;
+  localparam int unsigned RouterEntries = Cfg.routers_per_group;
+  localparam int unsigned EndpointEntries = Cfg.endpoints_per_router;
+  // The stand-in sweep lasts at least 256 cycles, so that accesses fit inside
+  // it on the formal preset as well.
+  localparam int unsigned SweepCycles = Cfg.num_groups - 1 > 256 ? Cfg.num_groups - 1 : 256;
+  localparam int unsigned MaxEntries = 1024;
+
+  localparam int unsigned PclkHalf = 1500;
+  localparam int unsigned ClkHalf = 3650;
+  localparam int unsigned AccessTimeout = 20000;
+  localparam int unsigned WatchdogCycles = 400000;
+
+  // --------------------------------------------------------------------------
+  // Register map
+  // --------------------------------------------------------------------------
+  localparam logic [15:0] RegId = 16'h0000;
+  localparam logic [15:0] RegConfig = 16'h0004;
+  localparam logic [15:0] RegBuild = 16'h0008;
+  localparam logic [15:0] RegOwn = 16'h0010;
+  localparam logic [15:0] RegStatus = 16'h0014;
+  localparam logic [15:0] RegSwap = 16'h0018;
+  localparam logic [15:0] RegTblIndex = 16'h0020;
+  localparam logic [15:0] RegTblData = 16'h0024;
+
+  localparam logic [15:0] UnlistedAddrs[20] = '{
+      16'h000C,
+      16'h001C,
+      16'h0028,
+      16'h002C,
+      16'h0040,
+      16'h00FC,
+      16'h0300,
+      16'h0400,
+      16'h07FC,
+      16'h0800,
+      16'h0A00,
+      16'h0FFC,
+      16'h1000,
+      16'h1004,
+      16'h101C,
+      16'h1020,
+      16'h17FC,
+      16'h2000,
+      16'h8000,
+      16'hFFFC
+  };
+
+  localparam logic [31:0] MaskOwn = 32'h001F_03FF;
+  localparam logic [31:0] MaskTblIndex = 32'h3F01_33FF;
+  localparam logic [31:0] MaskPortCfg = 32'h01FF_0003;
+  localparam logic [31:0] MaskPortFar = 32'h0000_03FF;
+
+  function automatic logic [15:0] reg_port_cfg(int p);
+    return 16'(16'h0100 + 8 * p);
+  endfunction
+
+  function automatic logic [15:0] reg_port_far(int p);
+    return 16'(16'h0104 + 8 * p);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Clocks and resets
+  // --------------------------------------------------------------------------
+  logic pclk = 1'b0;
+  logic clk = 1'b0;
+  logic presetn_raw = 1'b1;
+  logic rst_n_raw = 1'b1;
+  logic presetn;
+  logic rst_n;
+
+  always #(PclkHalf) pclk = !pclk;
+  always #(ClkHalf) clk = !clk;
+
+  elh_rst_sync u_rst_sync_apb (
+      .clk   (pclk),
+      .rst_n (presetn_raw),
+      .rst_no(presetn)
+  );
+
+  elh_rst_sync u_rst_sync_core (
+      .clk   (clk),
+      .rst_n (rst_n_raw),
+      .rst_no(rst_n)
+  );
+
+  // --------------------------------------------------------------------------
+  // Device under test
+  // --------------------------------------------------------------------------
+  apb_req_t    apb_req;
+  apb_rsp_t    apb_rsp;
+  own_cfg_t    own;
+  port_cfg_t   port_cfg  [P];
+  tbl_wr_t     tbl_wr;
+  logic        tbl_swap;
+  tbl_rd_req_t tbl_rd_req[P];
+  tbl_rd_rsp_t tbl_rd_rsp[P];
+  logic        copy_busy [P];
+  logic        sweep_busy[P];
+
+  elh_csr #(
+      .Cfg      (Cfg),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
+  ) u_dut (
+      .pclk        (pclk),
+      .presetn     (presetn),
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .apb_req_i   (apb_req),
+      .apb_rsp_o   (apb_rsp),
+      .own_o       (own),
+      .port_cfg_o  (port_cfg),
+      .tbl_wr_o    (tbl_wr),
+      .tbl_swap_o  (tbl_swap),
+      .tbl_rd_req_o(tbl_rd_req),
+      .tbl_rd_rsp_i(tbl_rd_rsp),
+      .copy_busy_i (copy_busy),
+      .sweep_busy_i(sweep_busy)
+  );
+
+  // --------------------------------------------------------------------------
+  // Verdict
+  // --------------------------------------------------------------------------
+  string test_name = "none";
+  int unsigned seed = 1;
+  bit verdict_done = 1'b0;
+
+  task automatic fail(string reason);
+    if (!verdict_done) begin
+      verdict_done = 1'b1;
+      $display("FAIL %s: %s", test_name, reason);
+      $fatal(1, "%s", reason);
+    end
+  endtask
+
+  int unsigned clk_cycles = 0;
+  always @(posedge clk) begin
+    clk_cycles <= clk_cycles + 1;
+    if (clk_cycles > WatchdogCycles) begin
+      fail($sformatf("watchdog after %0d clk cycles", clk_cycles));
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Port stand-in
+  // --------------------------------------------------------------------------
+  // Each port keeps two copies of each table and its own active selection,
+  // and runs the sweep after reset. The copy after a swap is done at once and
+  // only its busy time is drawn, so shadow reads during a copy are defined.
+  // Read responses set the reserved entry bit, which must never reach PRDATA.
+  logic        [7:0] port_table             [P] [2][3][MaxEntries];
+  bit                port_active            [P];
+  int                copy_left              [P];
+  int                sweep_left             [P];
+  int                copy_min = 20;
+  int                copy_max = 60;
+  int                read_delay_min = 1;
+  int                read_delay_max = 12;
+  int                read_left = -1;
+  int                read_port = 0;
+  tbl_rd_req_t       read_cmd;
+  int unsigned       wr_pulses = 0;
+  int unsigned       swap_pulses = 0;
+  int unsigned       rd_pulses = 0;
+  time               copy_end_time = 0;
+  bit                model_copy_busy = 1'b0;
+
+  function automatic int draw(int low, int high);
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < P; p++) begin
+        copy_busy[p]  <= 1'b0;
+        sweep_busy[p] <= 1'b1;
+        tbl_rd_rsp[p] <= '0;
+        copy_left[p]   = 0;
+        sweep_left[p]  = SweepCycles;
+        port_active[p] = 1'b0;
+      end
+      for (int p = 0; p < P; p++) begin
+        for (int c = 0; c < 2; c++) begin
+          for (int t = 0; t < 3; t++) begin
+            for (int i = 0; i < MaxEntries; i++) begin
+              port_table[p][c][t][i] = 8'h00;
+            end
+          end
+        end
+      end
+      read_left = -1;
+      model_copy_busy = 1'b0;
+    end else begin
+      bit any_busy;
+      bit any_sweep;
+      int requests;
+
+      any_busy  = 1'b0;
+      any_sweep = 1'b0;
+      for (int p = 0; p < P; p++) begin
+        any_busy |= copy_busy[p];
+        any_sweep |= sweep_busy[p];
+      end
+
+      // commands from the register file
+      if (tbl_wr.valid) begin
+        wr_pulses++;
+        if (any_busy) fail("table write while a port is copy-busy");
+        if (any_sweep) fail("table write during the sweep");
+        if (tbl_swap) fail("table write and swap in one cycle");
+        for (int p = 0; p < P; p++) begin
+          port_table[p][!port_active[p]][tbl_wr.tbl][tbl_wr.index] = tbl_wr.entry;
+        end
+      end
+
+      if (tbl_swap) begin
+        swap_pulses++;
+        if (any_busy) fail("swap while a port is copy-busy");
+        for (int p = 0; p < P; p++) begin
+          port_active[p] = !port_active[p];
+          copy_left[p]   = draw(copy_min, copy_max);
+          for (int t = 0; t < 3; t++) begin
+            for (int i = 0; i < MaxEntries; i++) begin
+              port_table[p][!port_active[p]][t][i] = port_table[p][port_active[p]][t][i];
+            end
+          end
+        end
+      end
+
+      requests = 0;
+      for (int p = 0; p < P; p++) begin
+        if (tbl_rd_req[p].valid) begin
+          requests++;
+          read_port = p;
+          read_cmd  = tbl_rd_req[p];
+        end
+      end
+      if (requests > 1) fail("table read sent to more than one port");
+      if (requests == 1) begin
+        rd_pulses++;
+        if (read_left >= 0) fail("table read while another is outstanding");
+        read_left = draw(read_delay_min, read_delay_max);
+      end
+
+      // responses and busy levels
+      for (int p = 0; p < P; p++) begin
+        tbl_rd_rsp[p] <= '0;
+      end
+      if (read_left == 0) begin
+        tbl_rd_rsp_t rsp;
+        bit          copy;
+        copy = read_cmd.active ? port_active[read_port] : !port_active[read_port];
+        rsp.valid = 1'b1;
+        rsp.entry = port_table[read_port][copy][read_cmd.tbl][read_cmd.index] | 8'h40;
+        tbl_rd_rsp[read_port] <= rsp;
+      end
+      if (read_left >= 0) read_left--;
+
+      model_copy_busy = 1'b0;
+      for (int p = 0; p < P; p++) begin
+        if (copy_left[p] > 0) copy_left[p]--;
+        copy_busy[p] <= copy_left[p] > 0;
+        model_copy_busy |= copy_left[p] > 0;
+        if (sweep_left[p] > 0) sweep_left[p]--;
+        sweep_busy[p] <= sweep_left[p] > 0;
+      end
+      if (any_busy && !model_copy_busy) copy_end_time = $time;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Reference register model
+  // --------------------------------------------------------------------------
+  logic        [31:0] ref_own;
+  logic        [31:0] ref_tbl_index;
+  logic        [31:0] ref_port_cfg    [P];
+  logic        [31:0] ref_port_far    [P];
+  bit                 ref_active;
+  logic        [ 7:0] ref_table       [2] [3][MaxEntries];
+  int unsigned        ref_wr_pulses;
+  int unsigned        ref_swap_pulses;
+
+  function automatic void ref_reset();
+    ref_own = '0;
+    ref_tbl_index = '0;
+    for (int p = 0; p < P; p++) begin
+      ref_port_cfg[p] = '0;
+      ref_port_far[p] = '0;
+    end
+    ref_active = 1'b0;
+    for (int c = 0; c < 2; c++) begin
+      for (int t = 0; t < 3; t++) begin
+        for (int i = 0; i < MaxEntries; i++) begin
+          ref_table[c][t][i] = 8'h00;
+        end
+      end
+    end
+  endfunction
+
+  function automatic int unsigned table_size(int t);
+    case (t)
+      0: return GroupEntries;
+      1: return RouterEntries;
+      2: return EndpointEntries;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Reference outcome of one access: error flag, read data, and side effects
+  // applied to the model when apply is set.
+  function automatic bit ref_access(bit write, logic [15:0] addr, logic [31:0] wdata,
+                                    logic [3:0] strb, output logic [31:0] rdata, input bit apply);
+    int t;
+    int index;
+    int port;
+    rdata = '0;
+    if (addr[1:0] != 2'b00) return 1'b1;
+    if (write && strb != 4'hF) return 1'b1;
+    if (addr >= 16'h0100 && addr < 16'h0300) begin
+      port = (int'(addr) - 'h100) / 8;
+      if (port >= P) return 1'b1;
+      if (addr[2]) begin
+        rdata = ref_port_far[port];
+        if (write && apply) ref_port_far[port] = wdata & MaskPortFar;
+      end else begin
+        rdata = ref_port_cfg[port];
+        if (write && apply) ref_port_cfg[port] = wdata & MaskPortCfg;
+      end
+      return 1'b0;
+    end
+    t     = int'(ref_tbl_index[13:12]);
+    index = int'(ref_tbl_index[9:0]);
+    port  = int'(ref_tbl_index[29:24]);
+    case (addr)
+      RegId: begin
+        rdata = 32'h454C_4801;
+        return write;
+      end
+      RegConfig: begin
+        rdata = {16'(Cfg.num_groups), 4'h0, 4'(Cfg.tiles_per_side), 1'b0, 7'(Cfg.num_ports)};
+        return write;
+      end
+      RegBuild: begin
+        rdata = {29'h0, Cfg.en_counters, Cfg.en_sleep, Cfg.en_nonminimal};
+        return write;
+      end
+      RegOwn: begin
+        rdata = ref_own;
+        if (write && apply) ref_own = wdata & MaskOwn;
+        return 1'b0;
+      end
+      RegStatus: begin
+        rdata = {29'h0, ref_active, 2'b00};
+        return write;
+      end
+      RegSwap: begin
+        if (write && wdata[0] && apply) begin
+          ref_active = !ref_active;
+          ref_swap_pulses++;
+          for (int tt = 0; tt < 3; tt++) begin
+            for (int i = 0; i < MaxEntries; i++) begin
+              ref_table[!ref_active][tt][i] = ref_table[ref_active][tt][i];
+            end
+          end
+        end
+        return 1'b0;
+      end
+      RegTblIndex: begin
+        rdata = ref_tbl_index;
+        if (write && apply) ref_tbl_index = wdata & MaskTblIndex;
+        return 1'b0;
+      end
+      RegTblData: begin
+        if (t == 3 || index >= table_size(t)) return 1'b1;
+        if (write) begin
+          if (apply) begin
+            ref_table[!ref_active][t][index] = {wdata[7], 1'b0, wdata[5:0]};
+            ref_wr_pulses++;
+          end
+          return 1'b0;
+        end
+        if (port >= P) return 1'b1;
+        rdata = 32'(ref_table[ref_tbl_index[16]?ref_active : !ref_active][t][index] & 8'hBF);
+        return 1'b0;
+      end
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // APB master
+  // --------------------------------------------------------------------------
+  bit  apb_abort = 1'b0;
+  time last_done_time = 0;
+
+  initial begin
+    apb_req = '0;
+  end
+
+  // Drives one transfer. Returns 0 when the transfer was cut off by apb_abort.
+  task automatic apb_raw(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                         input logic [3:0] strb, output logic [31:0] rdata, output bit err);
+    int unsigned waited;
+    rdata = '0;
+    err   = 1'b0;
+    @(posedge pclk);
+    if (apb_abort) return;
+    apb_req.psel    <= 1'b1;
+    apb_req.penable <= 1'b0;
+    apb_req.pwrite  <= write;
+    apb_req.paddr   <= addr;
+    apb_req.pwdata  <= write ? wdata : 32'h0;
+    apb_req.pstrb   <= write ? strb : 4'h0;
+    apb_req.pprot   <= 3'(seed);
+    @(posedge pclk);
+    if (apb_abort) return;
+    apb_req.penable <= 1'b1;
+    waited = 0;
+    forever begin
+      @(negedge pclk);
+      if (apb_abort) return;
+      if (apb_rsp.pready) break;
+      if (apb_rsp.pslverr) fail("PSLVERR without PREADY");
+      waited++;
+      if (waited > AccessTimeout) fail($sformatf("access to 0x%04h never completed", addr));
+    end
+    rdata = apb_rsp.prdata;
+    err   = apb_rsp.pslverr;
+    @(posedge pclk);
+    apb_req.psel    <= 1'b0;
+    apb_req.penable <= 1'b0;
+    last_done_time = $time;
+  endtask
+
+  // Transfer checked against the reference model
+  task automatic apb_check(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                           input logic [3:0] strb = 4'hF);
+    logic [31:0] rdata;
+    logic [31:0] exp_rdata;
+    bit          err;
+    bit          exp_err;
+    apb_raw(write, addr, wdata, strb, rdata, err);
+    exp_err = ref_access(write, addr, wdata, strb, exp_rdata, 1'b1);
+    if (err != exp_err) begin
+      fail($sformatf(
+           "%s 0x%04h: PSLVERR %0d, expected %0d", write ? "write" : "read", addr, err, exp_err));
+    end
+    // copy-busy in STATUS is checked by the tests that time it
+    if (!write && addr == RegStatus) begin
+      rdata[1] = 1'b0;
+    end
+    if (!write && !err && rdata != exp_rdata) begin
+      fail($sformatf("read 0x%04h: 0x%08h, expected 0x%08h", addr, rdata, exp_rdata));
+    end
+  endtask
+
+  task automatic apb_expect_error(input bit write, input logic [15:0] addr,
+                                  input logic [31:0] wdata, input logic [3:0] strb = 4'hF);
+    logic [31:0] rdata;
+    bit          err;
+    apb_raw(write, addr, wdata, strb, rdata, err);
+    if (!err) begin
+      fail($sformatf("%s 0x%04h: expected PSLVERR", write ? "write" : "read", addr));
+    end
+  endtask
+
+  task automatic wr(logic [15:0] addr, logic [31:0] wdata);
+    apb_check(1'b1, addr, wdata);
+  endtask
+
+  task automatic rd(logic [15:0] addr);
+    apb_check(1'b0, addr, 32'h0);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Helpers
+  // --------------------------------------------------------------------------
+  function automatic logic [31:0] tbl_index_value(int t, int index, bit active, int port);
+    return {2'b00, 6'(port), 7'h0, active, 2'b00, 2'(t), 2'b00, 10'(index)};
+  endfunction
+
+  // Outputs of the register file against the model
+  task automatic check_outputs();
+    @(posedge clk);
+    @(posedge clk);
+    if (own.own_group != ref_own[9:0] || own.own_router != ref_own[20:16]) begin
+      fail("own_o differs from OWN");
+    end
+    for (int p = 0; p < P; p++) begin
+      if (port_cfg[p].role != role_e'(ref_port_cfg[p][1:0])
+          || port_cfg[p].allowance != ref_port_cfg[p][24:16]
+          || port_cfg[p].far_group != ref_port_far[p][9:0]) begin
+        fail($sformatf("port_cfg_o[%0d] differs from PORT_CFG/PORT_FAR", p));
+      end
+    end
+    if (wr_pulses != ref_wr_pulses) begin
+      fail($sformatf("%0d table write pulses, expected %0d", wr_pulses, ref_wr_pulses));
+    end
+    if (swap_pulses != ref_swap_pulses) begin
+      fail($sformatf("%0d swap pulses, expected %0d", swap_pulses, ref_swap_pulses));
+    end
+  endtask
+
+  time core_release_time = 0;
+
+  task automatic core_reset_pulse(int hold_cycles = 3);
+    @(negedge clk);
+    rst_n_raw = 1'b0;
+    ref_reset();
+    ref_wr_pulses   = 0;
+    ref_swap_pulses = 0;
+    repeat (hold_cycles) @(negedge clk);
+    core_release_time = $time;
+    wr_pulses = 0;
+    swap_pulses = 0;
+    rst_n_raw = 1'b1;
+  endtask
+
+  task automatic wait_ready();
+    repeat (SweepCycles + 12) @(posedge clk);
+    repeat (24) @(posedge pclk);
+  endtask
+
+  task automatic wait_copy_done();
+    while (model_copy_busy) @(posedge clk);
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic table_write(int t, int index, logic [7:0] entry);
+    wr(RegTblIndex, tbl_index_value(t, index, 1'b0, 0));
+    wr(RegTblData, {24'h0, entry});
+  endtask
+
+  task automatic table_read(int t, int index, bit active, int port);
+    wr(RegTblIndex, tbl_index_value(t, index, active, port));
+    rd(RegTblData);
+  endtask
+
+  function automatic int random_index(int t);
+    return draw(0, int'(table_size(t)) - 1);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Tests
+  // --------------------------------------------------------------------------
+  task automatic test_reset_values();
+    rd(RegId);
+    rd(RegConfig);
+    rd(RegBuild);
+    rd(RegOwn);
+    rd(RegStatus);
+    rd(RegSwap);
+    rd(RegTblIndex);
+    for (int p = 0; p < P; p++) begin
+      rd(reg_port_cfg(p));
+      rd(reg_port_far(p));
+    end
+    for (int t = 0; t < 3; t++) begin
+      table_read(t, 0, 1'b0, 0);
+      table_read(t, int'(table_size(t)) - 1, 1'b1, P - 1);
+    end
+    check_outputs();
+  endtask
+
+  task automatic test_read_write();
+    logic [31:0] value;
+    for (int n = 0; n < 4; n++) begin
+      value = $urandom;
+      wr(RegOwn, value);
+      rd(RegOwn);
+      value = $urandom;
+      wr(RegTblIndex, value);
+      rd(RegTblIndex);
+    end
+    wr(RegOwn, 32'hFFFF_FFFF);
+    rd(RegOwn);
+    wr(RegTblIndex, 32'hFFFF_FFFF);
+    rd(RegTblIndex);
+    for (int p = 0; p < P; p++) begin
+      wr(reg_port_cfg(p), $urandom);
+      wr(reg_port_far(p), $urandom);
+    end
+    check_outputs();
+    for (int p = 0; p < P; p++) begin
+      rd(reg_port_cfg(p));
+      rd(reg_port_far(p));
+    end
+    wr(reg_port_cfg(P - 1), 32'hFFFF_FFFF);
+    wr(reg_port_far(P - 1), 32'hFFFF_FFFF);
+    rd(reg_port_cfg(P - 1));
+    rd(reg_port_far(P - 1));
+    wr(RegSwap, 32'hFFFF_FFFE);
+    rd(RegSwap);
+    check_outputs();
+  endtask
+
+  task automatic test_errors();
+    wr(RegOwn, 32'h0005_0123);
+    wr(reg_port_cfg(1), 32'h0040_0002);
+    for (int t = 0; t < 3; t++) table_write(t, 1, 8'h80 | 8'(t + 3));
+
+    // alignment and strobes
+    for (int offset = 1; offset < 4; offset++) begin
+      apb_expect_error(1'b1, RegOwn + 16'(offset), 32'hFFFF_FFFF);
+      apb_expect_error(1'b0, RegOwn + 16'(offset), 32'h0);
+      apb_expect_error(1'b1, reg_port_cfg(1) + 16'(offset), 32'hFFFF_FFFF);
+    end
+    for (int strb = 0; strb < 15; strb++) begin
+      apb_expect_error(1'b1, RegOwn, 32'hFFFF_FFFF, 4'(strb));
+      apb_expect_error(1'b1, reg_port_far(1), 32'hFFFF_FFFF, 4'(strb));
+    end
+    wr(RegTblIndex, tbl_index_value(0, 2, 1'b0, 0));
+    apb_expect_error(1'b1, RegTblData, 32'h0000_0081, 4'h7);
+    apb_expect_error(1'b1, RegSwap, 32'h1, 4'hE);
+
+    // read-only registers
+    apb_expect_error(1'b1, RegId, 32'hFFFF_FFFF);
+    apb_expect_error(1'b1, RegConfig, 32'hFFFF_FFFF);
+    apb_expect_error(1'b1, RegBuild, 32'hFFFF_FFFF);
+    apb_expect_error(1'b1, RegStatus, 32'hFFFF_FFFF);
+
+    // unlisted addresses and reserved blocks
+    foreach (UnlistedAddrs[i]) begin
+      apb_expect_error(1'b1, UnlistedAddrs[i], 32'hFFFF_FFFF);
+      apb_expect_error(1'b0, UnlistedAddrs[i], 32'h0);
+    end
+
+    // port index beyond the build
+    for (int p = P; p < 64; p += (p < P + 2 ? 1 : 7)) begin
+      apb_expect_error(1'b1, reg_port_cfg(p), 32'h3);
+      apb_expect_error(1'b1, reg_port_far(p), 32'h3FF);
+      apb_expect_error(1'b0, reg_port_cfg(p), 32'h0);
+      apb_expect_error(1'b0, reg_port_far(p), 32'h0);
+    end
+
+    // table index, table select and read port
+    for (int t = 0; t < 3; t++) begin
+      wr(RegTblIndex, tbl_index_value(t, int'(table_size(t)), 1'b0, 0));
+      apb_expect_error(1'b1, RegTblData, 32'h0000_0085);
+      apb_expect_error(1'b0, RegTblData, 32'h0);
+      wr(RegTblIndex, tbl_index_value(t, 1023, 1'b1, 0));
+      apb_expect_error(1'b1, RegTblData, 32'h0000_0085);
+      apb_expect_error(1'b0, RegTblData, 32'h0);
+      if (P < 64) begin
+        wr(RegTblIndex, tbl_index_value(t, 1, 1'b0, P));
+        apb_expect_error(1'b0, RegTblData, 32'h0);
+      end
+      if (P < 64) begin
+        wr(RegTblIndex, tbl_index_value(t, 1, 1'b1, 63));
+        apb_expect_error(1'b0, RegTblData, 32'h0);
+      end
+    end
+    wr(RegTblIndex, tbl_index_value(3, 1, 1'b0, 0));
+    apb_expect_error(1'b1, RegTblData, 32'h0000_0085);
+    apb_expect_error(1'b0, RegTblData, 32'h0);
+
+    // nothing changed
+    check_outputs();
+    rd(RegOwn);
+    rd(reg_port_cfg(1));
+    rd(reg_port_far(1));
+    for (int t = 0; t < 3; t++) begin
+      table_read(t, 1, 1'b0, 0);
+      table_read(t, 2, 1'b0, P - 1);
+    end
+    rd(RegStatus);
+  endtask
+
+  task automatic test_not_ready();
+    // during core reset
+    @(negedge clk);
+    rst_n_raw = 1'b0;
+    apb_expect_error(1'b0, RegId, 32'h0);
+    apb_expect_error(1'b1, RegOwn, 32'h0001_0001);
+    rst_n_raw = 1'b1;
+
+    // during the sweep, starting in the first cycle after reset
+    apb_expect_error(1'b0, RegId, 32'h0);
+    apb_expect_error(1'b1, RegOwn, 32'h0001_0001);
+    apb_expect_error(1'b1, reg_port_cfg(0), 32'h0000_0003);
+    apb_expect_error(1'b0, RegStatus, 32'h0);
+    apb_expect_error(1'b1, RegSwap, 32'h1);
+    apb_expect_error(1'b1, RegTblData, 32'h81);
+    if (!sweep_busy[0]) fail("sweep ended before the accesses, test too slow");
+
+    // first access after the sweep ends
+    while (sweep_busy[0]) @(posedge clk);
+    rd(RegId);
+    rd(RegOwn);
+    rd(reg_port_cfg(0));
+    rd(RegStatus);
+    check_outputs();
+  endtask
+
+  task automatic test_swap_wait();
+    logic [31:0] rdata;
+    bit          err;
+    copy_min = 250;
+    copy_max = 400;
+    table_write(0, 7, 8'h85);
+    wr(RegSwap, 32'h1);
+    check_outputs();
+    if (!model_copy_busy) fail("copy too short for the test");
+    apb_raw(1'b0, RegStatus, 32'h0, 4'h0, rdata, err);
+    if (err || rdata != 32'h6)
+      fail($sformatf("STATUS 0x%08h during the copy, expected 0x6", rdata));
+
+    // second swap waits for the copy
+    wr(RegSwap, 32'h1);
+    if (last_done_time < copy_end_time || swap_pulses != 2) fail("second swap did not wait");
+    check_outputs();
+    wait_copy_done();
+    rd(RegStatus);
+    table_read(0, 7, 1'b1, 3);
+    table_read(0, 7, 1'b0, 5);
+
+    // swaps back to back
+    copy_min = 5;
+    copy_max = 90;
+    for (int n = 0; n < 6; n++) wr(RegSwap, 32'h1);
+    wait_copy_done();
+    rd(RegStatus);
+    check_outputs();
+  endtask
+
+  task automatic test_table_write_wait();
+    copy_min = 200;
+    copy_max = 300;
+    table_write(1, 3, 8'h81);
+    wr(RegSwap, 32'h1);
+    if (!model_copy_busy) fail("copy too short for the test");
+    wr(RegTblIndex, tbl_index_value(2, 9, 1'b0, 0));
+    wr(RegTblData, 32'h0000_0086);
+    if (last_done_time < copy_end_time) fail("table write did not wait for the copy");
+    check_outputs();
+    table_read(2, 9, 1'b0, P - 1);
+    table_read(2, 9, 1'b1, 0);
+    table_read(1, 3, 1'b1, 2);
+    table_read(1, 3, 1'b0, 2);
+    wr(RegSwap, 32'h1);
+    wait_copy_done();
+    table_read(2, 9, 1'b1, 1);
+    check_outputs();
+  endtask
+
+  task automatic test_table_read();
+    copy_min = 3;
+    copy_max = 30;
+    for (int n = 0; n < 40; n++) begin
+      int t;
+      t = draw(0, 2);
+      table_write(t, random_index(t), 8'($urandom));
+    end
+    wr(RegSwap, 32'h1);
+    for (int n = 0; n < 10; n++) begin
+      int t;
+      t = draw(0, 2);
+      table_write(t, random_index(t), 8'($urandom));
+    end
+    read_delay_min = 1;
+    read_delay_max = 200;
+    for (int n = 0; n < 60; n++) begin
+      int t;
+      t = draw(0, 2);
+      table_read(t, random_index(t), 1'($urandom), draw(0, P - 1));
+    end
+    for (int t = 0; t < 3; t++) begin
+      for (int i = 0; i < 4; i++) table_read(t, i, 1'b0, i);
+    end
+    if (rd_pulses == 0) fail("no table read reached a port");
+    check_outputs();
+  endtask
+
+  task automatic test_core_reset_wait();
+    logic [31:0] rdata;
+    bit          err;
+    copy_min = 2000;
+    copy_max = 3000;
+    wr(RegOwn, 32'h0003_0011);
+    wr(RegSwap, 32'h1);
+    wr(RegTblIndex, tbl_index_value(0, 4, 1'b0, 0));
+
+    // table write waits for the copy, core reset meets it
+    fork
+      apb_raw(1'b1, RegTblData, 32'h0000_0084, 4'hF, rdata, err);
+      begin
+        repeat (200) @(posedge clk);
+        core_reset_pulse(100);
+      end
+    join
+    if (!err) fail("waiting access completed without PSLVERR across a core reset");
+    if (last_done_time > core_release_time) fail("waiting access hung while the core was in reset");
+    if (wr_pulses != 0) fail("table write issued after the core reset");
+
+    // table read waiting for its response
+    wait_ready();
+    copy_min = 5;
+    copy_max = 10;
+    read_delay_min = 3000;
+    read_delay_max = 3000;
+    wr(RegTblIndex, tbl_index_value(1, 2, 1'b1, 1));
+    fork
+      apb_raw(1'b0, RegTblData, 32'h0, 4'h0, rdata, err);
+      begin
+        repeat (300) @(posedge clk);
+        core_reset_pulse(100);
+      end
+    join
+    if (!err) fail("waiting table read completed without PSLVERR across a core reset");
+    if (last_done_time > core_release_time)
+      fail("waiting table read hung while the core was in reset");
+
+    // first access after the core reset, then normal service
+    apb_expect_error(1'b0, RegOwn, 32'h0);
+    wait_ready();
+    read_delay_min = 1;
+    read_delay_max = 10;
+    rd(RegOwn);
+    rd(RegTblIndex);
+    table_read(0, 4, 1'b0, 0);
+    table_write(0, 4, 8'h84);
+    table_read(0, 4, 1'b0, 0);
+    check_outputs();
+  endtask
+
+  // presetn pulse at a chosen point of access A, then access B at once
+  task automatic apb_reset_during(bit write_a, logic [15:0] addr_a, logic [31:0] data_a,
+                                  int cut_cycles, int hold_cycles);
+    logic [31:0] rdata;
+    bit          err;
+    apb_abort = 1'b0;
+    fork
+      apb_raw(write_a, addr_a, data_a, 4'hF, rdata, err);
+      begin
+        repeat (cut_cycles) @(posedge pclk);
+        @(negedge pclk);
+        presetn_raw = 1'b0;
+        apb_abort   = 1'b1;
+        apb_req     = '0;
+      end
+    join
+    repeat (hold_cycles) @(negedge pclk);
+    presetn_raw = 1'b1;
+    apb_abort   = 1'b0;
+  endtask
+
+  // Reads an address that an abandoned write may or may not have reached,
+  // accepts either value and takes it into the model.
+  task automatic settle_abandoned(logic [15:0] addr, logic [31:0] old_value, logic [31:0] new_value,
+                                  logic [31:0] mask);
+    logic [31:0] rdata;
+    bit          err;
+    apb_raw(1'b0, addr, 32'h0, 4'h0, rdata, err);
+    if (err) fail($sformatf("read 0x%04h after an APB reset failed", addr));
+    if (rdata != (old_value & mask) && rdata != (new_value & mask)) begin
+      fail($sformatf(
+           "0x%04h reads 0x%08h, neither old 0x%08h nor new 0x%08h",
+           addr,
+           rdata,
+           old_value & mask,
+           new_value & mask
+           ));
+    end
+    if (rdata == (new_value & mask)) begin
+      void'(ref_access(1'b1, addr, new_value, 4'hF, rdata, 1'b1));
+    end
+  endtask
+
+  task automatic test_apb_reset();
+    wr(RegOwn, 32'h0007_0155);
+    wr(reg_port_cfg(2), 32'h0011_0001);
+    for (int cut = 0; cut < 24; cut++) begin
+      logic [31:0] old_far;
+      logic [31:0] new_far;
+      int          hold;
+      hold    = draw(1, 6);
+      old_far = ref_port_far[2];
+      new_far = 32'($urandom);
+
+      // A writes PORT_FAR[2], B reads OWN in the first cycle after release
+      apb_reset_during(1'b1, reg_port_far(2), new_far, cut, hold);
+      rd(RegOwn);
+      settle_abandoned(reg_port_far(2), old_far, new_far, MaskPortFar);
+
+      // A reads, B writes
+      apb_reset_during(1'b0, RegOwn, 32'h0, cut, hold);
+      wr(reg_port_cfg(2), 32'($urandom));
+      rd(reg_port_cfg(2));
+      rd(RegOwn);
+    end
+    check_outputs();
+  endtask
+
+  // The abandoned write waits hundreds of cycles for the copy while presetn is
+  // pulsed, and access B must finish with its own result.
+  task automatic test_abandoned_write();
+    copy_min = 300;
+    copy_max = 500;
+    for (int n = 0; n < 6; n++) begin
+      logic [ 7:0] old_entry;
+      logic [ 7:0] new_entry;
+      logic [31:0] rdata;
+      int          index;
+      int          variant;
+      bit          err;
+
+      index   = random_index(0);
+      variant = n % 3;
+      wr(RegOwn, 32'($urandom) | 32'h1);
+      wr(RegSwap, 32'h1);
+      wr(RegTblIndex, tbl_index_value(0, index, 1'b0, draw(0, P - 1)));
+      old_entry = ref_table[!ref_active][0][index];
+      new_entry = 8'h80 | 8'(draw(0, 63));
+      if (!model_copy_busy) fail("copy too short for the test");
+
+      apb_reset_during(1'b1, RegTblData, {24'h0, new_entry}, 20, draw(1, 6));
+      if (!model_copy_busy) fail("copy ended before the APB reset");
+
+      unique case (variant)
+        0: rd(RegOwn);
+        1: wr(RegOwn, 32'($urandom));
+        default: wr(RegTblIndex, tbl_index_value(1, 5, 1'b0, 0));
+      endcase
+      if (model_copy_busy || last_done_time < copy_end_time) begin
+        fail("access B completed before the abandoned write");
+      end
+      unique case (variant)
+        0: rd(RegOwn);
+        1: rd(RegOwn);
+        default: begin
+          wr(RegTblData, 32'h0000_0080 | 32'(n));
+          table_read(1, 5, 1'b0, P - 1);
+        end
+      endcase
+
+      // the abandoned write may have landed
+      wr(RegTblIndex, tbl_index_value(0, index, 1'b0, draw(0, P - 1)));
+      apb_raw(1'b0, RegTblData, 32'h0, 4'h0, rdata, err);
+      if (err) fail("table read after an APB reset failed");
+      if (rdata[7:0] != (old_entry & 8'hBF) && rdata[7:0] != new_entry) begin
+        fail($sformatf(
+             "entry %0d reads 0x%02h, neither old 0x%02h nor new 0x%02h",
+             index,
+             rdata[7:0],
+             old_entry,
+             new_entry
+             ));
+      end
+      if (rdata[7:0] == new_entry) begin
+        ref_table[!ref_active][0][index] = new_entry;
+        ref_wr_pulses++;
+      end
+      check_outputs();
+    end
+  endtask
+
+  task automatic test_random();
+    copy_min = 1;
+    copy_max = 150;
+    read_delay_min = 1;
+    read_delay_max = 40;
+    for (int n = 0; n < 400; n++) begin
+      int          kind;
+      int          p;
+      int          t;
+      logic [15:0] addr;
+      kind = draw(0, 11);
+      p    = draw(0, P - 1);
+      t    = draw(0, 3);
+      unique case (kind)
+        0: rd(16'(draw(0, 15) * 4));
+        1: wr(RegOwn, $urandom);
+        2: wr(RegSwap, 32'(draw(0, 1)));
+        3:
+        wr(RegTblIndex, tbl_index_value(
+           t, draw(0, 1023) % (table_size(t) + 2), 1'($urandom), draw(0, P + 1)));
+        4: wr(RegTblData, $urandom);
+        5: rd(RegTblData);
+        6: wr(draw(0, 1) == 1 ? reg_port_cfg(p) : reg_port_far(p), $urandom);
+        7: rd(draw(0, 1) == 1 ? reg_port_cfg(p) : reg_port_far(p));
+        8: begin
+          addr = 16'($urandom);
+          apb_check(1'b0, addr, 32'h0);
+        end
+        9: begin
+          addr = 16'($urandom) & 16'h0FFC;
+          apb_check(1'b1, addr, $urandom, 4'($urandom));
+        end
+        10: rd(RegStatus);
+        default: begin
+          wr(RegTblIndex, tbl_index_value(t % 3, random_index(t % 3), 1'($urandom), p));
+          rd(RegTblData);
+        end
+      endcase
+    end
+    wait_copy_done();
+    rd(RegStatus);
+    check_outputs();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Sequence
+  // --------------------------------------------------------------------------
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "reset_values";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    ref_reset();
+    ref_wr_pulses   = 0;
+    ref_swap_pulses = 0;
+
+    // both resets fall before the first clock edge
+    #(PclkHalf / 3);
+    presetn_raw = 1'b0;
+    rst_n_raw   = 1'b0;
+    repeat (4) @(negedge pclk);
+    presetn_raw = 1'b1;
+    rst_n_raw   = 1'b1;
+    wait_ready();
+
+    case (test_name)
+      "reset_values":     test_reset_values();
+      "read_write":       test_read_write();
+      "errors":           test_errors();
+      "not_ready":        test_not_ready();
+      "swap_wait":        test_swap_wait();
+      "table_write_wait": test_table_write_wait();
+      "table_read":       test_table_read();
+      "core_reset_wait":  test_core_reset_wait();
+      "apb_reset":        test_apb_reset();
+      "abandoned_write":  test_abandoned_write();
+      "random":           test_random();
+      default:            fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    repeat (10) @(posedge pclk);
+    if (!verdict_done) begin
+      verdict_done = 1'b1;
+      $display("PASS %s", test_name);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,516 @@
+// ============================================================================
+// elh_csr.sv : register file, table access and APB bridge
+// ============================================================================
+
+module elh_csr #(
+    parameter  elh_pkg::cfg_t Cfg       = elh_pkg::CfgDefault,
+    parameter  type           apb_req_t = elh_pkg::apb_req_t,
+    parameter  type           apb_rsp_t = elh_pkg::apb_rsp_t,
+    localparam int unsigned   P         = Cfg.num_ports
+) (
+    input  logic                 pclk,
+    input  logic                 presetn,
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  apb_req_t             apb_req_i,
+    output apb_rsp_t             apb_rsp_o,
+    output elh_pkg::own_cfg_t    own_o,
+    output elh_pkg::port_cfg_t   port_cfg_o  [P],
+    output elh_pkg::tbl_wr_t     tbl_wr_o,
+    output logic                 tbl_swap_o,
+    output elh_pkg::tbl_rd_req_t tbl_rd_req_o[P],
+    input  elh_pkg::tbl_rd_rsp_t tbl_rd_rsp_i[P],
+    input  logic                 copy_busy_i [P],
+    input  logic                 sweep_busy_i[P]
+);
+
+  import elh_pkg::*;
+
+  localparam int unsigned AddrW = ApbAddrWidth;
+  localparam int unsigned DataW = ApbDataWidth;
+  localparam int unsigned StrbW = ApbDataWidth / 8;
+  localparam int unsigned PortW = PortWidth;
+  localparam int unsigned SelW = P > 1 ? $clog2(P) : 1;
+
+  // --------------------------------------------------------------------------
+  // Register map
+  // --------------------------------------------------------------------------
+  localparam logic [AddrW-1:0] AddrId = 16'h0000;
+  localparam logic [AddrW-1:0] AddrConfig = 16'h0004;
+  localparam logic [AddrW-1:0] AddrBuild = 16'h0008;
+  localparam logic [AddrW-1:0] AddrOwn = 16'h0010;
+  localparam logic [AddrW-1:0] AddrStatus = 16'h0014;
+  localparam logic [AddrW-1:0] AddrSwap = 16'h0018;
+  localparam logic [AddrW-1:0] AddrTblIndex = 16'h0020;
+  localparam logic [AddrW-1:0] AddrTblData = 16'h0024;
+  localparam logic [AddrW-1:0] AddrPortBase = 16'h0100;
+  localparam logic [AddrW-1:0] AddrPortEnd = 16'h0300;
+
+  localparam logic [DataW-1:0] IdValue = 32'h454C_4801;
+
+  localparam int unsigned GroupEntries = Cfg.num_groups - 1;
+  localparam int unsigned RouterEntries = Cfg.routers_per_group;
+  localparam int unsigned EndpointEntries = Cfg.endpoints_per_router;
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StDecode,
+    StWaitCopy,
+    StWaitRead,
+    StAck
+  } state_e;
+
+  typedef enum logic [1:0] {
+    OpNone,
+    OpSwap,
+    OpTableWrite,
+    OpTableRead
+  } op_e;
+
+  // --------------------------------------------------------------------------
+  // pclk side
+  // --------------------------------------------------------------------------
+  logic             bridge_req;
+  logic [AddrW-1:0] bridge_addr;
+  logic [DataW-1:0] bridge_wdata;
+  logic [StrbW-1:0] bridge_strb;
+  logic             bridge_write;
+  logic             ack_q;
+  logic             busy_q;
+  logic             alive_q;
+  logic [DataW-1:0] rdata_q;
+  logic             err_q;
+
+  elh_apb_bridge #(
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
+  ) u_bridge (
+      .pclk        (pclk),
+      .presetn     (presetn),
+      .apb_req_i   (apb_req_i),
+      .apb_rsp_o   (apb_rsp_o),
+      .req_o       (bridge_req),
+      .addr_o      (bridge_addr),
+      .wdata_o     (bridge_wdata),
+      .strb_o      (bridge_strb),
+      .write_o     (bridge_write),
+      .core_ack_i  (ack_q),
+      .core_busy_i (busy_q),
+      .core_alive_i(alive_q),
+      .core_rdata_i(rdata_q),
+      .core_err_i  (err_q)
+  );
+
+  logic req_sync;
+
+  elh_sync #(
+      .Width     (1),
+      .ResetValue(1'b0)
+  ) u_sync_req (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (bridge_req),
+      .q_o  (req_sync)
+  );
+
+  // --------------------------------------------------------------------------
+  // Port busy levels
+  // --------------------------------------------------------------------------
+  logic any_copy_busy;
+  logic any_sweep_busy;
+  logic copy_busy_q;
+  logic sweep_busy_q;
+  logic ready_q;
+
+  always_comb begin
+    any_copy_busy  = 1'b0;
+    any_sweep_busy = 1'b0;
+    for (int unsigned p = 0; p < P; p++) begin
+      any_copy_busy |= copy_busy_i[p];
+      any_sweep_busy |= sweep_busy_i[p];
+    end
+  end
+
+  // Only the reset state crosses to pclk. The sweep is judged here at decode,
+  // so an access that starts as the sweep ends is not refused on a stale
+  // synchronized level. Ready stays low for the first cycle after reset,
+  // before the ports report their sweep.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_busy_q  <= 1'b0;
+      sweep_busy_q <= 1'b1;
+      alive_q      <= 1'b0;
+      ready_q      <= 1'b0;
+    end else begin
+      copy_busy_q  <= any_copy_busy;
+      sweep_busy_q <= any_sweep_busy;
+      alive_q      <= 1'b1;
+      ready_q      <= alive_q && !sweep_busy_q && !any_sweep_busy;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Captured access
+  // --------------------------------------------------------------------------
+  state_e             state_q;
+  logic   [AddrW-1:0] cap_addr_q;
+  logic   [DataW-1:0] cap_wdata_q;
+  logic   [StrbW-1:0] cap_strb_q;
+  logic               cap_write_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_addr_q  <= '0;
+      cap_wdata_q <= '0;
+      cap_strb_q  <= '0;
+      cap_write_q <= 1'b0;
+    end else if (state_q == StIdle && req_sync) begin
+      cap_addr_q  <= bridge_addr;
+      cap_wdata_q <= bridge_wdata;
+      cap_strb_q  <= bridge_strb;
+      cap_write_q <= bridge_write;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Registers
+  // --------------------------------------------------------------------------
+  own_cfg_t                     own_q;
+  role_e                        role_q            [P];
+  logic     [   AllowWidth-1:0] allowance_q       [P];
+  logic     [   GroupWidth-1:0] far_group_q       [P];
+  logic     [TableIdxWidth-1:0] tbl_index_q;
+  table_e                       tbl_select_q;
+  logic                         tbl_read_active_q;
+  logic     [        PortW-1:0] tbl_read_port_q;
+  logic                         active_copy_q;
+
+  // --------------------------------------------------------------------------
+  // Decode
+  // --------------------------------------------------------------------------
+  logic                         port_range;
+  logic     [        PortW-1:0] port_index;
+  logic                         port_far;
+  logic                         port_valid;
+  logic     [         SelW-1:0] port_sel;
+  logic                         index_valid;
+  logic                         read_port_valid;
+  logic     [         SelW-1:0] read_port_sel;
+  logic                         dec_err;
+  logic     [        DataW-1:0] dec_rdata;
+  op_e                          dec_op;
+  logic                         wr_own;
+  logic                         wr_tbl_index;
+  logic                         wr_port_cfg;
+  logic                         wr_port_far;
+
+  assign port_range  = cap_addr_q >= AddrPortBase && cap_addr_q < AddrPortEnd;
+  assign port_index  = PortW'((cap_addr_q - AddrPortBase) >> 3);
+  assign port_far    = cap_addr_q[2];
+  assign port_valid  = 32'(port_index) < P;
+  assign port_sel    = SelW'(port_index);
+
+  assign read_port_valid = 32'(tbl_read_port_q) < P;
+  assign read_port_sel   = SelW'(tbl_read_port_q);
+
+  always_comb begin
+    unique case (tbl_select_q)
+      TableGroup:    index_valid = 32'(tbl_index_q) < GroupEntries;
+      TableRouter:   index_valid = 32'(tbl_index_q) < RouterEntries;
+      TableEndpoint: index_valid = 32'(tbl_index_q) < EndpointEntries;
+      default:       index_valid = 1'b0;
+    endcase
+  end
+
+  always_comb begin
+    dec_err      = 1'b0;
+    dec_rdata    = '0;
+    dec_op       = OpNone;
+    wr_own       = 1'b0;
+    wr_tbl_index = 1'b0;
+    wr_port_cfg  = 1'b0;
+    wr_port_far  = 1'b0;
+
+    if (cap_addr_q[1:0] != 2'b00 || (cap_write_q && cap_strb_q != '1) || !ready_q) begin
+      dec_err = 1'b1;
+    end else if (port_range) begin
+      if (!port_valid) begin
+        dec_err = 1'b1;
+      end else if (port_far) begin
+        wr_port_far = cap_write_q;
+        dec_rdata[GroupWidth-1:0] = far_group_q[port_sel];
+      end else begin
+        wr_port_cfg = cap_write_q;
+        dec_rdata[1:0] = role_q[port_sel];
+        dec_rdata[16+:AllowWidth] = allowance_q[port_sel];
+      end
+    end else begin
+      unique case (cap_addr_q)
+        AddrId: begin
+          dec_err   = cap_write_q;
+          dec_rdata = IdValue;
+        end
+        AddrConfig: begin
+          dec_err          = cap_write_q;
+          dec_rdata[6:0]   = 7'(Cfg.num_ports);
+          dec_rdata[11:8]  = 4'(Cfg.tiles_per_side);
+          dec_rdata[31:16] = 16'(Cfg.num_groups);
+        end
+        AddrBuild: begin
+          dec_err      = cap_write_q;
+          dec_rdata[0] = Cfg.en_nonminimal;
+          dec_rdata[1] = Cfg.en_sleep;
+          dec_rdata[2] = Cfg.en_counters;
+        end
+        AddrOwn: begin
+          wr_own = cap_write_q;
+          dec_rdata[GroupWidth-1:0] = own_q.own_group;
+          dec_rdata[16+:RouterWidth] = own_q.own_router;
+        end
+        AddrStatus: begin
+          dec_err      = cap_write_q;
+          dec_rdata[0] = sweep_busy_q;
+          dec_rdata[1] = copy_busy_q;
+          dec_rdata[2] = active_copy_q;
+        end
+        AddrSwap: begin
+          dec_op = (cap_write_q && cap_wdata_q[0]) ? OpSwap : OpNone;
+        end
+        AddrTblIndex: begin
+          wr_tbl_index = cap_write_q;
+          dec_rdata[TableIdxWidth-1:0] = tbl_index_q;
+          dec_rdata[13:12] = tbl_select_q;
+          dec_rdata[16] = tbl_read_active_q;
+          dec_rdata[24+:PortW] = tbl_read_port_q;
+        end
+        AddrTblData: begin
+          if (!index_valid || (!cap_write_q && !read_port_valid)) begin
+            dec_err = 1'b1;
+          end else begin
+            dec_op = cap_write_q ? OpTableWrite : OpTableRead;
+          end
+        end
+        default: dec_err = 1'b1;
+      endcase
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Access sequence
+  // --------------------------------------------------------------------------
+  // The request level may fall while an access waits for the copy. The access
+  // then still completes, because the table write or swap must not be cut in
+  // half, and the acknowledge is skipped.
+  op_e                    op_q;
+  logic        [SelW-1:0] rd_port_q;
+  tbl_rd_rsp_t            rd_rsp;
+  logic                   rd_rsp_valid_q;
+  entry_t                 rd_rsp_entry_q;
+
+  assign rd_rsp = tbl_rd_rsp_i[rd_port_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_rsp_valid_q <= 1'b0;
+      rd_rsp_entry_q <= '0;
+    end else begin
+      rd_rsp_valid_q <= state_q == StWaitRead && rd_rsp.valid;
+      rd_rsp_entry_q <= rd_rsp.entry;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q   <= StIdle;
+      op_q      <= OpNone;
+      rd_port_q <= '0;
+      busy_q    <= 1'b0;
+      ack_q     <= 1'b0;
+      rdata_q   <= '0;
+      err_q     <= 1'b0;
+    end else begin
+      unique case (state_q)
+        StIdle: begin
+          if (req_sync) begin
+            state_q <= StDecode;
+            busy_q  <= 1'b1;
+          end
+        end
+
+        StDecode: begin
+          rdata_q   <= dec_err ? '0 : dec_rdata;
+          err_q     <= dec_err;
+          op_q      <= dec_op;
+          rd_port_q <= read_port_sel;
+          unique case (dec_op)
+            OpSwap, OpTableWrite: state_q <= StWaitCopy;
+            OpTableRead:          state_q <= StWaitRead;
+            default:              state_q <= StAck;
+          endcase
+        end
+
+        StWaitCopy: begin
+          if (!copy_busy_q && !any_copy_busy) begin
+            state_q <= StAck;
+          end
+        end
+
+        StWaitRead: begin
+          if (rd_rsp_valid_q) begin
+            state_q <= StAck;
+            rdata_q <= DataW'({rd_rsp_entry_q.valid, 1'b0, rd_rsp_entry_q.port});
+          end
+        end
+
+        StAck: begin
+          ack_q <= req_sync;
+          if (!req_sync) begin
+            state_q <= StIdle;
+            busy_q  <= 1'b0;
+            ack_q   <= 1'b0;
+          end
+        end
+
+        default: state_q <= StIdle;
+      endcase
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Register writes
+  // --------------------------------------------------------------------------
+  logic decode_now;
+  logic commit_copy_op;
+
+  assign decode_now     = state_q == StDecode;
+  assign commit_copy_op = state_q == StWaitCopy && !copy_busy_q && !any_copy_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_q             <= '0;
+      tbl_index_q       <= '0;
+      tbl_select_q      <= TableGroup;
+      tbl_read_active_q <= 1'b0;
+      tbl_read_port_q   <= '0;
+    end else if (decode_now && !dec_err) begin
+      if (wr_own) begin
+        own_q.own_group  <= cap_wdata_q[GroupWidth-1:0];
+        own_q.own_router <= cap_wdata_q[16+:RouterWidth];
+      end
+      if (wr_tbl_index) begin
+        tbl_index_q       <= cap_wdata_q[TableIdxWidth-1:0];
+        tbl_select_q      <= table_e'(cap_wdata_q[13:12]);
+        tbl_read_active_q <= cap_wdata_q[16];
+        tbl_read_port_q   <= cap_wdata_q[24+:PortW];
+      end
+    end
+  end
+
+  for (genvar p = 0; p < P; p++) begin : g_port_reg
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        role_q[p]      <= RoleUnused;
+        allowance_q[p] <= '0;
+        far_group_q[p] <= '0;
+      end else if (decode_now && !dec_err && 32'(port_sel) == p) begin
+        if (wr_port_cfg) begin
+          role_q[p]      <= role_e'(cap_wdata_q[1:0]);
+          allowance_q[p] <= cap_wdata_q[16+:AllowWidth];
+        end
+        if (wr_port_far) begin
+          far_group_q[p] <= cap_wdata_q[GroupWidth-1:0];
+        end
+      end
+    end
+
+    assign port_cfg_o[p].role      = role_q[p];
+    assign port_cfg_o[p].allowance = allowance_q[p];
+    assign port_cfg_o[p].far_group = far_group_q[p];
+  end
+
+  assign own_o = own_q;
+
+  // --------------------------------------------------------------------------
+  // Table commands
+  // --------------------------------------------------------------------------
+  tbl_wr_t                tbl_wr_q;
+  logic                   tbl_swap_q;
+  tbl_rd_req_t            tbl_rd_req_q;
+  logic        [SelW-1:0] tbl_rd_port_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_wr_q      <= '0;
+      tbl_swap_q    <= 1'b0;
+      tbl_rd_req_q  <= '0;
+      tbl_rd_port_q <= '0;
+      active_copy_q <= 1'b0;
+    end else begin
+      tbl_wr_q.valid          <= commit_copy_op && op_q == OpTableWrite;
+      tbl_wr_q.tbl            <= tbl_select_q;
+      tbl_wr_q.index          <= tbl_index_q;
+      tbl_wr_q.entry.valid    <= cap_wdata_q[7];
+      tbl_wr_q.entry.reserved <= 1'b0;
+      tbl_wr_q.entry.port     <= cap_wdata_q[PortW-1:0];
+
+      tbl_swap_q              <= commit_copy_op && op_q == OpSwap;
+      if (commit_copy_op && op_q == OpSwap) begin
+        active_copy_q <= !active_copy_q;
+      end
+
+      tbl_rd_req_q.valid  <= decode_now && dec_op == OpTableRead;
+      tbl_rd_req_q.active <= tbl_read_active_q;
+      tbl_rd_req_q.tbl    <= tbl_select_q;
+      tbl_rd_req_q.index  <= tbl_index_q;
+      tbl_rd_port_q       <= read_port_sel;
+    end
+  end
+
+  assign tbl_wr_o   = tbl_wr_q;
+  assign tbl_swap_o = tbl_swap_q;
+
+  for (genvar p = 0; p < P; p++) begin : g_port_rd
+    always_comb begin
+      tbl_rd_req_o[p]       = tbl_rd_req_q;
+      tbl_rd_req_o[p].valid = tbl_rd_req_q.valid && 32'(tbl_rd_port_q) == p;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Unused inputs
+  // --------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the decoded fields of a write are stored.
+  logic unused_bits;
+  assign unused_bits = ^{cap_wdata_q, cap_strb_q, rd_rsp_entry_q.reserved};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The reset also disables the checks, which is not a synchronous use.
+  /* verilator lint_off SYNCASYNCNET */
+  a_wr_not_copying :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_wr_o.valid |-> !copy_busy_q);
+  a_swap_not_copying :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_swap_o |-> !copy_busy_q);
+  a_wr_swap_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(tbl_wr_o.valid && tbl_swap_o));
+  a_ack_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_q |-> busy_q);
+  a_ack_holds_response :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_q && $past(
+      ack_q
+  ) |-> $stable(
+      {rdata_q, err_q}
+  ));
+  a_rd_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_rsp.valid |-> state_q == StWaitRead);
+  a_rd_req_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tbl_rd_req_q.valid |-> state_q == StWaitRead);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

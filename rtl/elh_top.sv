@@ -1,0 +1,386 @@
+// ============================================================================
+// elh_top.sv : router top level and status network
+// ============================================================================
+
+module elh_top #(
+    parameter  elh_pkg::cfg_t Cfg     = elh_pkg::CfgDefault,
+    parameter  type           flit_t  = elh_pkg::flit_default_t,
+    parameter  type           iflit_t = elh_pkg::iflit_default_t,
+    localparam int unsigned   P       = Cfg.num_ports,
+    localparam int unsigned   VcW     = elh_pkg::VcWidth,
+    localparam int unsigned   HintW   = elh_pkg::HintWidth
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              pclk,
+    input  logic              presetn,
+    input  logic              PSEL,
+    input  logic              PENABLE,
+    input  logic              PWRITE,
+    input  logic  [     15:0] PADDR,
+    input  logic  [     31:0] PWDATA,
+    input  logic  [      3:0] PSTRB,
+    input  logic  [      2:0] PPROT,
+    output logic              PREADY,
+    output logic  [     31:0] PRDATA,
+    output logic              PSLVERR,
+    output logic              irq,
+    input  logic              in_valid     [P],
+    output logic              in_ready     [P],
+    input  flit_t             in_flit      [P],
+    output logic              in_crd_valid [P],
+    output logic  [  VcW-1:0] in_crd_vc    [P],
+    output logic  [HintW-1:0] in_hint      [P],
+    output logic              out_valid    [P],
+    input  logic              out_ready    [P],
+    output flit_t             out_flit     [P],
+    input  logic              out_crd_valid[P],
+    input  logic  [  VcW-1:0] out_crd_vc   [P],
+    input  logic  [HintW-1:0] out_hint     [P],
+    output logic              out_sleep_req[P],
+    input  logic              out_sleep_ack[P]
+);
+
+  import elh_pkg::*;
+
+  localparam int unsigned T = Cfg.tiles_per_side;
+  localparam int unsigned SrcW = T > 1 ? $clog2(T) : 1;
+
+  // --------------------------------------------------------------------------
+  // Resets
+  // --------------------------------------------------------------------------
+  logic core_rst_n;
+  logic apb_rst_n;
+
+  elh_rst_sync u_rst_sync_core (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .rst_no(core_rst_n)
+  );
+
+  elh_rst_sync u_rst_sync_apb (
+      .clk   (pclk),
+      .rst_n (presetn),
+      .rst_no(apb_rst_n)
+  );
+
+  // --------------------------------------------------------------------------
+  // Registers
+  // --------------------------------------------------------------------------
+  apb_req_t    apb_req;
+  apb_rsp_t    apb_rsp;
+  own_cfg_t    own_cfg;
+  port_cfg_t   port_cfg  [P];
+  tbl_wr_t     tbl_wr;
+  logic        tbl_swap;
+  tbl_rd_req_t tbl_rd_req[P];
+  tbl_rd_rsp_t tbl_rd_rsp[P];
+  logic        copy_busy [P];
+  logic        sweep_busy[P];
+
+  assign apb_req.psel    = PSEL;
+  assign apb_req.penable = PENABLE;
+  assign apb_req.pwrite  = PWRITE;
+  assign apb_req.paddr   = PADDR;
+  assign apb_req.pwdata  = PWDATA;
+  assign apb_req.pstrb   = PSTRB;
+  assign apb_req.pprot   = PPROT;
+
+  assign PREADY  = apb_rsp.pready;
+  assign PRDATA  = apb_rsp.prdata;
+  assign PSLVERR = apb_rsp.pslverr;
+
+  elh_csr #(
+      .Cfg      (Cfg),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
+  ) u_csr (
+      .pclk        (pclk),
+      .presetn     (apb_rst_n),
+      .clk         (clk),
+      .rst_n       (core_rst_n),
+      .apb_req_i   (apb_req),
+      .apb_rsp_o   (apb_rsp),
+      .own_o       (own_cfg),
+      .port_cfg_o  (port_cfg),
+      .tbl_wr_o    (tbl_wr),
+      .tbl_swap_o  (tbl_swap),
+      .tbl_rd_req_o(tbl_rd_req),
+      .tbl_rd_rsp_i(tbl_rd_rsp),
+      .copy_busy_i (copy_busy),
+      .sweep_busy_i(sweep_busy)
+  );
+
+  // no error block in this release
+  assign irq = 1'b0;
+
+  // --------------------------------------------------------------------------
+  // Status network
+  // --------------------------------------------------------------------------
+  // The global hint is the highest backlog level among global ports. With
+  // 3-bit levels it is built as one wide OR per level instead of a chain of
+  // comparisons across every port.
+  status_t                status         [P];
+  status_t                status_stage1_q[P];
+  status_t                status_stage2_q[P];
+  logic    [   HintW-1:0] global_hint_q;
+  logic    [   HintW-1:0] global_hint;
+  logic    [2**HintW-1:1] level_seen;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      for (int unsigned p = 0; p < P; p++) begin
+        status_stage1_q[p] <= '0;
+        status_stage2_q[p] <= '0;
+      end
+    end else begin
+      for (int unsigned p = 0; p < P; p++) begin
+        status_stage1_q[p] <= status[p];
+        status_stage2_q[p] <= status_stage1_q[p];
+      end
+    end
+  end
+
+  always_comb begin
+    level_seen = '0;
+    for (int unsigned p = 0; p < P; p++) begin
+      for (int unsigned level = 1; level < 2 ** HintW; level++) begin
+        if (port_cfg[p].role == RoleGlobal && 32'(status_stage1_q[p].backlog[3:1]) >= level) begin
+          level_seen[level] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    global_hint = '0;
+    for (int unsigned level = 1; level < 2 ** HintW; level++) begin
+      if (level_seen[level]) begin
+        global_hint = HintW'(level);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      global_hint_q <= '0;
+    end else begin
+      global_hint_q <= global_hint;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Fabric wiring
+  // --------------------------------------------------------------------------
+  // Arrays are indexed by tile row first. Row buses carry [row][input],
+  // row-to-tile links [row][column][input], tile channels [row][column][channel]
+  // and column channels [port][row].
+  logic   row_valid   [T][T];
+  iflit_t row_flit    [T][T];
+  crd_t   row_crd     [T][T] [T];
+  logic   tile_valid  [T][T] [T];
+  iflit_t tile_flit   [T][T] [T];
+  logic   tile_early  [T][T] [T];
+  crd_t   tile_crd    [T][T] [T];
+  logic   sub_ch_valid[T][T] [T];
+  iflit_t sub_ch_flit [T][T] [T];
+  crd_t   sub_ch_crd  [T][T] [T];
+  logic   col_ch_valid[P][T];
+  iflit_t col_ch_flit [P][T];
+  crd_t   col_ch_crd  [P][T];
+
+  // --------------------------------------------------------------------------
+  // Ports
+  // --------------------------------------------------------------------------
+  for (genvar p = 0; p < P; p++) begin : g_port
+    localparam int unsigned Row = tile_row(T, p);
+    localparam int unsigned Col = tile_col(T, p);
+
+    crd_t                     in_crd;
+    logic                     grant_valid;
+    flit_t                    grant_flit;
+    logic      [    SrcW-1:0] grant_src;
+    logic      [  NumVcs-1:0] vc_held;
+    logic      [    SrcW-1:0] vc_owner      [NumVcs];
+    logic      [  NumVcs-1:0] vc_credit_ok;
+    logic                     egress_ready;
+    logic      [         7:0] col_occupancy;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Reporting outputs for the power controller and error block, which are
+    // not part of this release.
+    in_event_t                in_event;
+    logic                     col_busy;
+    logic                     colbuf_clk_on [     T];
+    logic                     drained;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // banks stay awake without a power controller
+    logic      [NumBanks-1:0] bank_awake;
+    assign bank_awake = '1;
+
+    elh_in_port #(
+        .Cfg    (Cfg),
+        .flit_t (flit_t),
+        .iflit_t(iflit_t),
+        .Port   (p)
+    ) u_in_port (
+        .clk         (clk),
+        .rst_n       (core_rst_n),
+        .in_valid_i  (in_valid[p]),
+        .in_ready_o  (in_ready[p]),
+        .in_flit_i   (in_flit[p]),
+        .crd_o       (in_crd),
+        .own_i       (own_cfg),
+        .port_cfg_i  (port_cfg),
+        .tbl_wr_i    (tbl_wr),
+        .tbl_swap_i  (tbl_swap),
+        .tbl_rd_req_i(tbl_rd_req[p]),
+        .tbl_rd_rsp_o(tbl_rd_rsp[p]),
+        .copy_busy_o (copy_busy[p]),
+        .sweep_busy_o(sweep_busy[p]),
+        .bank_awake_i(bank_awake),
+        .status_i    (status_stage2_q),
+        .row_valid_o (row_valid[Row][Col]),
+        .row_flit_o  (row_flit[Row][Col]),
+        .row_crd_i   (row_crd[Row][Col]),
+        .event_o     (in_event)
+    );
+
+    // column channels gathered from the tiles of this column
+    for (genvar r = 0; r < T; r++) begin : g_ch
+      assign col_ch_valid[p][r]      = sub_ch_valid[r][Col][Row];
+      assign col_ch_flit[p][r]       = sub_ch_flit[r][Col][Row];
+      assign sub_ch_crd[r][Col][Row] = col_ch_crd[p][r];
+    end
+
+    // column buffers always clocked without a power controller
+    elh_col #(
+        .Cfg    (Cfg),
+        .flit_t (flit_t),
+        .iflit_t(iflit_t),
+        .Port   (p)
+    ) u_col (
+        .clk            (clk),
+        .rst_n          (core_rst_n),
+        .gate_en_i      (1'b1),
+        .ch_valid_i     (col_ch_valid[p]),
+        .ch_flit_i      (col_ch_flit[p]),
+        .ch_crd_o       (col_ch_crd[p]),
+        .grant_valid_o  (grant_valid),
+        .grant_flit_o   (grant_flit),
+        .grant_src_o    (grant_src),
+        .vc_held_i      (vc_held),
+        .vc_owner_i     (vc_owner),
+        .vc_credit_ok_i (vc_credit_ok),
+        .egress_ready_i (egress_ready),
+        .occupancy_o    (col_occupancy),
+        .busy_o         (col_busy),
+        .colbuf_clk_on_o(colbuf_clk_on)
+    );
+
+    // no power controller, so lanes never sleep
+    assign out_sleep_req[p] = 1'b0;
+
+    elh_out_port #(
+        .Cfg   (Cfg),
+        .flit_t(flit_t),
+        .Port  (p)
+    ) u_out_port (
+        .clk            (clk),
+        .rst_n          (core_rst_n),
+        .grant_valid_i  (grant_valid),
+        .grant_flit_i   (grant_flit),
+        .grant_src_i    (grant_src),
+        .vc_held_o      (vc_held),
+        .vc_owner_o     (vc_owner),
+        .vc_credit_ok_o (vc_credit_ok),
+        .egress_ready_o (egress_ready),
+        .col_occupancy_i(col_occupancy),
+        .allowance_i    (port_cfg[p].allowance),
+        .out_valid_o    (out_valid[p]),
+        .out_ready_i    (out_ready[p]),
+        .out_flit_o     (out_flit[p]),
+        .out_crd_valid_i(out_crd_valid[p]),
+        .out_crd_vc_i   (out_crd_vc[p]),
+        .out_hint_i     (out_hint[p]),
+        .out_sleep_req_i(out_sleep_req[p]),
+        .out_sleep_ack_i(out_sleep_ack[p]),
+        .in_crd_i       (in_crd),
+        .hint_i         (global_hint_q),
+        .in_crd_valid_o (in_crd_valid[p]),
+        .in_crd_vc_o    (in_crd_vc[p]),
+        .in_hint_o      (in_hint[p]),
+        .status_o       (status[p]),
+        .drained_o      (drained)
+    );
+  end
+
+  // --------------------------------------------------------------------------
+  // Tile rows
+  // --------------------------------------------------------------------------
+  for (genvar r = 0; r < T; r++) begin : g_row
+    elh_row #(
+        .Cfg    (Cfg),
+        .iflit_t(iflit_t),
+        .Row    (r)
+    ) u_row (
+        .clk         (clk),
+        .rst_n       (core_rst_n),
+        .in_valid_i  (row_valid[r]),
+        .in_flit_i   (row_flit[r]),
+        .in_crd_o    (row_crd[r]),
+        .tile_valid_o(tile_valid[r]),
+        .tile_flit_o (tile_flit[r]),
+        .tile_early_o(tile_early[r]),
+        .tile_crd_i  (tile_crd[r])
+    );
+
+    for (genvar c = 0; c < T; c++) begin : g_col
+      /* verilator lint_off UNUSEDSIGNAL */
+      // clock-enable report for the power controller, not part of this release
+      logic rowbuf_clk_on[T];
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      // row buffers always clocked without a power controller
+      elh_sub #(
+          .Cfg    (Cfg),
+          .iflit_t(iflit_t),
+          .Row    (r),
+          .Col    (c)
+      ) u_sub (
+          .clk            (clk),
+          .rst_n          (core_rst_n),
+          .gate_en_i      (1'b1),
+          .in_valid_i     (tile_valid[r][c]),
+          .in_flit_i      (tile_flit[r][c]),
+          .in_early_i     (tile_early[r][c]),
+          .in_crd_o       (tile_crd[r][c]),
+          .ch_valid_o     (sub_ch_valid[r][c]),
+          .ch_flit_o      (sub_ch_flit[r][c]),
+          .ch_crd_i       (sub_ch_crd[r][c]),
+          .rowbuf_clk_on_o(rowbuf_clk_on)
+      );
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The reset also disables the checks, which is not a synchronous use.
+  /* verilator lint_off SYNCASYNCNET */
+  for (genvar p = 0; p < P; p++) begin : g_port_check
+    a_no_flit_in_sleep :
+    assert property (@(posedge clk) disable iff (!core_rst_n)
+      out_valid[p] |-> !out_sleep_req[p] && !out_sleep_ack[p]);
+  end
+
+  a_pready_access :
+  assert property (@(posedge pclk) disable iff (!apb_rst_n) PREADY |-> PSEL && PENABLE);
+  a_pslverr_access :
+  assert property (@(posedge pclk) disable iff (!apb_rst_n) PSLVERR |-> PSEL && PENABLE && PREADY);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

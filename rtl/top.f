@@ -1,0 +1,3 @@
+rtl/elh_apb_bridge.sv
+rtl/elh_csr.sv
+rtl/elh_top.sv
