@@ -225,14 +225,17 @@ module elh_vc_buf #(
         end
       end
     end
+    // Constant bound, because total_q holds any value before reset.
     entry = 32'(free_rd_q);
-    for (int unsigned n = 0; n < Depth - 32'(total_q); n++) begin
-      if (32'(free_q[entry]) >= Depth) begin
-        lists_sound = 1'b0;
-      end else begin
-        seen[free_q[entry]]++;
+    for (int unsigned n = 0; n < Depth; n++) begin
+      if (n + 32'(total_q) < Depth) begin
+        if (32'(free_q[entry]) >= Depth) begin
+          lists_sound = 1'b0;
+        end else begin
+          seen[free_q[entry]]++;
+        end
+        entry = (entry == Depth - 1) ? 0 : entry + 1;
       end
-      entry = (entry == Depth - 1) ? 0 : entry + 1;
     end
     for (int unsigned e = 0; e < Depth; e++) begin
       if (seen[e] != 1) lists_sound = 1'b0;
