@@ -65,8 +65,9 @@ counters). The BUILD register reports them.
 -----------------
 
 The core runs on ``clk`` (333 MHz). The APB4 slave runs on ``pclk``, which is
-asynchronous to ``clk``. Every port signal except the APB pins is synchronous
-to ``clk``.
+asynchronous to ``clk`` and must not run faster than four times ``clk``,
+because the bridge waits a fixed 16 ``pclk`` cycles for its synchronizers to
+settle. Every port signal except the APB pins is synchronous to ``clk``.
 
 3.2 Core reset
 --------------
@@ -200,7 +201,8 @@ head and tail marks, the poison bit and the data.
    vc        [261:259]   virtual channel, class times 4 plus level
    head      [258]       first flit of a packet
    tail      [257]       last flit of a packet (a one-flit packet has both marks)
-   poison    [256]       the packet is damaged; set by the router only on a tail
+   poison    [256]       the packet is damaged. Forwarded as it arrives, and set by the
+                         router only on a tail
    data      [255:0]     header fields on a head flit, payload otherwise
    ========  ==========  ============================================================
 
@@ -400,18 +402,21 @@ visible at the pins.
    malformed header                 the whole packet is dropped at ingress. A header is malformed
                                     when its group is not below the number of groups, its router not
                                     below routers per group, its endpoint not below endpoints per
-                                    router, its class differs from vc[2], or its level is not allowed
-                                    for the role of the ingress port (Table 8).
+                                    router, its class differs from vc[2], its level is not allowed
+                                    for the role of the ingress port (Table 8), or its nonmin bit is
+                                    set with an inter_group not below the number of groups.
    head on an open VC               a head flit that arrives on a VC whose previous packet has no tail
                                     yet is dropped as malformed. The flits that follow continue the
                                     open packet.
    body flit without a head         a body or tail flit on a VC with no open packet is dropped.
-   packet longer than nine flits    the ninth flit leaves as the tail with poison set. The flits that
-                                    follow, up to and including the real tail, are dropped.
+   packet longer than nine flits    the ninth flit leaves as the tail with poison set and its data
+                                    unchanged. The flits that follow, up to and including the real
+                                    tail, are dropped.
    flit without a credit            a flit that arrives on VC v when the credit rule allows no entry
                                     for v (Section 6.2) is dropped. A dropped head leaves the rest of
                                     its packet headless. A dropped body flit sets poison on its
-                                    packet's tail. A dropped tail leaves its packet open.
+                                    packet's tail. A dropped tail leaves its packet open, and the
+                                    tail that later closes it carries poison.
    route miss                       the packet is dropped when its header reaches the head of its
                                     queue.
    level error                      as a route miss.
@@ -422,7 +427,8 @@ visible at the pins.
                                     nonmin bit and inter_group, and zero in every other bit. The rest
                                     of the packet is dropped.
    double-bit error, middle flit    the failing flit leaves as the tail with poison set; its data is
-                                    undefined. The rest of the packet is dropped.
+                                    undefined. The rest of the packet is dropped, and only the
+                                    uncorrected-error event is raised for it.
    double-bit error, last flit      the failing flit leaves as the tail with poison set; its data is
                                     undefined. The next packet on the VC is delivered whole.
    ===============================  ===================================================================
@@ -512,7 +518,8 @@ and has no effect when
 * the core is in reset or the table sweep is running, also when the core
   enters reset while the access waits.
 
-PPROT is ignored. Writes to SWAP and TBL_DATA are held with PREADY low while
+PPROT is ignored. Bits outside the listed fields read as 0 and are ignored
+on write. Writes to SWAP and TBL_DATA are held with PREADY low while
 any port copies its tables. A read of TBL_DATA is held until the table read
 completes; a read of an active group table waits for a cycle in which the
 port looks up no header.

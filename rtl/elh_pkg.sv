@@ -2,6 +2,9 @@
 // elh_pkg.sv : configuration, flit and interface types
 // ============================================================================
 
+// Field constants serve the header layout of the specification, and not every
+// build reads every one of them.
+/* verilator lint_off UNUSEDPARAM */
 package elh_pkg;
 
   // --------------------------------------------------------------------------
@@ -339,3 +342,4 @@ package elh_pkg;
   } apb_rsp_t;
 
 endpackage
+/* verilator lint_on UNUSEDPARAM */
