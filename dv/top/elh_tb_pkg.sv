@@ -1,0 +1,1098 @@
+// ============================================================================
+// elh_tb_pkg.sv : top-level reference model and scoreboard
+// ============================================================================
+
+package elh_tb_pkg;
+
+  import elh_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Configuration
+  // --------------------------------------------------------------------------
+  localparam cfg_t Cfg = CfgDefault;
+  localparam int P = Cfg.num_ports;
+  localparam int T = Cfg.tiles_per_side;
+  localparam int NumGroups = Cfg.num_groups;
+  localparam int NumRouters = Cfg.routers_per_group;
+  localparam int NumEndpoints = Cfg.endpoints_per_router;
+  localparam int GroupEntries = NumGroups - 1;
+  localparam int InDepth = in_buf_depth(Cfg.bank_depth);
+  localparam int FarDepth = Cfg.far_buf_depth;
+  localparam int BankDepth = Cfg.bank_depth;
+  localparam int DataW = DataWidthFull;
+  localparam int WordW = DataW + 1 + secded_check_bits(DataW);
+
+  localparam longint ClkPeriod = 3000;
+  localparam longint PclkPeriod = 7300;
+  localparam int LatencyLimit = 18;
+  localparam logic [31:0] IdValue = 32'h454C_4801;
+
+  // Payload marks carried by every flit
+  localparam int IdLsb = 224;
+  localparam int IndexLsb = 216;
+  localparam int SrcLsb = 208;
+
+  // Route outcomes
+  localparam int RouteOk = 0;
+  localparam int RouteMiss = 1;
+  localparam int RouteLevel = 2;
+
+  // ECC faults placed by a test
+  localparam int EccNone = 0;
+  localparam int EccSingle = 1;
+  localparam int EccDouble = 2;
+
+  // Ingress drop modes per input VC
+  localparam int DropNone = 0;
+  localparam int DropMalformed = 1;
+  localparam int DropOverlong = 2;
+
+  // --------------------------------------------------------------------------
+  // Register map
+  // --------------------------------------------------------------------------
+  typedef enum int {
+    RegId,
+    RegConfig,
+    RegBuild,
+    RegOwn,
+    RegStatus,
+    RegSwap,
+    RegTblIndex,
+    RegTblData,
+    RegPortCfg,
+    RegPortFar,
+    RegPortStride,
+    RegReservedErr,
+    RegReservedCounter,
+    NumRegIds
+  } reg_id_e;
+
+  typedef enum int {
+    FldOwnGroup,
+    FldOwnRouter,
+    FldStatusSweep,
+    FldStatusCopy,
+    FldStatusActive,
+    FldIndex,
+    FldTable,
+    FldReadCopy,
+    FldReadPort,
+    FldEntryValid,
+    FldEntryPort,
+    FldRole,
+    FldAllowance,
+    FldFarGroup,
+    FldCfgPorts,
+    FldCfgTiles,
+    FldCfgGroups,
+    FldBuildNonmin,
+    FldBuildSleep,
+    FldBuildCounters,
+    NumFldIds
+  } fld_id_e;
+
+  import "DPI-C" function int elh_regs_offset(input int id);
+  import "DPI-C" function int elh_regs_field(input int id);
+  import "DPI-C" function int elh_regs_mask(input int id);
+  import "DPI-C" function int elh_regs_id_value();
+
+  function automatic int spec_offset(reg_id_e id);
+    case (id)
+      RegId:              return 'h0000;
+      RegConfig:          return 'h0004;
+      RegBuild:           return 'h0008;
+      RegOwn:             return 'h0010;
+      RegStatus:          return 'h0014;
+      RegSwap:            return 'h0018;
+      RegTblIndex:        return 'h0020;
+      RegTblData:         return 'h0024;
+      RegPortCfg:         return 'h0100;
+      RegPortFar:         return 'h0104;
+      RegPortStride:      return 8;
+      RegReservedErr:     return 'h0800;
+      RegReservedCounter: return 'h1000;
+      default:            return -1;
+    endcase
+  endfunction
+
+  // Field positions are least significant bits
+  function automatic int spec_field(fld_id_e id);
+    case (id)
+      FldOwnGroup:      return 0;
+      FldOwnRouter:     return 16;
+      FldStatusSweep:   return 0;
+      FldStatusCopy:    return 1;
+      FldStatusActive:  return 2;
+      FldIndex:         return 0;
+      FldTable:         return 12;
+      FldReadCopy:      return 16;
+      FldReadPort:      return 24;
+      FldEntryValid:    return 7;
+      FldEntryPort:     return 0;
+      FldRole:          return 0;
+      FldAllowance:     return 16;
+      FldFarGroup:      return 0;
+      FldCfgPorts:      return 0;
+      FldCfgTiles:      return 8;
+      FldCfgGroups:     return 16;
+      FldBuildNonmin:   return 0;
+      FldBuildSleep:    return 1;
+      FldBuildCounters: return 2;
+      default:          return -1;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] spec_mask(fld_id_e id);
+    case (id)
+      FldOwnGroup:      return 32'h0000_03FF;
+      FldOwnRouter:     return 32'h001F_0000;
+      FldStatusSweep:   return 32'h0000_0001;
+      FldStatusCopy:    return 32'h0000_0002;
+      FldStatusActive:  return 32'h0000_0004;
+      FldIndex:         return 32'h0000_03FF;
+      FldTable:         return 32'h0000_3000;
+      FldReadCopy:      return 32'h0001_0000;
+      FldReadPort:      return 32'h3F00_0000;
+      FldEntryValid:    return 32'h0000_0080;
+      FldEntryPort:     return 32'h0000_003F;
+      FldRole:          return 32'h0000_0003;
+      FldAllowance:     return 32'h01FF_0000;
+      FldFarGroup:      return 32'h0000_03FF;
+      FldCfgPorts:      return 32'h0000_007F;
+      FldCfgTiles:      return 32'h0000_0F00;
+      FldCfgGroups:     return 32'hFFFF_0000;
+      FldBuildNonmin:   return 32'h0000_0001;
+      FldBuildSleep:    return 32'h0000_0002;
+      FldBuildCounters: return 32'h0000_0004;
+      default:          return 32'h0;
+    endcase
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Credit rule
+  // --------------------------------------------------------------------------
+  function automatic bit credit_ok(int occupancy[NumVcs], int vc, int depth);
+    int shared_used;
+    if (occupancy[vc] == 0) return 1'b1;
+    shared_used = 0;
+    for (int v = 0; v < NumVcs; v++) begin
+      if (occupancy[v] > 1) shared_used += occupancy[v] - 1;
+    end
+    return shared_used < depth - NumVcs;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Roles and levels
+  // --------------------------------------------------------------------------
+  function automatic bit level_allowed(role_e role, int level);
+    case (role)
+      RoleEndpoint: return level == 0;
+      RoleLocal:    return 1'b1;
+      RoleGlobal:   return level >= 1;
+      default:      return 1'b0;
+    endcase
+  endfunction
+
+  function automatic string role_name(role_e role);
+    case (role)
+      RoleEndpoint: return "endpoint";
+      RoleLocal:    return "local";
+      RoleGlobal:   return "global";
+      default:      return "unused";
+    endcase
+  endfunction
+
+  // Default role plan: rotate roles across tile rows, last port spare
+  function automatic role_e default_role(int port);
+    if (port == P - 1) return RoleUnused;
+    case ((port + port / T) % 4)
+      0:       return RoleEndpoint;
+      2:       return RoleGlobal;
+      default: return RoleLocal;
+    endcase
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Route tables
+  // --------------------------------------------------------------------------
+  class elh_tb_tables;
+    logic [7:0] group_entry[GroupEntries];
+    logic [7:0] router_entry[NumRouters];
+    logic [7:0] endpoint_entry[NumEndpoints];
+
+    function new();
+      foreach (group_entry[i]) group_entry[i] = '0;
+      foreach (router_entry[i]) router_entry[i] = '0;
+      foreach (endpoint_entry[i]) endpoint_entry[i] = '0;
+    endfunction
+
+    function elh_tb_tables copy();
+      elh_tb_tables other = new();
+      other.group_entry = group_entry;
+      other.router_entry = router_entry;
+      other.endpoint_entry = endpoint_entry;
+      return other;
+    endfunction
+
+    function logic [7:0] get(int tbl, int index);
+      case (tbl)
+        0:       return group_entry[index];
+        1:       return router_entry[index];
+        default: return endpoint_entry[index];
+      endcase
+    endfunction
+
+    function void set(int tbl, int index, logic [7:0] entry);
+      case (tbl)
+        0:       group_entry[index] = entry;
+        1:       router_entry[index] = entry;
+        default: endpoint_entry[index] = entry;
+      endcase
+    endfunction
+  endclass
+
+  typedef struct {
+    int kind;
+    int port;
+    int vc;
+    bit clear_nonmin;
+  } route_t;
+
+  // One destination that the tables map to a port
+  typedef struct {
+    int group;
+    int router;
+    int endpoint;
+    bit nonmin;
+    int inter_group;
+  } dest_t;
+
+  // --------------------------------------------------------------------------
+  // Packet record
+  // --------------------------------------------------------------------------
+  class elh_tb_packet;
+    int id;
+    int src;
+    int in_vc;
+    int seq;
+    flit_t sent[$];
+    flit_t taken[$];
+    bit head_taken;
+    longint t_in;
+    bit malformed;
+    bit overlong;
+    int ecc_kind;
+    int ecc_index;
+    bit lost;
+    bit delivered_head;
+    bit done;
+    int out_port;
+    int out_vc;
+    int version;
+    bit clear_nonmin;
+    int next_index;
+    longint t_out;
+
+    function new(int id, int src, int in_vc);
+      this.id = id;
+      this.src = src;
+      this.in_vc = in_vc;
+      ecc_kind = EccNone;
+    endfunction
+  endclass
+
+  // --------------------------------------------------------------------------
+  // Environment: stimulus queues, model, scoreboard
+  // --------------------------------------------------------------------------
+  class elh_tb_env;
+    string test_name;
+    bit failed;
+    bit verbose;
+
+    // Programmed state
+    role_e role[P];
+    int far_group[P];
+    int allowance[P];
+    int own_group;
+    int own_router;
+    elh_tb_tables shadow;
+    elh_tb_tables versions[$];
+    longint swap_start[$];
+    longint swap_end[$];
+    dest_t dests[P][$];
+    dest_t miss_dests[$];
+
+    // Link knobs
+    int inject_num[P];
+    int inject_den[P];
+    int ready_num[P];
+    int ready_den[P];
+    bit ready_hold[P];
+    int drain_num[P];
+    int drain_den[P];
+    int cable_up[P];
+    int cable_down[P];
+    bit interleave;
+    bit generate_on[P];
+    int gen_len_min;
+    int gen_len_max;
+    int gen_nonmin_pct;
+
+    // Link status, written by the link models every cycle
+    int link_up_busy[P];
+    int link_down_busy[P];
+    longint first_ready_time[P];
+    longint first_take_time[P];
+    longint flits_offered;
+
+    // Stimulus
+    flit_t tx_q[P][NumVcs][$];
+    elh_tb_packet pkts[int];
+    elh_tb_packet live[int];
+    int next_id;
+
+    // Ingress model
+    elh_tb_packet in_open[P][NumVcs];
+    int in_drop[P][NumVcs];
+    int in_seq[P][NumVcs];
+
+    // Egress model
+    elh_tb_packet out_open[P][NumVcs];
+    int last_seq[int];
+
+    // Figures
+    longint flits_out;
+    longint flits_out_window;
+    bit window_on;
+    int latency_max;
+    int latency_max_src;
+    int latency_max_dst;
+    bit latency_check;
+    longint last_egress_time;
+
+    function new(string test_name);
+      this.test_name = test_name;
+      next_id = 1;
+      for (int p = 0; p < P; p++) begin
+        inject_num[p] = 10;
+        inject_den[p] = 17;
+        ready_num[p]  = 1;
+        ready_den[p]  = 1;
+        drain_num[p]  = 1;
+        drain_den[p]  = 1;
+        cable_up[p]   = 4;
+        cable_down[p] = 4;
+      end
+      gen_len_min = 1;
+      gen_len_max = MaxPacketFlits;
+      core_reset();
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Verdict
+    // ------------------------------------------------------------------------
+    function void fail(string reason);
+      if (failed) return;
+      failed = 1'b1;
+      $display("FAIL %s: %s (time %0t, cycle %0d)", test_name, reason, $time, $time / ClkPeriod);
+      $fatal(1);
+    endfunction
+
+    function void pass();
+      $display("PASS %s", test_name);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Core reset: the link partners are reset with the core
+    // ------------------------------------------------------------------------
+    function void core_reset();
+      foreach (pkts[id]) begin
+        if (!pkts[id].done) pkts[id].lost = 1'b1;
+      end
+      live.delete();
+      for (int p = 0; p < P; p++) begin
+        role[p] = RoleUnused;
+        far_group[p] = 0;
+        allowance[p] = 0;
+        first_ready_time[p] = -1;
+        first_take_time[p] = -1;
+        dests[p].delete();
+        for (int v = 0; v < NumVcs; v++) begin
+          tx_q[p][v].delete();
+          in_open[p][v]  = null;
+          in_drop[p][v]  = DropNone;
+          out_open[p][v] = null;
+        end
+      end
+      miss_dests.delete();
+      last_seq.delete();
+      own_group = 0;
+      own_router = 0;
+      shadow = new();
+      versions.delete();
+      versions.push_back(shadow.copy());
+      swap_start.delete();
+      swap_end.delete();
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Tables
+    // ------------------------------------------------------------------------
+    function void table_write(int tbl, int index, logic [7:0] entry);
+      shadow.set(tbl, index, entry);
+    endfunction
+
+    // The new version exists from the start of the SWAP access
+    function void swap_begin(longint t);
+      versions.push_back(shadow.copy());
+      swap_start.push_back(t);
+      swap_end.push_back(-1);
+    endfunction
+
+    function void swap_done(longint t);
+      swap_end[swap_end.size()-1] = t;
+    endfunction
+
+    function int group_index(int group);
+      return (group - own_group - 1 + 2 * NumGroups) % NumGroups;
+    endfunction
+
+    function int index_group(int index);
+      return (index + own_group + 1) % NumGroups;
+    endfunction
+
+    // Versions that may route a header taken at time t
+    function void versions_for(longint t, output int lo, output int hi);
+      lo = 0;
+      hi = versions.size() - 1;
+      for (int s = 0; s < swap_start.size(); s++) begin
+        if (swap_start[s] - t >= 3 * ClkPeriod) begin
+          if (s < hi) hi = s;
+        end else if (swap_end[s] >= 0 && t > swap_end[s]) begin
+          if (s + 1 > lo) lo = s + 1;
+        end
+      end
+      if (lo > hi) lo = hi;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Reference model
+    // ------------------------------------------------------------------------
+    function bit malformed(int src, flit_t f);
+      hdr_t hdr;
+      int   level;
+      hdr   = hdr_t'(f.data[HdrWidth-1:0]);
+      level = int'(f.vc[1:0]);
+      if (int'(hdr.group) >= NumGroups) return 1'b1;
+      if (int'(hdr.router) >= NumRouters) return 1'b1;
+      if (int'(hdr.endpoint) >= NumEndpoints) return 1'b1;
+      if (hdr.tclass != f.vc[2]) return 1'b1;
+      return !level_allowed(role[src], level);
+    endfunction
+
+    function route_t route(int version, int in_vc, logic [DataW-1:0] data);
+      hdr_t hdr;
+      route_t result;
+      int target;
+      logic [7:0] entry;
+      int port;
+      int level;
+      elh_tb_tables tables;
+      tables = versions[version];
+      hdr = hdr_t'(data[HdrWidth-1:0]);
+      result.clear_nonmin = 1'b0;
+      result.port = -1;
+      result.vc = -1;
+      target = int'(hdr.group);
+      if (hdr.nonmin) begin
+        if (int'(hdr.inter_group) == own_group) result.clear_nonmin = 1'b1;
+        else target = int'(hdr.inter_group);
+      end
+      if (target != own_group) entry = tables.group_entry[group_index(target)];
+      else if (int'(hdr.router) != own_router) entry = tables.router_entry[hdr.router];
+      else entry = tables.endpoint_entry[hdr.endpoint];
+      port = int'(entry[5:0]);
+      if (!entry[7] || port >= P || role[port] == RoleUnused) begin
+        result.kind = RouteMiss;
+        return result;
+      end
+      level = (in_vc % 4) + (role[port] == RoleGlobal ? 1 : 0);
+      if (level > 3) begin
+        result.kind = RouteLevel;
+        return result;
+      end
+      result.kind = RouteOk;
+      result.port = port;
+      result.vc   = int'(hdr.tclass) * 4 + level;
+      return result;
+    endfunction
+
+    function logic [DataW-1:0] rewrite(logic [DataW-1:0] data, bit clear_nonmin);
+      logic [DataW-1:0] result = data;
+      if (clear_nonmin) result[HdrNonminBit] = 1'b0;
+      return result;
+    endfunction
+
+    function logic [DataW-1:0] rebuilt(logic [DataW-1:0] data, bit clear_nonmin);
+      hdr_t hdr;
+      logic [DataW-1:0] result = '0;
+      hdr = hdr_t'(data[HdrWidth-1:0]);
+      hdr.reserved = 1'b0;
+      if (clear_nonmin) hdr.nonmin = 1'b0;
+      result[HdrWidth-1:0] = hdr;
+      return result;
+    endfunction
+
+    // Every version that may apply drops the packet
+    function bit may_drop(elh_tb_packet pkt);
+      int lo;
+      int hi;
+      route_t r;
+      versions_for(pkt.t_in, lo, hi);
+      for (int v = lo; v <= hi; v++) begin
+        r = route(v, pkt.in_vc, pkt.taken[0].data);
+        if (r.kind != RouteOk) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Stimulus
+    // ------------------------------------------------------------------------
+    function int rand_range(int lo, int hi);
+      return lo + int'($urandom % (hi - lo + 1));
+    endfunction
+
+    function logic [DataW-1:0] rand_data();
+      logic [DataW-1:0] data;
+      for (int w = 0; w < DataW / 32; w++) data[w*32+:32] = $urandom;
+      return data;
+    endfunction
+
+    function logic [DataW-1:0] header_data(dest_t dest, int tclass);
+      hdr_t hdr;
+      hdr.endpoint = EndpointWidth'(dest.endpoint);
+      hdr.router = RouterWidth'(dest.router);
+      hdr.group = GroupWidth'(dest.group);
+      hdr.reserved = 1'($urandom);
+      hdr.tclass = 1'(tclass);
+      hdr.ordered = 1'($urandom);
+      hdr.nonmin = dest.nonmin;
+      hdr.inter_group = dest.nonmin ? GroupWidth'(dest.inter_group) : GroupWidth'($urandom);
+      return DataW'(hdr);
+    endfunction
+
+    // Packet of len flits with unique marks; queued on its input VC when push is set
+    function elh_tb_packet make_packet(int src, int in_vc, logic [DataW-1:0] hdr_bits, int len,
+                                       bit push = 1'b1);
+      elh_tb_packet pkt;
+      flit_t f;
+      pkt = new(next_id, src, in_vc);
+      next_id++;
+      for (int i = 0; i < len; i++) begin
+        f.vc = VcWidth'(in_vc);
+        f.head = (i == 0);
+        f.tail = (i == len - 1);
+        f.poison = 1'b0;
+        f.data = rand_data();
+        if (i == 0) f.data[HdrWidth-1:0] = hdr_bits[HdrWidth-1:0];
+        f.data[IdLsb+:32]   = 32'(pkt.id);
+        f.data[IndexLsb+:8] = 8'(i);
+        f.data[SrcLsb+:8]   = 8'(src);
+        pkt.sent.push_back(f);
+        if (push) tx_q[src][in_vc].push_back(f);
+      end
+      pkts[pkt.id] = pkt;
+      live[pkt.id] = pkt;
+      return pkt;
+    endfunction
+
+    // Input levels that a port of role src_role may send toward dst_role without a level error
+    function int pick_level(role_e src_role, role_e dst_role);
+      int levels[$];
+      for (int l = 0; l < NumLevels; l++) begin
+        if (level_allowed(src_role, l) && l + (dst_role == RoleGlobal ? 1 : 0) <= 3)
+          levels.push_back(l);
+      end
+      if (levels.size() == 0) return -1;
+      return levels[$urandom%levels.size()];
+    endfunction
+
+    function dest_t pick_dest(int dst);
+      return dests[dst][$urandom%dests[dst].size()];
+    endfunction
+
+    // Packet to a given output port, legal level, random class
+    function elh_tb_packet packet_to(int src, int dst, int len, int level = -1, int tclass = -1,
+                                     bit push = 1'b1);
+      dest_t dest;
+      if (tclass < 0) tclass = int'($urandom % 2);
+      if (level < 0) level = pick_level(role[src], role[dst]);
+      if (level < 0) level = 0;
+      dest = pick_dest(dst);
+      return make_packet(src, tclass * 4 + level, header_data(dest, tclass), len, push);
+    endfunction
+
+    function int active_count();
+      int count = 0;
+      for (int p = 0; p < P; p++) if (role[p] != RoleUnused) count++;
+      return count;
+    endfunction
+
+    // Uniform output port among the ports that have a destination
+    function int pick_output();
+      int ports[$];
+      for (int p = 0; p < P; p++) if (dests[p].size() > 0) ports.push_back(p);
+      return ports[$urandom%ports.size()];
+    endfunction
+
+    function void generate_one(int src);
+      int dst;
+      int len;
+      dst = pick_output();
+      len = rand_range(gen_len_min, gen_len_max);
+      void'(packet_to(src, dst, len));
+    endfunction
+
+    function int queued_flits(int port);
+      int count = 0;
+      for (int v = 0; v < NumVcs; v++) count += tx_q[port][v].size();
+      return count;
+    endfunction
+
+    // Destinations from the newest tables; a fraction uses the nonmin fields
+    function void build_dests();
+      elh_tb_tables tables;
+      dest_t dest;
+      int port;
+      tables = versions[versions.size()-1];
+      for (int p = 0; p < P; p++) dests[p].delete();
+      miss_dests.delete();
+      for (int e = 0; e < NumEndpoints; e++) begin
+        dest = '{own_group, own_router, e, 1'b0, 0};
+        add_dest(tables.endpoint_entry[e], dest);
+      end
+      for (int r = 0; r < NumRouters; r++) begin
+        if (r == own_router) continue;
+        dest = '{own_group, r, rand_range(0, NumEndpoints - 1), 1'b0, 0};
+        add_dest(tables.router_entry[r], dest);
+      end
+      for (int i = 0; i < GroupEntries; i++) begin
+        if (!tables.group_entry[i][7] && i % 97 != 5) continue;
+        dest = '{
+            index_group(i),
+            rand_range(0, NumRouters - 1),
+            rand_range(0, NumEndpoints - 1),
+            1'b0,
+            0
+        };
+        add_dest(tables.group_entry[i], dest);
+        // Same port through the intermediate group
+        dest.nonmin = 1'b1;
+        dest.inter_group = index_group(i);
+        dest.group = rand_range(0, NumGroups - 1);
+        add_dest(tables.group_entry[i], dest);
+      end
+      // Nonmin at its intermediate group: the bit is cleared, the route follows the destination
+      for (int p = 0; p < P; p++) begin
+        if (dests[p].size() == 0) continue;
+        dest = dests[p][0];
+        if (dest.nonmin) continue;
+        dest.nonmin = 1'b1;
+        dest.inter_group = own_group;
+        dests[p].push_back(dest);
+      end
+    endfunction
+
+    function void add_dest(logic [7:0] entry, dest_t dest);
+      int port;
+      port = int'(entry[5:0]);
+      if (entry[7] && port < P && role[port] != RoleUnused) dests[port].push_back(dest);
+      else miss_dests.push_back(dest);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Ingress model, called for every flit taken at an input port
+    // ------------------------------------------------------------------------
+    function void ingress(int port, flit_t f, longint t);
+      int vc;
+      int id;
+      elh_tb_packet pkt;
+      elh_tb_packet open_pkt;
+      vc = int'(f.vc);
+      id = int'(f.data[IdLsb+:32]);
+      if (first_take_time[port] < 0) first_take_time[port] = t;
+      if (f.head) begin
+        if (!pkts.exists(id)) begin
+          fail($sformatf("port %0d took a head of unknown packet %0d", port, id));
+          return;
+        end
+        pkt = pkts[id];
+        pkt.head_taken = 1'b1;
+        pkt.t_in = t;
+        if (verbose) $display("%0t in  port %0d %s", t, port, flit_text(f));
+        if (in_open[port][vc] != null || in_drop[port][vc] != DropNone) begin
+          // Head on an open VC: dropped, the flits behind it continue the open packet
+          pkt.malformed = 1'b1;
+          live.delete(id);
+          return;
+        end
+        if (malformed(port, f)) begin
+          pkt.malformed = 1'b1;
+          live.delete(id);
+          if (!f.tail) in_drop[port][vc] = DropMalformed;
+          return;
+        end
+        pkt.seq = in_seq[port][vc]++;
+        pkt.taken.push_back(f);
+        if (!f.tail) in_open[port][vc] = pkt;
+        return;
+      end
+      if (in_drop[port][vc] != DropNone) begin
+        if (f.tail) in_drop[port][vc] = DropNone;
+        return;
+      end
+      open_pkt = in_open[port][vc];
+      if (open_pkt == null) return;
+      if (open_pkt.taken.size() == MaxPacketFlits - 1 && !f.tail) begin
+        f.tail = 1'b1;
+        f.poison = 1'b1;
+        open_pkt.overlong = 1'b1;
+        open_pkt.taken.push_back(f);
+        in_open[port][vc] = null;
+        in_drop[port][vc] = DropOverlong;
+        return;
+      end
+      open_pkt.taken.push_back(f);
+      if (f.tail) in_open[port][vc] = null;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Scoreboard, called for every flit taken at an output port
+    // ------------------------------------------------------------------------
+    function void egress(int port, flit_t f, longint t);
+      int vc;
+      vc = int'(f.vc);
+      flits_out++;
+      if (window_on) flits_out_window++;
+      last_egress_time = t;
+      if (verbose) $display("%0t out port %0d %s", t, port, flit_text(f));
+      if (f.head) egress_head(port, f, t);
+      else egress_body(port, f, t);
+    endfunction
+
+    function string flit_text(flit_t f);
+      return $sformatf(
+          "vc %0d head %0d tail %0d poison %0d id %0d index %0d hdr %09h",
+          f.vc,
+          f.head,
+          f.tail,
+          f.poison,
+          f.data[IdLsb+:32],
+          f.data[IndexLsb+:8],
+          f.data[HdrWidth-1:0]
+      );
+    endfunction
+
+    function elh_tb_packet find_rebuilt(int port, int vc);
+      int lo;
+      int hi;
+      route_t r;
+      foreach (live[id]) begin
+        if (live[id].ecc_kind != EccDouble || live[id].ecc_index != 0) continue;
+        if (!live[id].head_taken || live[id].delivered_head) continue;
+        versions_for(live[id].t_in, lo, hi);
+        for (int v = lo; v <= hi; v++) begin
+          r = route(v, live[id].in_vc, live[id].taken[0].data);
+          if (r.kind == RouteOk && r.port == port && r.vc == vc) return live[id];
+        end
+      end
+      return null;
+    endfunction
+
+    function void egress_head(int port, flit_t f, longint t);
+      int vc;
+      int id;
+      int lo;
+      int hi;
+      int key;
+      int latency;
+      bit matched;
+      bit rebuild;
+      route_t r;
+      logic [DataW-1:0] expected;
+      elh_tb_packet pkt;
+      string tried;
+      vc = int'(f.vc);
+      id = int'(f.data[IdLsb+:32]);
+      if (out_open[port][vc] != null) begin
+        fail($sformatf(
+             "port %0d vc %0d: head (%s) inside open packet %0d",
+             port,
+             vc,
+             flit_text(
+                 f
+             ),
+             out_open[port][vc].id
+             ));
+        return;
+      end
+      pkt = null;
+      if (pkts.exists(id) && id != 0) pkt = pkts[id];
+      else if (f.tail && f.poison) pkt = find_rebuilt(port, vc);
+      if (pkt == null) begin
+        fail($sformatf("port %0d: head of unknown packet (%s)", port, flit_text(f)));
+        return;
+      end
+      if (pkt.lost) begin
+        fail($sformatf("port %0d: packet %0d delivered after the core reset", port, pkt.id));
+        return;
+      end
+      if (!pkt.head_taken) begin
+        fail($sformatf("port %0d: packet %0d delivered before it was taken", port, pkt.id));
+        return;
+      end
+      if (pkt.malformed) begin
+        fail($sformatf("port %0d: malformed packet %0d delivered (%s)", port, pkt.id, flit_text(f)
+             ));
+        return;
+      end
+      if (pkt.delivered_head) begin
+        fail($sformatf("port %0d: packet %0d delivered twice", port, pkt.id));
+        return;
+      end
+      rebuild = pkt.ecc_kind == EccDouble && pkt.ecc_index == 0;
+      versions_for(pkt.t_in, lo, hi);
+      matched = 1'b0;
+      tried   = "";
+      for (int v = lo; v <= hi && !matched; v++) begin
+        r = route(v, pkt.in_vc, pkt.taken[0].data);
+        tried = {tried, $sformatf(" v%0d:kind %0d port %0d vc %0d", v, r.kind, r.port, r.vc)};
+        if (r.kind != RouteOk || r.port != port || r.vc != vc) continue;
+        expected = rebuild ? rebuilt(pkt.taken[0].data, r.clear_nonmin) :
+            rewrite(pkt.taken[0].data, r.clear_nonmin);
+        if (f.data != expected) begin
+          fail($sformatf(
+               "port %0d: packet %0d header %09h, expected %09h (payload equal %0d)",
+               port,
+               pkt.id,
+               f.data[HdrWidth-1:0],
+               expected[HdrWidth-1:0],
+               f.data[DataW-1:HdrWidth] == expected[DataW-1:HdrWidth]
+               ));
+          return;
+        end
+        matched = 1'b1;
+        pkt.version = v;
+        pkt.clear_nonmin = r.clear_nonmin;
+      end
+      if (!matched) begin
+        fail($sformatf(
+             "packet %0d from port %0d vc %0d left on port %0d vc %0d, model:%s",
+             pkt.id,
+             pkt.src,
+             pkt.in_vc,
+             port,
+             vc,
+             tried
+             ));
+        return;
+      end
+      if (rebuild ? !(f.tail && f.poison) : (f.tail != pkt.taken[0].tail || f.poison != pkt.taken[0].poison))
+      begin
+        fail($sformatf("port %0d: packet %0d head marks wrong (%s)", port, pkt.id, flit_text(f)));
+        return;
+      end
+
+      // Order owed on (input port, input VC, output port)
+      key = (pkt.src * NumVcs + pkt.in_vc) * P + port;
+      if (last_seq.exists(key) && pkt.seq <= last_seq[key]) begin
+        fail($sformatf(
+             "packet %0d (seq %0d) from port %0d vc %0d overtaken on port %0d (seq %0d)",
+             pkt.id,
+             pkt.seq,
+             pkt.src,
+             pkt.in_vc,
+             port,
+             last_seq[key]
+             ));
+        return;
+      end
+      last_seq[key] = pkt.seq;
+
+      pkt.delivered_head = 1'b1;
+      pkt.out_port = port;
+      pkt.out_vc = vc;
+      pkt.next_index = 1;
+      pkt.t_out = t;
+      latency = int'((t - pkt.t_in) / ClkPeriod);
+      if (latency > latency_max) begin
+        latency_max = latency;
+        latency_max_src = pkt.src;
+        latency_max_dst = port;
+      end
+      if (latency_check && latency > LatencyLimit) begin
+        fail($sformatf(
+             "packet %0d from port %0d to port %0d took %0d cycles", pkt.id, pkt.src, port, latency
+             ));
+        return;
+      end
+      if (f.tail) finish_packet(pkt, port, vc);
+      else out_open[port][vc] = pkt;
+    endfunction
+
+    function void egress_body(int port, flit_t f, longint t);
+      int vc;
+      int index;
+      flit_t expected;
+      elh_tb_packet pkt;
+      vc  = int'(f.vc);
+      pkt = out_open[port][vc];
+      if (pkt == null) begin
+        fail($sformatf("port %0d vc %0d: body flit with no open packet (%s)", port, vc, flit_text(f)
+             ));
+        return;
+      end
+      index = pkt.next_index;
+      if (pkt.ecc_kind == EccDouble && index == pkt.ecc_index) begin
+        if (!f.tail || !f.poison) begin
+          fail($sformatf(
+               "port %0d: packet %0d flit %0d with a double-bit error left without poisoned tail (%s)",
+               port,
+               pkt.id,
+               index,
+               flit_text(
+                   f
+               )
+               ));
+          return;
+        end
+        finish_packet(pkt, port, vc);
+        return;
+      end
+      if (index >= pkt.taken.size()) begin
+        fail($sformatf(
+             "port %0d: packet %0d flit %0d left before it was taken (%s)",
+             port,
+             pkt.id,
+             index,
+             flit_text(
+                 f
+             )
+             ));
+        return;
+      end
+      expected = pkt.taken[index];
+      if (f.data != expected.data || f.tail != expected.tail || f.poison != expected.poison) begin
+        fail($sformatf(
+             "port %0d: packet %0d flit %0d is (%s), expected (%s)",
+             port,
+             pkt.id,
+             index,
+             flit_text(
+                 f
+             ),
+             flit_text(
+                 expected
+             )
+             ));
+        return;
+      end
+      pkt.next_index++;
+      if (f.tail) finish_packet(pkt, port, vc);
+    endfunction
+
+    function void finish_packet(elh_tb_packet pkt, int port, int vc);
+      pkt.done = 1'b1;
+      out_open[port][vc] = null;
+      live.delete(pkt.id);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // End of test
+    // ------------------------------------------------------------------------
+    // Packets still owed a delivery, zero when the router has nothing left to send
+    function int owed();
+      int count = 0;
+      for (int p = 0; p < P; p++) count += queued_flits(p);
+      foreach (live[id]) begin
+        if (!live[id].head_taken) count++;
+        else if (live[id].delivered_head) count++;
+        else if (!may_drop(live[id])) count++;
+      end
+      return count;
+    endfunction
+
+    function bit links_idle();
+      for (int p = 0; p < P; p++) begin
+        if (link_up_busy[p] != 0 || link_down_busy[p] != 0) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    function string describe_owed();
+      string text = "";
+      int shown = 0;
+      for (int p = 0; p < P; p++) begin
+        if (queued_flits(p) != 0)
+          text = {text, $sformatf(" port %0d has %0d flits unsent;", p, queued_flits(p))};
+      end
+      foreach (live[id]) begin
+        if (shown == 4) break;
+        if (live[id].head_taken && !live[id].delivered_head && may_drop(live[id])) continue;
+        text = {
+          text,
+          $sformatf(
+              " packet %0d port %0d vc %0d taken %0d head out %0d flits out %0d/%0d;",
+              id,
+              live[id].src,
+              live[id].in_vc,
+              live[id].head_taken,
+              live[id].delivered_head,
+              live[id].next_index,
+              live[id].taken.size()
+          )
+        };
+        shown++;
+      end
+      for (int p = 0; p < P; p++) begin
+        if (link_up_busy[p] != 0)
+          text = {text, $sformatf(" port %0d: %0d input credits out;", p, link_up_busy[p])};
+        if (link_down_busy[p] != 0)
+          text = {text, $sformatf(" port %0d: %0d far credits out;", p, link_down_busy[p])};
+      end
+      return text;
+    endfunction
+
+    function void final_check();
+      for (int p = 0; p < P; p++) begin
+        for (int v = 0; v < NumVcs; v++) begin
+          if (out_open[p][v] != null) begin
+            fail($sformatf("port %0d vc %0d: packet %0d never completed", p, v, out_open[p][v].id));
+            return;
+          end
+        end
+      end
+      foreach (live[id]) begin
+        if (!live[id].head_taken) begin
+          fail($sformatf("packet %0d was never taken at port %0d", id, live[id].src));
+          return;
+        end
+        if (live[id].delivered_head) begin
+          fail($sformatf("packet %0d left incomplete on port %0d", id, live[id].out_port));
+          return;
+        end
+        if (!may_drop(live[id])) begin
+          fail($sformatf(
+               "packet %0d from port %0d vc %0d never delivered", id, live[id].src, live[id].in_vc
+               ));
+          return;
+        end
+      end
+      if (!links_idle()) fail({"credits not home:", describe_owed()});
+    endfunction
+  endclass
+
+  elh_tb_env env;
+
+endpackage
