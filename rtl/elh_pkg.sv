@@ -2,34 +2,31 @@
 // elh_pkg.sv : configuration, flit and interface types
 // ============================================================================
 
-// Field constants serve the header layout of the specification, and not every
-// build reads every one of them.
-/* verilator lint_off UNUSEDPARAM */
 package elh_pkg;
 
   // --------------------------------------------------------------------------
   // Fixed widths
   // --------------------------------------------------------------------------
-  localparam int unsigned NumVcs        = 8;
-  localparam int unsigned VcWidth       = 3;
-  localparam int unsigned NumClasses    = 2;
-  localparam int unsigned NumLevels     = 4;
-  localparam int unsigned LevelWidth    = 2;
+  localparam int unsigned NumVcs = 8;
+  localparam int unsigned VcWidth = 3;
+  localparam int unsigned NumClasses = 2;
+  localparam int unsigned NumLevels = 4;
+  localparam int unsigned LevelWidth = 2;
   localparam int unsigned MaxPacketFlits = 9;
-  localparam int unsigned PortWidth     = 6;
-  localparam int unsigned GroupWidth    = 10;
-  localparam int unsigned RouterWidth   = 5;
+  localparam int unsigned PortWidth = 6;
+  localparam int unsigned GroupWidth = 10;
+  localparam int unsigned RouterWidth = 5;
   localparam int unsigned EndpointWidth = 4;
-  localparam int unsigned AgeWidth      = 10;
-  localparam int unsigned HintWidth     = 3;
-  localparam int unsigned BacklogWidth  = 4;
-  localparam int unsigned EntryWidth    = 8;
+  localparam int unsigned AgeWidth = 10;
+  localparam int unsigned HintWidth = 3;
+  localparam int unsigned BacklogWidth = 4;
+  localparam int unsigned EntryWidth = 8;
   localparam int unsigned TableIdxWidth = 10;
-  localparam int unsigned AllowWidth    = 9;
-  localparam int unsigned NumBanks      = 4;
+  localparam int unsigned AllowWidth = 9;
+  localparam int unsigned NumBanks = 4;
 
   // Data widths of the two flit families
-  localparam int unsigned DataWidthFull  = 256;
+  localparam int unsigned DataWidthFull = 256;
   localparam int unsigned DataWidthSmall = 64;
 
   // --------------------------------------------------------------------------
@@ -53,54 +50,54 @@ package elh_pkg;
   } cfg_t;
 
   localparam cfg_t CfgFull = '{
-    num_ports:            64,
-    tiles_per_side:       8,
-    num_groups:           513,
-    routers_per_group:    32,
-    endpoints_per_router: 16,
-    bank_depth:           96,
-    row_buf_depth:        16,
-    col_buf_depth:        16,
-    egress_fifo_depth:    4,
-    far_buf_depth:        384,
-    data_width:           DataWidthFull,
-    en_nonminimal:        1'b1,
-    en_sleep:             1'b1,
-    en_counters:          1'b1
+      num_ports: 64,
+      tiles_per_side: 8,
+      num_groups: 513,
+      routers_per_group: 32,
+      endpoints_per_router: 16,
+      bank_depth: 96,
+      row_buf_depth: 16,
+      col_buf_depth: 16,
+      egress_fifo_depth: 4,
+      far_buf_depth: 384,
+      data_width: DataWidthFull,
+      en_nonminimal: 1'b1,
+      en_sleep: 1'b1,
+      en_counters: 1'b1
   };
 
   localparam cfg_t CfgMid = '{
-    num_ports:            16,
-    tiles_per_side:       4,
-    num_groups:           513,
-    routers_per_group:    32,
-    endpoints_per_router: 16,
-    bank_depth:           96,
-    row_buf_depth:        16,
-    col_buf_depth:        16,
-    egress_fifo_depth:    4,
-    far_buf_depth:        384,
-    data_width:           DataWidthFull,
-    en_nonminimal:        1'b1,
-    en_sleep:             1'b1,
-    en_counters:          1'b1
+      num_ports: 16,
+      tiles_per_side: 4,
+      num_groups: 513,
+      routers_per_group: 32,
+      endpoints_per_router: 16,
+      bank_depth: 96,
+      row_buf_depth: 16,
+      col_buf_depth: 16,
+      egress_fifo_depth: 4,
+      far_buf_depth: 384,
+      data_width: DataWidthFull,
+      en_nonminimal: 1'b1,
+      en_sleep: 1'b1,
+      en_counters: 1'b1
   };
 
   localparam cfg_t CfgFormal = '{
-    num_ports:            4,
-    tiles_per_side:       2,
-    num_groups:           5,
-    routers_per_group:    4,
-    endpoints_per_router: 4,
-    bank_depth:           6,
-    row_buf_depth:        10,
-    col_buf_depth:        10,
-    egress_fifo_depth:    2,
-    far_buf_depth:        24,
-    data_width:           DataWidthSmall,
-    en_nonminimal:        1'b1,
-    en_sleep:             1'b1,
-    en_counters:          1'b1
+      num_ports: 4,
+      tiles_per_side: 2,
+      num_groups: 5,
+      routers_per_group: 4,
+      endpoints_per_router: 4,
+      bank_depth: 6,
+      row_buf_depth: 10,
+      col_buf_depth: 10,
+      egress_fifo_depth: 2,
+      far_buf_depth: 24,
+      data_width: DataWidthSmall,
+      en_nonminimal: 1'b1,
+      en_sleep: 1'b1,
+      en_counters: 1'b1
   };
 
   // Build selection: ELH_PRESET_FULL, ELH_PRESET_FORMAL or the mid preset,
@@ -192,14 +189,14 @@ package elh_pkg;
 
   // Header fields in the low bits of a head flit's data
   localparam int unsigned HdrEndpointLsb = 0;
-  localparam int unsigned HdrRouterLsb   = 4;
-  localparam int unsigned HdrGroupLsb    = 9;
+  localparam int unsigned HdrRouterLsb = 4;
+  localparam int unsigned HdrGroupLsb = 9;
   localparam int unsigned HdrReservedBit = 19;
-  localparam int unsigned HdrClassBit    = 20;
-  localparam int unsigned HdrOrderedBit  = 21;
-  localparam int unsigned HdrNonminBit   = 22;
-  localparam int unsigned HdrInterLsb    = 23;
-  localparam int unsigned HdrWidth       = 33;
+  localparam int unsigned HdrClassBit = 20;
+  localparam int unsigned HdrOrderedBit = 21;
+  localparam int unsigned HdrNonminBit = 22;
+  localparam int unsigned HdrInterLsb = 23;
+  localparam int unsigned HdrWidth = 33;
 
   typedef struct packed {
     logic [GroupWidth-1:0]    inter_group;
@@ -342,4 +339,3 @@ package elh_pkg;
   } apb_rsp_t;
 
 endpackage
-/* verilator lint_on UNUSEDPARAM */

@@ -167,10 +167,10 @@ build_bench() {
   bench=tb_$(basename "$dir")
   (
     cd "$copy" &&
-      verilator --binary --assert --timing -j 2 \
+      verilator --binary --assert --timing -j 2 --output-groups 8 \
         --x-assign unique --x-initial unique \
         --Mdir obj -o sim --top-module "$bench" \
-        -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
+        -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
         "$repo/syn/lint_waivers.vlt" -f "$dir/tb.f"
   ) >"$copy/build.log" 2>&1 && [[ -x $copy/obj/sim ]]
 }

@@ -1286,7 +1286,7 @@ module tb_top;
 
     // Assert both resets as edges, because the flops start from random
     // values and their asynchronous reset acts on an edge in simulation
-    rst_n   = 1'b1;
+    rst_n = 1'b1;
     presetn = 1'b1;
     #1;
     rst_n   = 1'b0;

@@ -1,0 +1,95 @@
+# ============================================================================
+# Makefile : lint, elaboration, tests and measurements
+# ============================================================================
+
+SHELL       := bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+BUILD   ?= build
+TOP     := elh_top
+FILES   := rtl/elh.f
+WAIVERS := syn/lint_waivers.vlt
+
+# ----------------------------------------------------------------------------
+# Builds
+# ----------------------------------------------------------------------------
+
+PRESETS := mid full formal
+REDUCED := no_nonmin no_sleep no_counters
+BUILDS  := $(PRESETS) $(REDUCED)
+
+defines_mid         :=
+defines_full        := ELH_PRESET_FULL
+defines_formal      := ELH_PRESET_FORMAL
+defines_no_nonmin   := ELH_NO_NONMIN
+defines_no_sleep    := ELH_NO_SLEEP
+defines_no_counters := ELH_NO_COUNTERS
+
+# A build name outside BUILDS has no defines and would quietly lint the mid
+# preset, so it is refused.
+check_build = $(if $(filter $(1),$(BUILDS)),,$(error unknown build '$(1)'))
+
+.PHONY: all lint lint-format elab test measure mutants clean
+
+all: lint elab test
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+
+lint: $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) lint-format
+
+lint-verilator-%:
+	$(call check_build,$*)
+	@echo "lint verilator $*"
+	verilator --lint-only -Wall $(WAIVERS) -f $(FILES) --top-module $(TOP) \
+	  $(addprefix +define+,$(defines_$*))
+
+lint-slang-%:
+	$(call check_build,$*)
+	@echo "lint slang $*"
+	slang -q -Werror -f $(FILES) --top $(TOP) $(addprefix -D,$(defines_$*))
+
+lint-format:
+	@echo "lint format"
+	@files=$$(find rtl dv -name '*.sv' -o -name '*.svh' | sort); \
+	  test -n "$$files"; \
+	  status=0; \
+	  for file in $$files; do verible-verilog-format --verify "$$file" || status=1; done; \
+	  exit $$status
+
+# ----------------------------------------------------------------------------
+# Elaboration
+# ----------------------------------------------------------------------------
+
+# Yosys flattens the design and checks loops, drivers and latches. read_slang
+# ties a never-assigned signal to x without a warning, so slang runs once more
+# with its driver analysis to catch those.
+elab: $(PRESETS:%=elab-%)
+
+elab-%:
+	$(call check_build,$*)
+	@echo "elab $*"
+	mkdir -p $(BUILD)/elab
+	slang -q -DSYNTHESIS $(addprefix -D,$(defines_$*)) -f $(FILES) --top $(TOP) \
+	  -Werror=unassigned-variable -Werror=undriven-net -Werror=undriven-port
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$*.log \
+	  -p 'read_slang -DSYNTHESIS $(addprefix -D,$(defines_$*)) -f $(FILES) --top $(TOP)' \
+	  -p 'script syn/elab.ys'
+
+# ----------------------------------------------------------------------------
+# Simulation
+# ----------------------------------------------------------------------------
+
+test:
+	dv/run_tests.sh --build $(BUILD)/test
+
+measure:
+	dv/run_tests.sh --build $(BUILD)/measure --define ELH_PRESET_FULL \
+	  --list tests_full.txt --figures dv/top
+
+mutants:
+	dv/mutants/run.sh --build $(BUILD)/mutants
+
+clean:
+	rm -rf $(BUILD)

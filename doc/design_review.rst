@@ -1,0 +1,225 @@
+=============
+Design Review
+=============
+
+.. sectnum::
+
+Method
+======
+
+The architecture was reviewed before design work began. Each finding is a
+concrete case, worked cycle by cycle through the plan, in which the plan loses
+data, deadlocks, misses a stated limit or cannot be built. A finding is
+serious when it breaks one of the router's invariants or a stated target, and
+minor otherwise. Every finding was fixed in the architecture, and each one
+names the test or run that must show the fix in the design.
+
+Plan Review
+===========
+
+The findings of the first review of the plan are listed in the following
+table. The Test column names a testbench and its test, as listed in the test
+plan, or the unit whose arrival brings the test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 9 35 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - DR1
+     - Two inputs of one tile row each send a level-0 packet to a global port
+       and a level-1 packet to an endpoint port in the same column. All four
+       map to output VC level 1, their flits interleave in one row-buffer list
+       and each head waits behind the other input's packet. Across routers the
+       same merge closes a ring through three groups.
+     - Serious
+     - Row-buffer lists and the input port's credits toward them are kept per
+       input VC. Column buffers stay per output VC.
+     - sub dr1; top deadlock
+   * - DR2
+     - With one bank awake, a body flit must be written into the bank whose
+       header is read in the same cycle, and no other bank is legal while
+       in_ready stays high. At full load the only free entry can sit in the
+       bank being read.
+     - Serious
+     - Writes take priority. The write bank is fixed one cycle ahead and the
+       read scheduler skips VCs whose head is in that bank.
+     - in_port onebank, edge; bank assertions in elh_in_port
+   * - DR3
+     - A double-bit error on flit 4 of a queued packet is found after flit 5
+       has been read and has taken a row-buffer credit. Sending flit 5 gives a
+       body flit without a head, and dropping it loses the credit.
+     - Serious
+     - The check stage squashes the read-ahead flits of the failing VC,
+       restores their row-buffer credits and returns each link credit once.
+     - in_port ecc; top ecc
+   * - DR4
+     - Group 7 is updated and swapped in, then group 9. The second swap
+       reactivates the copy that never received the group 7 update.
+     - Serious
+     - After every swap each port copies its new active tables into the
+       shadow copy in idle cycles. Table writes and the next swap wait for
+       the copy to end.
+     - top swap_traffic; csr swap_wait, table_write_wait
+   * - DR5
+     - A header arrives one cycle after a sleep request, and the request is
+       held until the acknowledge. The wait is the entry time plus the wake
+       time, which breaks the wake bound when entry takes more than about 60
+       cycles.
+     - Serious
+     - The router may withdraw its request before the acknowledge. The link
+       layer accepts flits until it acknowledges and drops the acknowledge
+       within the wake time after the request falls.
+     - planned with the power controller (test plan UC4)
+   * - DR6
+     - Half of all traffic goes to one hot group. If packets arriving on
+       local ports may only use the global candidate, 15.25 line units of
+       global capacity must carry 15 of the 32 hot units, which caps
+       throughput near 80% and below it with ordered packets.
+     - Serious
+     - Packets arriving on local ports may take either candidate. A packet
+       diverted onto a local port rises one level, and the VC graph stays
+       acyclic within four levels.
+     - planned with adaptive routing (test plan UC2)
+   * - DR7
+     - A non-minimal candidate prefetched before a swap routes a packet by
+       two table versions.
+     - Minor
+     - The prefetch carries its copy index and is discarded after a swap.
+     - planned with adaptive routing
+   * - DR8
+     - Tile coordinates written for 8 by 8 tiles break the mid and formal
+       presets.
+     - Minor
+     - Coordinates are computed from the number of tiles per side.
+     - lint and elab on every preset
+   * - DR9
+     - The group-table sweep after reset outlasts a bounded proof on the
+       formal preset, which then passes without seeing traffic.
+     - Minor
+     - The group count is a configuration field, small in the formal preset,
+       and every proof carries a cover property that a packet is delivered.
+     - planned with the formal proofs
+   * - DR10
+     - The stuck-VC watchdog fires on a VC that only waits for its port to
+       wake.
+     - Minor
+     - The count pauses while the port is entering sleep, asleep or waking.
+     - planned with the error block
+   * - DR11
+     - A reset of the APB domain alone leaves an access half done, or the
+       first access after it completes on a stale acknowledge.
+     - Minor
+     - An abandoned access may still take effect, as specified. The bridge
+       starts no access until its handshake is idle.
+     - csr apb_reset; top apb_reset
+   * - DR12
+     - A congestion hint carried only with credits freezes on an idle link.
+     - Minor
+     - The hint is driven and sampled in every cycle.
+     - output tests (hint sampled every cycle); adaptive use planned
+   * - DR13
+     - A global port restored by consolidation while asleep stays asleep and
+       is costed at its wake time.
+     - Minor
+     - Restoring a port starts its wake.
+     - planned with the power controller
+   * - DR14
+     - Row and column buffers exceed the 4,096-bit limit for flop arrays.
+     - Minor
+     - Stated as an exception. They stay in flops.
+     - planned with make synth
+   * - DR15
+     - Downstream credits in use include about 206 flits in flight on a
+       170-cycle cable, which hides real queues in the routing cost.
+     - Minor
+     - A programmed allowance is subtracted before the backlog is quantized.
+     - output tests (backlog less allowance); congestion case planned
+   * - DR16
+     - The credit loop from the input port to the row buffer takes about 10
+       cycles, not 7.
+     - Minor
+     - The figure is corrected. Nine credits still give one VC 0.9 flits per
+       cycle, above line rate.
+     - sub stream; in_port random
+   * - DR17
+     - A header rebuilt after a double-bit error has no stored destination.
+     - Minor
+     - Destination, class and ordered bit are stored with the route result.
+     - in_port ecc; top ecc
+   * - DR18
+     - The mid preset is far above 60,000 cells and cannot be laid out whole.
+     - Minor
+     - Layout runs unit by unit, and a unit above 40,000 cells at a reduced
+       size named in the README.
+     - planned with make pnr
+   * - DR19
+     - A two-stage allocator working on state one cycle old grants a column
+       VC or the last shared credit twice.
+     - Minor
+     - Eligibility counts the grants still in flight.
+     - sub random, hotvc with ownership and credit assertions
+
+Second Review
+=============
+
+A second review of the plan found the cases in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 9 35 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - R1
+     - An empty input-buffer bank is shut down while the banks left awake
+       hold less free space than the wake margin, and a burst overruns them.
+     - Serious
+     - A bank is shut down only while the free space of the remaining awake
+       banks stays above the margin, with hysteresis.
+     - planned (test plan R1)
+   * - R2
+     - A double-bit error on a tail flit squashes the next packet on the same
+       VC, or a flipped stored tail mark merges two packets.
+     - Serious
+     - Head and tail marks are kept in flops beside the next pointers. Squash
+       and discard stop at the failing packet's own tail.
+     - in_port ecc; top ecc
+   * - R3
+     - Two sleeping ports in one column wake one after the other, each
+       waiting for the column-buffer space held by the other, so a packet
+       waits two wake times.
+     - Serious
+     - The wake starts when the route result selects the port at the input,
+       and the port is held awake until the packet has left.
+     - planned (test plan R3)
+   * - R4
+     - Diverted transit traffic keeps shed global ports awake.
+     - Minor
+     - Every router sheds the same group offsets in one fixed order, and only
+       intermediate groups whose onward port stays awake are drawn. The power
+       test includes transit traffic.
+     - planned (test plan R4)
+   * - R5
+     - With one bank awake, traffic returning at line rate is read more
+       slowly than it arrives, because writes have priority.
+     - Minor
+     - A second bank is also woken when writes block reads with more than
+       about one packet queued, and writes are steered away from the bank
+       being read.
+     - planned (test plan R5)
+   * - R6
+     - After a reset of the APB domain, a new access takes the acknowledge of
+       an abandoned access still pending in the core.
+     - Serious
+     - The core returns a synchronized busy level. After presetn is released
+       the bridge waits out the synchronizer delay and then for busy and
+       acknowledge to be low.
+     - csr abandoned_write; top apb_reset_copy
