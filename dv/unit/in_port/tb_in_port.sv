@@ -1454,6 +1454,20 @@ module tb_in_port;
     wait_random_done();
   endtask
 
+  // One bank awake, then the other three woken under traffic. The cap keeps
+  // room in the first bank until the others have finished waking.
+  task automatic test_bankwake();
+    start_random(800, 100, 2, 9);
+    random_cap    = (BankDepth > 32) ? int'(BankDepth) - 16 : int'(BankDepth) - 2;
+    row_delay_min = 1;
+    row_delay_max = 3;
+    wait_cycles(300);
+    bank_awake = '1;
+    wait_cycles(40);
+    random_cap = 0;
+    wait_random_done();
+  endtask
+
   task automatic test_edge();
     int shared;
     for (int c = 0; c < T; c++) row_hold[c] = 1'b1;
@@ -1706,7 +1720,7 @@ module tb_in_port;
     tbl_swap   = 1'b0;
     tbl_rd_req = '0;
     for (int c = 0; c < T; c++) row_crd[c] = '0;
-    bank_awake = (test_name == "onebank") ? NumBanks'(1) : '1;
+    bank_awake = (test_name == "onebank" || test_name == "bankwake") ? NumBanks'(1) : '1;
 
     setup_config(test_name == "errors");
     repeat (4) @(negedge clk);
@@ -1720,6 +1734,7 @@ module tb_in_port;
       "errors":   test_errors();
       "nocredit": test_nocredit();
       "onebank":  test_onebank();
+      "bankwake": test_bankwake();
       "edge":     test_edge();
       "ecc":      test_ecc();
       "swap":     test_swap();
