@@ -84,8 +84,14 @@ elab-%:
 test:
 	dv/run_tests.sh --build $(BUILD)/test
 
+# PRESET=mid runs the same measurements on the mid preset
+PRESET ?= full
+measure_defines_full := --define ELH_PRESET_FULL
+measure_defines_mid  :=
+
 measure:
-	dv/run_tests.sh --build $(BUILD)/measure --define ELH_PRESET_FULL \
+	$(if $(filter $(PRESET),full mid),,$(error unknown preset '$(PRESET)'))
+	dv/run_tests.sh --build $(BUILD)/measure $(measure_defines_$(PRESET)) \
 	  --list tests_full.txt --figures dv/top
 
 mutants:

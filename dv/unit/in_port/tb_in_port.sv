@@ -532,8 +532,9 @@ module tb_in_port;
       vc_state[vc].overlong = 1'b1;
       return;
     end
-    push_expect(vc, 1'b0, flit.tail, flit.poison | (flit.tail & vc_state[vc].poison_tail),
-                flit.tail & vc_state[vc].tail_lost, flit.data);
+    push_expect(vc, 1'b0, flit.tail,
+                flit.poison | (flit.tail & (vc_state[vc].poison_tail | vc_state[vc].tail_lost)),
+                1'b0, flit.data);
     if (flit.tail) vc_state[vc].open = 1'b0;
   endfunction
 
