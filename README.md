@@ -95,7 +95,7 @@ the requirements, for the full preset.
 | Figure                                   | Target                  | Measured                | Run                        |
 |------------------------------------------|-------------------------|-------------------------|----------------------------|
 | Zero-load latency, every port pair, mid  | at most 18 cycles       | 15 cycles (worst pair)  | `make test` (top latency)  |
-| Zero-load latency, full preset           | at most 18 cycles       | not measured, run fails | `make measure`             |
+| Zero-load latency, full preset, sample   | at most 18 cycles       | 15 cycles, 1 of 3 fails | `make measure`             |
 | Throughput, uniform, 4-flit packets      | at least 95% of offered | 95.52%                  | `make measure`             |
 | Throughput, uniform, 9-flit packets      | at least 92% of offered | 91.65%, missed          | `make measure`             |
 | Throughput, 4-flit packets, mid preset   | none for mid            | 97.60%                  | `make measure PRESET=mid`  |
@@ -123,8 +123,8 @@ reason.
 - Coverage (`make coverage`) is not collected.
 - `make synth` and `make pnr` have not been run, so timing at 333 MHz is only budgeted by pipeline stage, not checked; the input-port scheduler and the subswitch stage-2 grant into the row-buffer pointers are the paths most likely to be long.
 - Accepted throughput with 9-flit packets on the full preset is 91.65% of offered, below the 92% target (`make measure`, test throughput9); the 4-flit figure meets its target with little margin. Head-of-line blocking in the input VC queues behind a congested row buffer is the likely limit, and it has not been worked on yet.
-- On the full preset the zero-load latency test (`make measure`, test latency_sample, seed 21) fails: a packet from port 57 on VC 4 to destination group 512 is taken at ingress and never leaves within 500 cycles. The same test passes on every port pair of the mid preset. The cause is not found yet; until it is, this is a known hang or loss.
-- CI takes well over the ten-minute aim, mostly for Verilator lint and Yosys elaboration of the full preset (about 17 GB of memory for Yosys) and for compiling the top-level testbench, which generates about 170 MB of C++ on the mid preset.
+- On the full preset the zero-load latency test fails with seed 21 (`make measure`, test latency_sample): a packet from port 57 on VC 4 to destination group 512 is taken at ingress and never leaves within 500 cycles. Seeds 24 and 25 pass with a worst latency of 15 cycles, and every port pair passes on the mid preset. The cause is not found yet; until it is, this is a known hang or loss.
+- CI takes well over the ten-minute aim (`.ci/run` took 30 minutes on an 8-core machine), mostly for Verilator lint and Yosys elaboration of the full preset (about 17 GB of memory for Yosys) and for compiling the top-level testbench, which generates about 170 MB of C++ on the mid preset.
 - The full preset's simulation model is about 1.4 GB of C++ and takes about 30 minutes to build on 7 cores, so `make measure` is not part of CI.
 - A row buffer loses one cycle at a packet boundary on one VC, so a stream of one-flit packets on a single VC moves at half a flit per cycle.
 - With one bank awake, writes have priority and reads get at most about half of the cycles; the power controller must wake a second bank under load (review case R5).
