@@ -301,6 +301,64 @@ package elh_pkg;
   } port_cfg_t;
 
   // --------------------------------------------------------------------------
+  // Adaptive routing
+  // --------------------------------------------------------------------------
+  localparam int unsigned CostWidth = 8;
+
+  // A non-minimal candidate as elh_route offers it to elh_adapt
+  typedef struct packed {
+    logic                  valid;
+    logic [PortWidth-1:0]  port;
+    logic [VcWidth-1:0]    vc;
+    logic [GroupWidth-1:0] inter_group;
+  } cand_t;
+
+  typedef struct packed {
+    logic [3:0]           hint_weight;
+    logic [CostWidth-1:0] divert_threshold;
+    logic [CostWidth-1:0] return_threshold;
+    logic [CostWidth-1:0] wake_cost;
+  } adapt_cfg_t;
+
+  localparam adapt_cfg_t AdaptCfgReset = '{
+      hint_weight: 4'd1,
+      divert_threshold: 8'd2,
+      return_threshold: 8'd1,
+      wake_cost: 8'd24
+  };
+
+  // --------------------------------------------------------------------------
+  // Power
+  // --------------------------------------------------------------------------
+  localparam int unsigned IdleWidth = 16;
+  localparam int unsigned WindowWidth = 16;
+  localparam int unsigned MarginWidth = 8;
+
+  typedef struct packed {
+    logic [IdleWidth-1:0]   idle_time;
+    logic [WindowWidth-1:0] window;
+    logic [WindowWidth-1:0] shed_below;
+    logic [WindowWidth-1:0] restore_above;
+    logic [PortWidth-1:0]   awake_global_min;
+    logic [MarginWidth-1:0] bank_margin;
+  } pwr_cfg_t;
+
+  localparam pwr_cfg_t PwrCfgReset = '{
+      idle_time: 16'd4000,
+      window: 16'd1024,
+      shed_below: 16'd2048,
+      restore_above: 16'd6144,
+      awake_global_min: 6'd8,
+      bank_margin: 8'd24
+  };
+
+  // Output port chosen for a packet at the input, reported to elh_pwr
+  typedef struct packed {
+    logic                 valid;
+    logic [PortWidth-1:0] port;
+  } sel_t;
+
+  // --------------------------------------------------------------------------
   // Input port events
   // --------------------------------------------------------------------------
   typedef struct packed {
