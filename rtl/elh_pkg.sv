@@ -330,6 +330,8 @@ package elh_pkg;
   // --------------------------------------------------------------------------
   // Power
   // --------------------------------------------------------------------------
+  // Global ports are shed by offset class, the group offset modulo GlobalSlots
+  localparam int unsigned GlobalSlots = 16;
   localparam int unsigned IdleWidth = 16;
   localparam int unsigned WindowWidth = 16;
   localparam int unsigned MarginWidth = 8;
