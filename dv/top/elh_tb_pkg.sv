@@ -64,6 +64,11 @@ package elh_tb_pkg;
     RegPortStride,
     RegReservedErr,
     RegReservedCounter,
+    RegAdapt,
+    RegPwrIdle,
+    RegPwrWindow,
+    RegPwrShed,
+    RegPwrAwake,
     NumRegIds
   } reg_id_e;
 
@@ -88,13 +93,33 @@ package elh_tb_pkg;
     FldBuildNonmin,
     FldBuildSleep,
     FldBuildCounters,
+    FldHintWeight,
+    FldDivert,
+    FldReturn,
+    FldWakeCost,
+    FldIdleTime,
+    FldWindow,
+    FldShedBelow,
+    FldRestoreAbove,
+    FldAwakeMin,
+    FldBankMargin,
     NumFldIds
   } fld_id_e;
+
+  // Adaptive and power registers, and the reserved range they moved
+  function automatic bit reg_is_new(reg_id_e id);
+    return id == RegReservedErr || id >= RegAdapt;
+  endfunction
+
+  function automatic bit fld_is_new(fld_id_e id);
+    return id >= FldHintWeight;
+  endfunction
 
   import "DPI-C" function int elh_regs_offset(input int id);
   import "DPI-C" function int elh_regs_field(input int id);
   import "DPI-C" function int elh_regs_mask(input int id);
   import "DPI-C" function int elh_regs_id_value();
+  import "DPI-C" function int elh_regs_reset(input int id);
 
   function automatic int spec_offset(reg_id_e id);
     case (id)
@@ -109,8 +134,13 @@ package elh_tb_pkg;
       RegPortCfg:         return 'h0100;
       RegPortFar:         return 'h0104;
       RegPortStride:      return 8;
-      RegReservedErr:     return 'h0800;
+      RegReservedErr:     return 'h0A00;
       RegReservedCounter: return 'h1000;
+      RegAdapt:           return 'h0030;
+      RegPwrIdle:         return 'h0800;
+      RegPwrWindow:       return 'h0804;
+      RegPwrShed:         return 'h0808;
+      RegPwrAwake:        return 'h080C;
       default:            return -1;
     endcase
   endfunction
@@ -138,6 +168,16 @@ package elh_tb_pkg;
       FldBuildNonmin:   return 0;
       FldBuildSleep:    return 1;
       FldBuildCounters: return 2;
+      FldHintWeight:    return 0;
+      FldDivert:        return 8;
+      FldReturn:        return 16;
+      FldWakeCost:      return 24;
+      FldIdleTime:      return 0;
+      FldWindow:        return 0;
+      FldShedBelow:     return 0;
+      FldRestoreAbove:  return 16;
+      FldAwakeMin:      return 0;
+      FldBankMargin:    return 8;
       default:          return -1;
     endcase
   endfunction
@@ -164,7 +204,29 @@ package elh_tb_pkg;
       FldBuildNonmin:   return 32'h0000_0001;
       FldBuildSleep:    return 32'h0000_0002;
       FldBuildCounters: return 32'h0000_0004;
+      FldHintWeight:    return 32'h0000_000F;
+      FldDivert:        return 32'h0000_FF00;
+      FldReturn:        return 32'h00FF_0000;
+      FldWakeCost:      return 32'hFF00_0000;
+      FldIdleTime:      return 32'h0000_FFFF;
+      FldWindow:        return 32'h0000_FFFF;
+      FldShedBelow:     return 32'h0000_FFFF;
+      FldRestoreAbove:  return 32'hFFFF_0000;
+      FldAwakeMin:      return 32'h0000_003F;
+      FldBankMargin:    return 32'h0000_FF00;
       default:          return 32'h0;
+    endcase
+  endfunction
+
+  // Reset values of the adaptive and power registers
+  function automatic logic [31:0] spec_reset(reg_id_e id);
+    case (id)
+      RegAdapt:     return 32'h1801_0201;
+      RegPwrIdle:   return 32'h0000_0FA0;
+      RegPwrWindow: return 32'h0000_0400;
+      RegPwrShed:   return 32'h1800_0800;
+      RegPwrAwake:  return 32'h0000_1808;
+      default:      return 32'h0;
     endcase
   endfunction
 
@@ -290,6 +352,7 @@ package elh_tb_pkg;
     int out_vc;
     int version;
     bit clear_nonmin;
+    bit diverted;
     int next_index;
     longint t_out;
 
@@ -337,6 +400,21 @@ package elh_tb_pkg;
     int gen_len_min;
     int gen_len_max;
     int gen_nonmin_pct;
+    int gen_ordered_pct;
+
+    // Hot-group traffic
+    bit hot_mode;
+    int hot_group;
+    int hot_port;
+    int hot_pct;
+    dest_t hot_dests[$];
+    dest_t own_dests[$];
+    int hot_sent;
+    int total_sent;
+
+    // Routing rules in force: non-minimal routes allowed, order owed to every packet
+    bit nonmin_allowed;
+    bit order_all;
 
     // Link status, written by the link models every cycle
     int link_up_busy[P];
@@ -359,6 +437,10 @@ package elh_tb_pkg;
     // Egress model
     elh_tb_packet out_open[P][NumVcs];
     int last_seq[int];
+    int last_ordered_seq[int];
+    int diverted_count;
+    int minimal_count;
+    int level_raised_count;
 
     // Figures
     longint flits_out;
@@ -385,6 +467,10 @@ package elh_tb_pkg;
       end
       gen_len_min = 1;
       gen_len_max = MaxPacketFlits;
+      gen_ordered_pct = -1;
+      hot_pct = 67;
+      nonmin_allowed = Cfg.en_nonminimal;
+      order_all = 1'b1;
       core_reset();
     endfunction
 
@@ -425,7 +511,10 @@ package elh_tb_pkg;
         end
       end
       miss_dests.delete();
+      hot_dests.delete();
+      own_dests.delete();
       last_seq.delete();
+      last_ordered_seq.delete();
       own_group = 0;
       own_router = 0;
       shadow = new();
@@ -527,6 +616,80 @@ package elh_tb_pkg;
       return result;
     endfunction
 
+    // Non-minimal eligibility of a header taken on port src
+    function bit eligible(int src, int in_vc, logic [DataW-1:0] data);
+      hdr_t hdr;
+      hdr = hdr_t'(data[HdrWidth-1:0]);
+      if (!nonmin_allowed || in_vc % NumLevels != 0) return 1'b0;
+      if (hdr.nonmin || hdr.ordered || int'(hdr.group) == own_group) return 1'b0;
+      return role[src] == RoleEndpoint || role[src] == RoleLocal;
+    endfunction
+
+    // Port leads to group inter by its group-table entry, or as a global port facing it
+    function bit leads_to(int version, int port, int inter);
+      logic [7:0] entry;
+      if (inter == own_group || inter >= NumGroups) return 1'b0;
+      entry = versions[version].group_entry[group_index(inter)];
+      if (entry[7] && int'(entry[5:0]) == port && role[port] != RoleUnused) return 1'b1;
+      return role[port] == RoleGlobal && far_group[port] == inter;
+    endfunction
+
+    function int diverted_vc(int src, int in_vc, int port);
+      int level;
+      level = in_vc % NumLevels;
+      if (role[port] == RoleGlobal) level++;
+      if (role[src] == RoleLocal && role[port] == RoleLocal) level++;
+      return (in_vc / NumLevels) * NumLevels + level;
+    endfunction
+
+    // Head f of pkt leaving on port, checked against one table version; empty when legal
+    function string check_head(int version, elh_tb_packet pkt, int port, flit_t f, bit rebuild,
+                               output bit diverted, output bit clear_nonmin);
+      route_t r;
+      hdr_t hdr_in;
+      hdr_t hdr_out;
+      int vc;
+      int inter;
+      logic [DataW-1:0] data;
+      logic [DataW-1:0] expected;
+      diverted = 1'b0;
+      clear_nonmin = 1'b0;
+      vc = int'(f.vc);
+      data = pkt.taken[0].data;
+      r = route(version, pkt.in_vc, data);
+      if (r.kind != RouteOk) return "minimal route is a miss or level error";
+      hdr_in  = hdr_t'(data[HdrWidth-1:0]);
+      hdr_out = hdr_t'(f.data[HdrWidth-1:0]);
+
+      // Diverted: nonmin set here
+      if (hdr_out.nonmin && !hdr_in.nonmin) begin
+        inter = int'(hdr_out.inter_group);
+        if (!eligible(pkt.src, pkt.in_vc, data)) return "diverted but not eligible";
+        if (inter == int'(hdr_in.group)) return $sformatf("diverted through its destination group %0d", inter);
+        if (!leads_to(version, port, inter))
+          return $sformatf("port %0d does not lead to intermediate group %0d", port, inter);
+        if (vc != diverted_vc(pkt.src, pkt.in_vc, port))
+          return $sformatf("diverted on vc %0d, legal vc %0d", vc, diverted_vc(pkt.src, pkt.in_vc, port));
+        data[HdrNonminBit] = 1'b1;
+        data[HdrInterLsb+:GroupWidth] = hdr_out.inter_group;
+        expected = rebuild ? rebuilt(data, 1'b0) : data;
+        diverted = 1'b1;
+      end else begin
+        if (port != r.port || vc != r.vc) return $sformatf("minimal port %0d vc %0d", r.port, r.vc);
+        expected = rebuild ? rebuilt(data, r.clear_nonmin) : rewrite(data, r.clear_nonmin);
+        clear_nonmin = r.clear_nonmin;
+      end
+      if (f.data != expected) begin
+        return $sformatf(
+            "header %09h, expected %09h (payload equal %0d)",
+            f.data[HdrWidth-1:0],
+            expected[HdrWidth-1:0],
+            f.data[DataW-1:HdrWidth] == expected[DataW-1:HdrWidth]
+        );
+      end
+      return "";
+    endfunction
+
     function logic [DataW-1:0] rewrite(logic [DataW-1:0] data, bit clear_nonmin);
       logic [DataW-1:0] result = data;
       if (clear_nonmin) result[HdrNonminBit] = 1'b0;
@@ -576,7 +739,7 @@ package elh_tb_pkg;
       hdr.group = GroupWidth'(dest.group);
       hdr.reserved = 1'($urandom);
       hdr.tclass = 1'(tclass);
-      hdr.ordered = 1'($urandom);
+      hdr.ordered = gen_ordered_pct < 0 ? 1'($urandom) : 1'(rand_range(0, 99) < gen_ordered_pct);
       hdr.nonmin = dest.nonmin;
       hdr.inter_group = dest.nonmin ? GroupWidth'(dest.inter_group) : GroupWidth'($urandom);
       return DataW'(hdr);
@@ -649,9 +812,50 @@ package elh_tb_pkg;
     function void generate_one(int src);
       int dst;
       int len;
+      if (hot_mode) begin
+        generate_hot(src);
+        return;
+      end
       dst = pick_output();
       len = rand_range(gen_len_min, gen_len_max);
       void'(packet_to(src, dst, len));
+    endfunction
+
+    // Hot-group mix: global ports send to the own group at level 1, every other
+    // port sends hot_pct of its packets to the hot group at level 0
+    function void generate_hot(int src);
+      int tclass;
+      int level;
+      int dst;
+      dest_t dest;
+      tclass = int'($urandom % 2);
+      level  = 0;
+      if (role[src] == RoleGlobal) begin
+        dest  = own_dests[$urandom%own_dests.size()];
+        level = 1;
+      end else if (rand_range(0, 99) < hot_pct) begin
+        dest = hot_dests[$urandom%hot_dests.size()];
+        hot_sent++;
+      end else begin
+        do dst = pick_output(); while (dst == hot_port);
+        do dest = pick_dest(dst); while (dest.group == hot_group);
+      end
+      total_sent++;
+      void'(make_packet(src, tclass * NumLevels + level, header_data(dest, tclass),
+                        rand_range(gen_len_min, gen_len_max)));
+    endfunction
+
+    // Hot group reached through port
+    function void set_hot(int group, int port);
+      dest_t dest;
+      hot_mode  = 1'b1;
+      hot_group = group;
+      hot_port  = port;
+      hot_dests.delete();
+      for (int k = 0; k < 32; k++) begin
+        dest = '{group, rand_range(0, NumRouters - 1), rand_range(0, NumEndpoints - 1), 1'b0, 0};
+        hot_dests.push_back(dest);
+      end
     endfunction
 
     function int queued_flits(int port);
@@ -668,14 +872,15 @@ package elh_tb_pkg;
       tables = versions[versions.size()-1];
       for (int p = 0; p < P; p++) dests[p].delete();
       miss_dests.delete();
+      own_dests.delete();
       for (int e = 0; e < NumEndpoints; e++) begin
         dest = '{own_group, own_router, e, 1'b0, 0};
-        add_dest(tables.endpoint_entry[e], dest);
+        if (add_dest(tables.endpoint_entry[e], dest)) own_dests.push_back(dest);
       end
       for (int r = 0; r < NumRouters; r++) begin
         if (r == own_router) continue;
         dest = '{own_group, r, rand_range(0, NumEndpoints - 1), 1'b0, 0};
-        add_dest(tables.router_entry[r], dest);
+        if (add_dest(tables.router_entry[r], dest)) own_dests.push_back(dest);
       end
       for (int i = 0; i < GroupEntries; i++) begin
         if (!tables.group_entry[i][7] && i % 97 != 5) continue;
@@ -686,12 +891,12 @@ package elh_tb_pkg;
             1'b0,
             0
         };
-        add_dest(tables.group_entry[i], dest);
+        void'(add_dest(tables.group_entry[i], dest));
         // Same port through the intermediate group
         dest.nonmin = 1'b1;
         dest.inter_group = index_group(i);
         dest.group = rand_range(0, NumGroups - 1);
-        add_dest(tables.group_entry[i], dest);
+        void'(add_dest(tables.group_entry[i], dest));
       end
       // Nonmin at its intermediate group: the bit is cleared, the route follows the destination
       for (int p = 0; p < P; p++) begin
@@ -704,11 +909,15 @@ package elh_tb_pkg;
       end
     endfunction
 
-    function void add_dest(logic [7:0] entry, dest_t dest);
+    function bit add_dest(logic [7:0] entry, dest_t dest);
       int port;
       port = int'(entry[5:0]);
-      if (entry[7] && port < P && role[port] != RoleUnused) dests[port].push_back(dest);
-      else miss_dests.push_back(dest);
+      if (entry[7] && port < P && role[port] != RoleUnused) begin
+        dests[port].push_back(dest);
+        return 1'b1;
+      end
+      miss_dests.push_back(dest);
+      return 1'b0;
     endfunction
 
     // ------------------------------------------------------------------------
@@ -794,17 +1003,17 @@ package elh_tb_pkg;
       );
     endfunction
 
-    function elh_tb_packet find_rebuilt(int port, int vc);
+    function elh_tb_packet find_rebuilt(int port, flit_t f);
       int lo;
       int hi;
-      route_t r;
+      bit diverted;
+      bit clear_nonmin;
       foreach (live[id]) begin
         if (live[id].ecc_kind != EccDouble || live[id].ecc_index != 0) continue;
         if (!live[id].head_taken || live[id].delivered_head) continue;
         versions_for(live[id].t_in, lo, hi);
         for (int v = lo; v <= hi; v++) begin
-          r = route(v, live[id].in_vc, live[id].taken[0].data);
-          if (r.kind == RouteOk && r.port == port && r.vc == vc) return live[id];
+          if (check_head(v, live[id], port, f, 1'b1, diverted, clear_nonmin) == "") return live[id];
         end
       end
       return null;
@@ -819,10 +1028,11 @@ package elh_tb_pkg;
       int latency;
       bit matched;
       bit rebuild;
-      route_t r;
-      logic [DataW-1:0] expected;
+      bit diverted;
+      bit clear_nonmin;
       elh_tb_packet pkt;
       string tried;
+      string reason;
       vc = int'(f.vc);
       id = int'(f.data[IdLsb+:32]);
       if (out_open[port][vc] != null) begin
@@ -839,7 +1049,7 @@ package elh_tb_pkg;
       end
       pkt = null;
       if (pkts.exists(id) && id != 0) pkt = pkts[id];
-      else if (f.tail && f.poison) pkt = find_rebuilt(port, vc);
+      else if (f.tail && f.poison) pkt = find_rebuilt(port, f);
       if (pkt == null) begin
         fail($sformatf("port %0d: head of unknown packet (%s)", port, flit_text(f)));
         return;
@@ -862,42 +1072,52 @@ package elh_tb_pkg;
         return;
       end
       rebuild = pkt.ecc_kind == EccDouble && pkt.ecc_index == 0;
-      versions_for(pkt.t_in, lo, hi);
-      matched = 1'b0;
-      tried   = "";
-      for (int v = lo; v <= hi && !matched; v++) begin
-        r = route(v, pkt.in_vc, pkt.taken[0].data);
-        tried = {tried, $sformatf(" v%0d:kind %0d port %0d vc %0d", v, r.kind, r.port, r.vc)};
-        if (r.kind != RouteOk || r.port != port || r.vc != vc) continue;
-        expected = rebuild ? rebuilt(pkt.taken[0].data, r.clear_nonmin) :
-            rewrite(pkt.taken[0].data, r.clear_nonmin);
-        if (f.data != expected) begin
-          fail($sformatf(
-               "port %0d: packet %0d header %09h, expected %09h (payload equal %0d)",
-               port,
-               pkt.id,
-               f.data[HdrWidth-1:0],
-               expected[HdrWidth-1:0],
-               f.data[DataW-1:HdrWidth] == expected[DataW-1:HdrWidth]
-               ));
-          return;
-        end
-        matched = 1'b1;
-        pkt.version = v;
-        pkt.clear_nonmin = r.clear_nonmin;
-      end
-      if (!matched) begin
+
+      // Class kept, level never lower
+      if (vc / NumLevels != pkt.in_vc / NumLevels || vc % NumLevels < pkt.in_vc % NumLevels) begin
         fail($sformatf(
-             "packet %0d from port %0d vc %0d left on port %0d vc %0d, model:%s",
+             "packet %0d from port %0d vc %0d left on port %0d vc %0d, a lower level or another class",
              pkt.id,
              pkt.src,
              pkt.in_vc,
              port,
+             vc
+             ));
+        return;
+      end
+
+      // Legal port, VC and rewrite under one table version
+      versions_for(pkt.t_in, lo, hi);
+      matched = 1'b0;
+      tried   = "";
+      for (int v = lo; v <= hi && !matched; v++) begin
+        reason = check_head(v, pkt, port, f, rebuild, diverted, clear_nonmin);
+        if (reason != "") begin
+          tried = {tried, $sformatf(" version %0d: %s;", v, reason)};
+          continue;
+        end
+        matched = 1'b1;
+        pkt.version = v;
+        pkt.clear_nonmin = clear_nonmin;
+        pkt.diverted = diverted;
+      end
+      if (!matched) begin
+        fail($sformatf(
+             "packet %0d from port %0d vc %0d hdr %09h left on port %0d vc %0d hdr %09h, model:%s",
+             pkt.id,
+             pkt.src,
+             pkt.in_vc,
+             pkt.taken[0].data[HdrWidth-1:0],
+             port,
              vc,
+             f.data[HdrWidth-1:0],
              tried
              ));
         return;
       end
+      if (pkt.diverted) diverted_count++;
+      else minimal_count++;
+      if (vc % NumLevels > pkt.in_vc % NumLevels) level_raised_count++;
       if (rebuild ? !(f.tail && f.poison) : (f.tail != pkt.taken[0].tail || f.poison != pkt.taken[0].poison))
       begin
         fail($sformatf("port %0d: packet %0d head marks wrong (%s)", port, pkt.id, flit_text(f)));
@@ -906,19 +1126,36 @@ package elh_tb_pkg;
 
       // Order owed on (input port, input VC, output port)
       key = (pkt.src * NumVcs + pkt.in_vc) * P + port;
-      if (last_seq.exists(key) && pkt.seq <= last_seq[key]) begin
-        fail($sformatf(
-             "packet %0d (seq %0d) from port %0d vc %0d overtaken on port %0d (seq %0d)",
-             pkt.id,
-             pkt.seq,
-             pkt.src,
-             pkt.in_vc,
-             port,
-             last_seq[key]
-             ));
-        return;
+      if (pkt.taken[0].data[HdrOrderedBit]) begin
+        if (last_ordered_seq.exists(key) && pkt.seq <= last_ordered_seq[key]) begin
+          fail($sformatf(
+               "ordered packet %0d (seq %0d) from port %0d vc %0d overtaken on port %0d (seq %0d)",
+               pkt.id,
+               pkt.seq,
+               pkt.src,
+               pkt.in_vc,
+               port,
+               last_ordered_seq[key]
+               ));
+          return;
+        end
+        last_ordered_seq[key] = pkt.seq;
       end
-      last_seq[key] = pkt.seq;
+      if (order_all) begin
+        if (last_seq.exists(key) && pkt.seq <= last_seq[key]) begin
+          fail($sformatf(
+               "packet %0d (seq %0d) from port %0d vc %0d overtaken on port %0d (seq %0d)",
+               pkt.id,
+               pkt.seq,
+               pkt.src,
+               pkt.in_vc,
+               port,
+               last_seq[key]
+               ));
+          return;
+        end
+        last_seq[key] = pkt.seq;
+      end
 
       pkt.delivered_head = 1'b1;
       pkt.out_port = port;

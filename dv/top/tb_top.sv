@@ -120,7 +120,15 @@ module tb_top;
   // --------------------------------------------------------------------------
   // Link partners and APB master
   // --------------------------------------------------------------------------
+  // A test can override the neighbour hint of a port; -1 passes the link's own
+  logic [HintWidth-1:0] link_hint [P];
+  int                   hint_force[P];
+
+  initial foreach (hint_force[p]) hint_force[p] = -1;
+
   for (genvar p = 0; p < P; p++) begin : g_link
+    assign out_hint[p] = hint_force[p] < 0 ? link_hint[p] : HintWidth'(hint_force[p]);
+
     elh_tb_link #(
         .Port(p)
     ) u_link (
@@ -137,7 +145,7 @@ module tb_top;
         .out_flit     (out_flit[p]),
         .out_crd_valid(out_crd_valid[p]),
         .out_crd_vc   (out_crd_vc[p]),
-        .out_hint     (out_hint[p]),
+        .out_hint     (link_hint[p]),
         .out_sleep_req(out_sleep_req[p]),
         .out_sleep_ack(out_sleep_ack[p])
     );
@@ -313,10 +321,14 @@ module tb_top;
   endfunction
 
   // --------------------------------------------------------------------------
-  // Register map of the C header against Table 10
+  // Register map of the C header against the specification
   // --------------------------------------------------------------------------
-  task automatic check_register_map();
+  // Every test checks the registers of the first release. The adaptive and
+  // power registers are checked by the register test alone, so the other
+  // tests still run on a header that predates them.
+  task automatic check_register_map(bit with_new);
     for (int id = 0; id < int'(NumRegIds); id++) begin
+      if (reg_is_new(reg_id_e'(id)) && !with_new) continue;
       if (elh_regs_offset(id) != spec_offset(reg_id_e'(id))) begin
         env.fail($sformatf(
                  "register header offset %0d is %04h, specified %04h",
@@ -329,8 +341,22 @@ module tb_top;
                  )
                  ));
       end
+      if (reg_is_new(reg_id_e'(id)) && id != int'(RegReservedErr) &&
+          32'(elh_regs_reset(id)) != spec_reset(reg_id_e'(id))) begin
+        env.fail($sformatf(
+                 "register header reset value %0d is %08h, specified %08h",
+                 id,
+                 elh_regs_reset(
+                     id
+                 ),
+                 spec_reset(
+                     reg_id_e'(id)
+                 )
+                 ));
+      end
     end
     for (int id = 0; id < int'(NumFldIds); id++) begin
+      if (fld_is_new(fld_id_e'(id)) && !with_new) continue;
       if (elh_regs_field(
               id
           ) != spec_field(
@@ -396,40 +422,69 @@ module tb_top;
     for (int p = 0; p < P; p++) if (env.role[p] == role) ports.push_back(p);
   endfunction
 
-  task automatic program_router();
+  // An unused group-table index, away from the indices kept for route misses
+  function automatic int free_index(ref bit used[int]);
+    int index;
+    do index = env.rand_range(0, GroupEntries - 1); while (used.exists(index) || index % 97 == 5 || index == 102);
+    used[index] = 1'b1;
+    return index;
+  endfunction
+
+  // Roles, far groups and tables. Every global port faces its own remote group
+  // and the group table leads there; further groups go to global and local
+  // ports, and fill raises the number of valid group entries toward every group.
+  task automatic program_router(int own_group = -1, int fill = 0, role_e spare_role = RoleUnused);
     int endpoint_ports[$];
     int local_ports[$];
     int global_ports[$];
+    int onward[$];
     bit used[int];
     int index;
+    int valid;
     logic [31:0] data;
 
-    env.own_group  = env.rand_range(0, NumGroups - 1);
+    env.own_group  = own_group >= 0 ? own_group : env.rand_range(0, NumGroups - 1);
     env.own_router = env.rand_range(0, NumRouters - 1);
     reg_write(reg_addr(RegOwn), (32'(env.own_group) << fld(FldOwnGroup
               )) | (32'(env.own_router) << fld(FldOwnRouter)));
     for (int p = 0; p < P; p++) begin
-      env.role[p]      = default_role(p);
+      env.role[p]      = p == P - 1 ? spare_role : default_role(p);
       env.allowance[p] = env.rand_range(0, 383);
-      env.far_group[p] = env.rand_range(0, NumGroups - 1);
-      reg_write(reg_addr(RegPortCfg, p), (32'(env.role[p]) << fld(FldRole
-                )) | (32'(env.allowance[p]) << fld(FldAllowance)));
-      reg_write(reg_addr(RegPortFar, p), 32'(env.far_group[p]) << fld(FldFarGroup));
     end
     ports_of(RoleEndpoint, endpoint_ports);
     ports_of(RoleLocal, local_ports);
     ports_of(RoleGlobal, global_ports);
+    used[env.group_index(env.own_group)] = 1'b1;
+    for (int p = 0; p < P; p++) begin
+      if (env.role[p] == RoleGlobal) env.far_group[p] = env.index_group(free_index(used));
+      else env.far_group[p] = env.rand_range(0, NumGroups - 1);
+      reg_write(reg_addr(RegPortCfg, p), (32'(env.role[p]) << fld(FldRole
+                )) | (32'(env.allowance[p]) << fld(FldAllowance)));
+      reg_write(reg_addr(RegPortFar, p), 32'(env.far_group[p]) << fld(FldFarGroup));
+    end
 
-    // Endpoints, other routers, a few groups per global port
+    // Endpoints and other routers
     for (int e = 0; e < NumEndpoints; e++)
       table_write(2, e, entry_of(endpoint_ports[e%endpoint_ports.size()]));
     for (int r = 0; r < NumRouters; r++) begin
       if (r != env.own_router) table_write(1, r, entry_of(local_ports[r%local_ports.size()]));
     end
-    for (int g = 0; g < global_ports.size() * 3; g++) begin
-      do index = env.rand_range(0, GroupEntries - 1); while (used.exists(index) || index % 97 == 5);
-      used[index] = 1'b1;
-      table_write(0, index, entry_of(global_ports[g%global_ports.size()]));
+
+    // Groups: the far group of each global port, then more through global and local ports
+    foreach (global_ports[g]) table_write(0, env.group_index(env.far_group[global_ports[g]]),
+                                          entry_of(global_ports[g]));
+    for (int g = 0; g < global_ports.size() * 2; g++)
+      table_write(0, free_index(used), entry_of(global_ports[g%global_ports.size()]));
+    for (int g = 0; g < global_ports.size() * 3; g++)
+      table_write(0, free_index(used), entry_of(local_ports[g%local_ports.size()]));
+    valid = global_ports.size() * 6;
+    onward = local_ports;
+    foreach (global_ports[g]) onward.push_back(global_ports[g]);
+    for (int i = 0; i < GroupEntries && valid < fill; i++) begin
+      if (used.exists(i) || i % 97 == 5 || i == 102) continue;
+      used[i] = 1'b1;
+      table_write(0, i, entry_of(onward[valid%onward.size()]));
+      valid++;
     end
 
     // Misses: a valid entry toward the spare port and one beyond the last port
@@ -447,10 +502,30 @@ module tb_top;
       env.fail($sformatf("group entry 5 reads %08h", data));
   endtask
 
-  task automatic boot();
+  // BUILD decides whether the model allows non-minimal routes; +expect_minimal forbids them
+  task automatic read_build();
+    logic [31:0] data;
+    reg_read(reg_addr(RegBuild), data);
+    if (data[fld(FldBuildNonmin)] !== Cfg.en_nonminimal)
+      env.fail($sformatf("BUILD %08h, the build has non-minimal routing %0d", data, Cfg.en_nonminimal));
+    env.nonmin_allowed = data[fld(FldBuildNonmin)] && !$test$plusargs("expect_minimal");
+  endtask
+
+  task automatic boot(int own_group = -1, int fill = 0, role_e spare_role = RoleUnused);
     reset_all();
     wait_core_ready();
-    program_router();
+    read_build();
+    program_router(own_group, fill, spare_role);
+  endtask
+
+  // Ports stay awake for the whole test, so the adaptive cost never sees a wake cost
+  task automatic boot_awake(int own_group = -1, int fill = 0, role_e spare_role = RoleUnused);
+    reset_all();
+    wait_core_ready();
+    read_build();
+    if (elh_regs_offset(int'(RegPwrIdle)) < 0) env.fail("the register header has no PWR_IDLE");
+    reg_write(reg_addr(RegPwrIdle), 32'hFFFF << fld(FldIdleTime));
+    program_router(own_group, fill, spare_role);
   endtask
 
   // --------------------------------------------------------------------------
@@ -473,8 +548,21 @@ module tb_top;
       env.ready_den[p]  = ReadyDen;
       env.drain_num[p]  = env.rand_range(2, 7);
       env.drain_den[p]  = 17;
-      env.cable_up[p]   = env.rand_range(100, 170);
-      env.cable_down[p] = env.rand_range(100, 170);
+      env.cable_up[p]   = env.rand_range(1, 170);
+      env.cable_down[p] = env.rand_range(1, 170);
+    end
+    env.cable_up[env.rand_range(0, P-1)]   = 170;
+    env.cable_down[env.rand_range(0, P-1)] = 170;
+  endtask
+
+  // Equal cables on every port, each allowance set to the credits in flight at line rate
+  task automatic set_cables(int delay);
+    for (int p = 0; p < P; p++) begin
+      env.cable_up[p]   = delay;
+      env.cable_down[p] = delay;
+      env.allowance[p]  = ((2 * delay + 10) * ReadyNum) / ReadyDen;
+      reg_write(reg_addr(RegPortCfg, p), (32'(env.role[p]) << fld(FldRole
+                )) | (32'(env.allowance[p]) << fld(FldAllowance)));
     end
   endtask
 
@@ -559,6 +647,7 @@ module tb_top;
     reg_read('h000C, data, 1'b1);
     reg_read('h001C, data, 1'b1);
     reg_read('h0028, data, 1'b1);
+    reg_read('h0034, data, 1'b1);
     reg_read(reg_addr(RegPortCfg, P), data, 1'b1);
     reg_write(reg_addr(RegPortFar, P), 32'h1, 1'b1);
     reg_write(reg_addr(RegId), 32'h0, 1'b1);
@@ -572,6 +661,31 @@ module tb_top;
     reg_read(reg_addr(RegReservedCounter), data, 1'b1);
     reg_read(reg_addr(RegReservedCounter) + 'h20 * (P - 1) + 4 * 7, data, 1'b1);
     reg_write(reg_addr(RegReservedCounter) + 4, 32'h1, 1'b1);
+
+    // Adaptive and power registers
+    reg_expect(reg_addr(RegAdapt), spec_reset(RegAdapt), "ADAPT");
+    reg_expect(reg_addr(RegPwrIdle), spec_reset(RegPwrIdle), "PWR_IDLE");
+    reg_expect(reg_addr(RegPwrWindow), spec_reset(RegPwrWindow), "PWR_WINDOW");
+    reg_expect(reg_addr(RegPwrShed), spec_reset(RegPwrShed), "PWR_SHED");
+    reg_expect(reg_addr(RegPwrAwake), spec_reset(RegPwrAwake), "PWR_AWAKE");
+    data = $urandom;
+    reg_write(reg_addr(RegAdapt), data);
+    reg_expect(reg_addr(RegAdapt), data & (spec_mask(FldHintWeight) | spec_mask(FldDivert) |
+               spec_mask(FldReturn) | spec_mask(FldWakeCost)), "ADAPT");
+    data = $urandom;
+    reg_write(reg_addr(RegPwrIdle), data);
+    reg_expect(reg_addr(RegPwrIdle), data & spec_mask(FldIdleTime), "PWR_IDLE");
+    data = $urandom;
+    reg_write(reg_addr(RegPwrWindow), data);
+    reg_expect(reg_addr(RegPwrWindow), data & spec_mask(FldWindow), "PWR_WINDOW");
+    data = $urandom;
+    reg_write(reg_addr(RegPwrShed), data);
+    reg_expect(reg_addr(RegPwrShed), data & (spec_mask(FldShedBelow) | spec_mask(FldRestoreAbove)),
+               "PWR_SHED");
+    data = $urandom;
+    reg_write(reg_addr(RegPwrAwake), data);
+    reg_expect(reg_addr(RegPwrAwake), data & (spec_mask(FldAwakeMin) | spec_mask(FldBankMargin)),
+               "PWR_AWAKE");
 
     // Table selects and indices out of range
     reg_write(reg_addr(RegTblIndex), 32'h3 << fld(FldTable));
@@ -1235,7 +1349,365 @@ module tb_top;
     if (env.latency_max > LatencyLimit) env.fail($sformatf("latency %0d cycles", env.latency_max));
   endtask
 
-  task automatic test_throughput(int len, int target_permille);
+  // --------------------------------------------------------------------------
+  // Adaptive routing
+  // --------------------------------------------------------------------------
+  function automatic dest_t group_dest(int group);
+    return '{group, env.rand_range(0, NumRouters - 1), env.rand_range(0, NumEndpoints - 1), 1'b0, 0};
+  endfunction
+
+  function automatic logic [DataW-1:0] flow_header(dest_t dest, int tclass, bit ordered);
+    logic [DataW-1:0] bits;
+    dest.nonmin = 1'b0;
+    bits = env.header_data(dest, tclass);
+    bits[HdrOrderedBit] = ordered;
+    return bits;
+  endfunction
+
+  // Ordered packet to a destination that the tables map to dst, so it takes exactly dst
+  function automatic elh_tb_packet fixed_packet(int src, int dst, int in_vc, int len);
+    dest_t choices[$];
+    foreach (env.dests[dst][i]) if (!env.dests[dst][i].nonmin) choices.push_back(env.dests[dst][i]);
+    if (choices.size() == 0) env.fail($sformatf("no destination maps to port %0d", dst));
+    return env.make_packet(src, in_vc, flow_header(choices[$urandom%choices.size()], in_vc / NumLevels,
+                                                   1'b1), len);
+  endfunction
+
+  // Exactly fills the far buffer share of one VC: its reserved entry, plus the
+  // whole shared part when shared is set
+  task automatic fill_vc(int dst, int in_vc, bit shared, ref int sources[$],
+                         ref elh_tb_packet filler[$]);
+    int flits;
+    int len;
+    int src;
+    flits = shared ? FarDepth - NumVcs + 1 : 1;
+    while (flits > 0) begin
+      len = flits < MaxPacketFlits ? flits : MaxPacketFlits;
+      do src = sources[$urandom%sources.size()]; while (src == dst);
+      filler.push_back(fixed_packet(src, dst, in_vc, len));
+      flits -= len;
+    end
+  endtask
+
+  task automatic wait_all(ref elh_tb_packet pkts[$], input int limit, input string what);
+    int waited;
+    int left;
+    waited = 0;
+    forever begin
+      left = 0;
+      foreach (pkts[i]) if (!pkts[i].done) left++;
+      if (left == 0) break;
+      if (waited > limit) env.fail($sformatf("%0d %s packets not delivered", left, what));
+      run_cycles(16);
+      waited += 16;
+    end
+  endtask
+
+  // Half of the traffic to one remote group, whose global port drains at a quarter of line rate
+  task automatic test_congestion(int target_permille);
+    localparam int Warmup = 3000;
+    localparam int Window = 4000;
+    int global_ports[$];
+    int fill;
+    int hot;
+    int ordered_hot;
+    real offered;
+    real accepted;
+    real hot_share;
+    if (!$value$plusargs("fill=%d", fill)) fill = GroupEntries;
+    boot(-1, fill, RoleGlobal);
+    ports_of(RoleGlobal, global_ports);
+    if (global_ports.size() * 4 != env.active_count())
+      env.fail($sformatf("%0d global ports among %0d, not one in four", global_ports.size(),
+                         env.active_count()));
+    hot = global_ports[$urandom%global_ports.size()];
+    env.set_hot(env.far_group[hot], hot);
+    env.interleave      = 1'b1;
+    env.gen_len_min     = 4;
+    env.gen_len_max     = 4;
+    env.gen_ordered_pct = 2;
+    set_line_rate();
+    set_cables(170);
+    env.drain_num[hot] = ReadyNum;
+    env.drain_den[hot] = 4 * ReadyDen;
+    $display("congestion: hot group %0d through port %0d, own group %0d, %0d group entries",
+             env.hot_group, hot, env.own_group, fill);
+
+    generate_all(1'b1);
+    run_cycles(Warmup);
+    env.window_on = 1'b1;
+    run_cycles(Window);
+    env.window_on = 1'b0;
+    generate_all(1'b0);
+    env.drain_num[hot] = 1;
+    env.drain_den[hot] = 1;
+    offered   = real'(env.active_count()) * real'(Window) * real'(ReadyNum) / real'(ReadyDen);
+    accepted  = 100.0 * real'(env.flits_out_window) / offered;
+    hot_share = 100.0 * real'(env.hot_sent) / real'(env.total_sent);
+    $display("MEASURE congestion_percent %0.2f", accepted);
+    $display("hot share %0.1f%%, routes: %0d minimal, %0d diverted", hot_share, env.minimal_count,
+             env.diverted_count);
+    wait_quiet(60000);
+
+    ordered_hot = 0;
+    foreach (env.pkts[id]) begin
+      if (env.pkts[id].done && env.pkts[id].taken[0].data[HdrOrderedBit] &&
+          int'(env.pkts[id].taken[0].data[HdrGroupLsb+:GroupWidth]) == env.hot_group)
+        ordered_hot++;
+    end
+    if (hot_share < 45.0 || hot_share > 55.0)
+      env.fail($sformatf("hot share of the mix is %0.1f%%", hot_share));
+    if (ordered_hot == 0) env.fail("no ordered packet to the hot group was delivered");
+    if (accepted * 10.0 < real'(target_permille)) begin
+      env.fail($sformatf(
+               "accepted throughput %0.2f%% under congestion, target %0.1f%%",
+               accepted,
+               real'(target_permille) / 10.0
+               ));
+    end
+  endtask
+
+  // Every VC a diverted packet could take is full while the minimal port crawls
+  task automatic test_nonmin_full();
+    int local_ports[$];
+    int global_ports[$];
+    int endpoint_ports[$];
+    int sources[$];
+    int minimal;
+    int group;
+    int src;
+    int on_minimal;
+    elh_tb_packet filler[$];
+    elh_tb_packet flow[$];
+    boot(-1, 64);
+    ports_of(RoleLocal, local_ports);
+    ports_of(RoleGlobal, global_ports);
+    ports_of(RoleEndpoint, endpoint_ports);
+    sources = local_ports;
+    foreach (endpoint_ports[i]) sources.push_back(endpoint_ports[i]);
+    minimal = global_ports[$urandom%global_ports.size()];
+    group   = env.far_group[minimal];
+    env.interleave = 1'b1;
+
+    // Far buffers of every other local and global port stop draining and fill up
+    foreach (local_ports[i]) begin
+      env.drain_num[local_ports[i]] = 0;
+      fill_vc(local_ports[i], 0, 1'b1, sources, filler);
+      fill_vc(local_ports[i], 1, 1'b0, local_ports, filler);
+    end
+    foreach (global_ports[i]) begin
+      if (global_ports[i] == minimal) continue;
+      env.drain_num[global_ports[i]] = 0;
+      fill_vc(global_ports[i], 0, 1'b1, sources, filler);
+    end
+    wait_all(filler, 20000, "filler");
+
+    // Minimal port congested: full, then draining at a quarter of line rate
+    env.drain_num[minimal] = 0;
+    filler.delete();
+    fill_vc(minimal, 0, 1'b1, sources, filler);
+    wait_all(filler, 5000, "filler");
+    env.drain_num[minimal] = ReadyNum;
+    env.drain_den[minimal] = 4 * ReadyDen;
+
+    for (int k = 0; k < 48; k++) begin
+      src = sources[$urandom%sources.size()];
+      flow.push_back(env.make_packet(src, 0, flow_header(group_dest(group), 0, 1'b0),
+                                     env.rand_range(1, 4)));
+    end
+    run_cycles(2500);
+    on_minimal = 0;
+    foreach (flow[i]) begin
+      if (!flow[i].delivered_head) continue;
+      if (flow[i].out_port != minimal)
+        env.fail($sformatf("packet %0d left on port %0d, whose VC had no credit", flow[i].id,
+                           flow[i].out_port));
+      on_minimal++;
+    end
+    $display("nonmin_full: %0d of %0d packets left on minimal port %0d while the rest waited",
+             on_minimal, flow.size(), minimal);
+
+    // Release: everything drains, nothing lost
+    for (int p = 0; p < P; p++) begin
+      env.drain_num[p] = 1;
+      env.drain_den[p] = 1;
+    end
+    wait_quiet(30000);
+    $display("routes: %0d minimal, %0d diverted", env.minimal_count, env.diverted_count);
+  endtask
+
+  // A table swap between two packets of one flow that has non-minimal candidates
+  task automatic test_swap_nonmin();
+    int local_ports[$];
+    int global_ports[$];
+    int onward[$];
+    int src;
+    int old_port;
+    int new_port;
+    int group;
+    int old_version;
+    int port;
+    logic [7:0] old_entries[GroupEntries];
+    dest_t dest;
+    elh_tb_packet earlier;
+    elh_tb_packet later;
+    elh_tb_packet stream[$];
+    boot_awake(-1, 64);
+    ports_of(RoleLocal, local_ports);
+    ports_of(RoleGlobal, global_ports);
+    onward = local_ports;
+    foreach (global_ports[i]) onward.push_back(global_ports[i]);
+    src      = local_ports[0];
+    old_port = global_ports[$urandom%global_ports.size()];
+    group    = env.far_group[old_port];
+    new_port = local_ports[1+$urandom%(local_ports.size()-1)];
+    dest     = group_dest(group);
+
+    // A high hint on both minimal ports pushes the flow onto its candidates
+    foreach (hint_force[p]) hint_force[p] = 0;
+    hint_force[old_port] = 7;
+    hint_force[new_port] = 7;
+    run_cycles(8);
+
+    earlier = env.make_packet(src, 0, flow_header(dest, 0, 1'b0), 5);
+    wait_quiet(3000);
+    old_version = env.versions.size() - 1;
+    old_entries = env.versions[old_version].group_entry;
+
+    // New version: the flow's group and every other routed group move
+    for (int i = 0; i < GroupEntries; i++) begin
+      if (!old_entries[i][7] || i % 97 == 5 || i == 102) continue;
+      port = int'(old_entries[i][5:0]);
+      foreach (onward[k]) begin
+        if (onward[k] == port) begin
+          table_write(0, i, entry_of(onward[(k+1)%onward.size()]));
+          break;
+        end
+      end
+    end
+    table_write(0, env.group_index(group), entry_of(new_port));
+    swap();
+    later = env.make_packet(src, 0, flow_header(dest, 0, 1'b0), 5);
+    wait_quiet(3000);
+    if (earlier.version != old_version || later.version != old_version + 1)
+      env.fail($sformatf("flow routed by versions %0d and %0d, expected %0d and %0d",
+                         earlier.version, later.version, old_version, old_version + 1));
+
+    // The flow streaming across the swap back
+    for (int i = 0; i < GroupEntries; i++) begin
+      if (env.versions[$].group_entry[i] != old_entries[i]) table_write(0, i, old_entries[i]);
+    end
+    for (int i = 0; i < 40; i++)
+      stream.push_back(env.make_packet(src, 0, flow_header(dest, 0, 1'b0), 3));
+    run_cycles(60);
+    swap();
+    wait_quiet(5000);
+    foreach (hint_force[p]) hint_force[p] = -1;
+    if (stream[0].version != env.versions.size() - 2 || stream[$].version != env.versions.size() - 1)
+      env.fail("stream did not straddle the swap");
+    $display("routes: %0d minimal, %0d diverted", env.minimal_count, env.diverted_count);
+  endtask
+
+  // A hint change on an idle port moves the choice away and back
+  task automatic test_hint_move();
+    localparam int Count = 24;
+    int local_ports[$];
+    int global_ports[$];
+    int src;
+    int minimal;
+    int group;
+    int tclass;
+    int on_minimal[3];
+    elh_tb_packet pkt;
+    boot_awake(-1, 128);
+    ports_of(RoleLocal, local_ports);
+    ports_of(RoleGlobal, global_ports);
+    src     = local_ports[$urandom%local_ports.size()];
+    minimal = global_ports[$urandom%global_ports.size()];
+    group   = env.far_group[minimal];
+    foreach (hint_force[p]) hint_force[p] = 0;
+    for (int phase = 0; phase < 3; phase++) begin
+      hint_force[minimal] = phase == 1 ? 7 : 0;
+      run_cycles(8);
+      on_minimal[phase] = 0;
+      for (int k = 0; k < Count; k++) begin
+        tclass = int'($urandom % 2);
+        pkt = env.make_packet(src, tclass * NumLevels, flow_header(group_dest(group), tclass, 1'b0),
+                              env.rand_range(1, 9));
+        wait_done(pkt, 500);
+        if (pkt.out_port == minimal) on_minimal[phase]++;
+      end
+    end
+    foreach (hint_force[p]) hint_force[p] = -1;
+    $display("hint_move: port %0d took %0d, %0d and %0d of %0d packets (hint 0, 7, 0)", minimal,
+             on_minimal[0], on_minimal[1], on_minimal[2], Count);
+    if (on_minimal[0] != Count)
+      env.fail($sformatf("with every hint at 0, %0d of %0d packets took minimal port %0d",
+                         on_minimal[0], Count, minimal));
+    if (on_minimal[1] > Count / 2)
+      env.fail($sformatf("with hint 7 on minimal port %0d, %0d of %0d packets still took it",
+                         minimal, on_minimal[1], Count));
+    if (on_minimal[2] != Count)
+      env.fail($sformatf("after the hint of port %0d fell to 0, %0d of %0d packets took it",
+                         minimal, on_minimal[2], Count));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Group-table ends
+  // --------------------------------------------------------------------------
+  // Own group and destination at the first and last group-table entries, sent
+  // from every port of the last tile row on VC 4 and VC 0
+  task automatic test_group_ends();
+    int own_groups[3] = '{0, NumGroups - 1, NumGroups - 1};
+    int dest_groups[3] = '{NumGroups - 1, 0, NumGroups - 2};
+    int global_ports[$];
+    int index;
+    int out;
+    int level;
+    int waited;
+    logic [31:0] data;
+    elh_tb_packet pkt;
+    for (int c = 0; c < 3; c++) begin
+      boot(own_groups[c], 0, RoleEndpoint);
+      ports_of(RoleGlobal, global_ports);
+      index = env.group_index(dest_groups[c]);
+      out   = global_ports[c%global_ports.size()];
+      table_write(0, index, entry_of(out));
+      swap();
+      env.build_dests();
+      table_read(P - 1, 0, index, 1'b1, data);
+      if (data !== 32'(entry_of(out)))
+        env.fail($sformatf("port %0d reads group entry %0d as %08h", P - 1, index, data));
+      for (int src = (T - 1) * T; src < P; src++) begin
+        level = env.role[src] == RoleGlobal ? 1 : 0;
+        for (int tclass = 1; tclass >= 0; tclass--) begin
+          pkt = env.make_packet(src, tclass * NumLevels + level, env.header_data(
+                                group_dest(dest_groups[c]), tclass), env.rand_range(1, 9));
+          waited = 0;
+          while (!pkt.done) begin
+            run_cycles(1);
+            waited++;
+            if (waited > 500) begin
+              env.fail($sformatf(
+                       "own group %0d: packet %0d from port %0d vc %0d to group %0d (entry %0d, port %0d) taken %0d, not delivered",
+                       own_groups[c],
+                       pkt.id,
+                       src,
+                       pkt.in_vc,
+                       dest_groups[c],
+                       index,
+                       out,
+                       pkt.head_taken
+                       ));
+            end
+          end
+        end
+      end
+      wait_quiet(3000);
+    end
+  endtask
+
+  task automatic test_throughput(int len, int target_permille, int cable);
     localparam int Warmup = 1500;
     localparam int Window = 4000;
     real offered;
@@ -1245,10 +1717,7 @@ module tb_top;
     env.gen_len_min = len;
     env.gen_len_max = len;
     set_line_rate();
-    for (int p = 0; p < P; p++) begin
-      env.cable_up[p]   = 20;
-      env.cable_down[p] = 20;
-    end
+    set_cables(cable);
     generate_all(1'b1);
     run_cycles(Warmup);
     env.window_on = 1'b1;
@@ -1257,7 +1726,8 @@ module tb_top;
     generate_all(1'b0);
     offered  = real'(env.active_count()) * real'(Window) * real'(ReadyNum) / real'(ReadyDen);
     accepted = 100.0 * real'(env.flits_out_window) / offered;
-    $display("MEASURE throughput_%0dflit_percent %0.2f", len, accepted);
+    $display("MEASURE throughput_%0dflit%s_percent %0.2f", len, cable > 100 ? "_long" : "", accepted);
+    $display("routes: %0d minimal, %0d diverted", env.minimal_count, env.diverted_count);
     wait_quiet(40000);
     if (accepted * 10.0 < real'(target_permille)) begin
       env.fail($sformatf(
@@ -1291,7 +1761,7 @@ module tb_top;
     #1;
     rst_n   = 1'b0;
     presetn = 1'b0;
-    check_register_map();
+    check_register_map(test_name == "regs");
     case (test_name)
       "regs":           test_regs();
       "pairs":          test_pairs();
@@ -1308,8 +1778,15 @@ module tb_top;
       "ecc":            test_ecc();
       "latency":        test_latency(0);
       "latency_sample": test_latency(96);
-      "throughput4":    test_throughput(4, 950);
-      "throughput9":    test_throughput(9, 920);
+      "throughput4":      test_throughput(4, 950, 20);
+      "throughput9":      test_throughput(9, 920, 20);
+      "throughput4_long": test_throughput(4, 950, 170);
+      "throughput9_long": test_throughput(9, 920, 170);
+      "congestion":       test_congestion(800);
+      "nonmin_full":      test_nonmin_full();
+      "swap_nonmin":      test_swap_nonmin();
+      "hint_move":        test_hint_move();
+      "group_ends":       test_group_ends();
       default:          env.fail($sformatf("unknown test %s", test_name));
     endcase
     env.final_check();
