@@ -665,11 +665,14 @@ package elh_tb_pkg;
       if (hdr_out.nonmin && !hdr_in.nonmin) begin
         inter = int'(hdr_out.inter_group);
         if (!eligible(pkt.src, pkt.in_vc, data)) return "diverted but not eligible";
-        if (inter == int'(hdr_in.group)) return $sformatf("diverted through its destination group %0d", inter);
+        if (inter == int'(hdr_in.group))
+          return $sformatf("diverted through its destination group %0d", inter);
         if (!leads_to(version, port, inter))
           return $sformatf("port %0d does not lead to intermediate group %0d", port, inter);
         if (vc != diverted_vc(pkt.src, pkt.in_vc, port))
-          return $sformatf("diverted on vc %0d, legal vc %0d", vc, diverted_vc(pkt.src, pkt.in_vc, port));
+          return $sformatf(
+              "diverted on vc %0d, legal vc %0d", vc, diverted_vc(pkt.src, pkt.in_vc, port)
+          );
         data[HdrNonminBit] = 1'b1;
         data[HdrInterLsb+:GroupWidth] = hdr_out.inter_group;
         expected = rebuild ? rebuilt(data, 1'b0) : data;
@@ -841,8 +844,15 @@ package elh_tb_pkg;
         do dest = pick_dest(dst); while (dest.group == hot_group);
       end
       total_sent++;
-      void'(make_packet(src, tclass * NumLevels + level, header_data(dest, tclass),
-                        rand_range(gen_len_min, gen_len_max)));
+      void'(make_packet(
+          src,
+          tclass * NumLevels + level,
+          header_data(
+              dest, tclass
+          ),
+          rand_range(
+              gen_len_min, gen_len_max)
+      ));
     endfunction
 
     // Hot group reached through port

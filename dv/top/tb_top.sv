@@ -341,8 +341,13 @@ module tb_top;
                  )
                  ));
       end
-      if (reg_is_new(reg_id_e'(id)) && id != int'(RegReservedErr) &&
-          32'(elh_regs_reset(id)) != spec_reset(reg_id_e'(id))) begin
+      if (reg_is_new(
+              reg_id_e'(id)
+          ) && id != int'(RegReservedErr) && 32'(elh_regs_reset(
+              id
+          )) != spec_reset(
+              reg_id_e'(id)
+          )) begin
         env.fail($sformatf(
                  "register header reset value %0d is %08h, specified %08h",
                  id,
@@ -425,7 +430,11 @@ module tb_top;
   // An unused group-table index, away from the indices kept for route misses
   function automatic int free_index(ref bit used[int]);
     int index;
-    do index = env.rand_range(0, GroupEntries - 1); while (used.exists(index) || index % 97 == 5 || index == 102);
+    do
+    index = env.rand_range(0, GroupEntries - 1);
+    while (used.exists(
+        index
+    ) || index % 97 == 5 || index == 102);
     used[index] = 1'b1;
     return index;
   endfunction
@@ -471,13 +480,13 @@ module tb_top;
     end
 
     // Groups: the far group of each global port, then more through global and local ports
-    foreach (global_ports[g]) table_write(0, env.group_index(env.far_group[global_ports[g]]),
-                                          entry_of(global_ports[g]));
+    foreach (global_ports[g])
+      table_write(0, env.group_index(env.far_group[global_ports[g]]), entry_of(global_ports[g]));
     for (int g = 0; g < global_ports.size() * 2; g++)
       table_write(0, free_index(used), entry_of(global_ports[g%global_ports.size()]));
     for (int g = 0; g < global_ports.size() * 3; g++)
       table_write(0, free_index(used), entry_of(local_ports[g%local_ports.size()]));
-    valid = global_ports.size() * 6;
+    valid  = global_ports.size() * 6;
     onward = local_ports;
     foreach (global_ports[g]) onward.push_back(global_ports[g]);
     for (int i = 0; i < GroupEntries && valid < fill; i++) begin
@@ -507,7 +516,8 @@ module tb_top;
     logic [31:0] data;
     reg_read(reg_addr(RegBuild), data);
     if (data[fld(FldBuildNonmin)] !== Cfg.en_nonminimal)
-      env.fail($sformatf("BUILD %08h, the build has non-minimal routing %0d", data, Cfg.en_nonminimal));
+      env.fail($sformatf(
+               "BUILD %08h, the build has non-minimal routing %0d", data, Cfg.en_nonminimal));
     env.nonmin_allowed = data[fld(FldBuildNonmin)] && !$test$plusargs("expect_minimal");
   endtask
 
@@ -670,8 +680,8 @@ module tb_top;
     reg_expect(reg_addr(RegPwrAwake), spec_reset(RegPwrAwake), "PWR_AWAKE");
     data = $urandom;
     reg_write(reg_addr(RegAdapt), data);
-    reg_expect(reg_addr(RegAdapt), data & (spec_mask(FldHintWeight) | spec_mask(FldDivert) |
-               spec_mask(FldReturn) | spec_mask(FldWakeCost)), "ADAPT");
+    reg_expect(reg_addr(RegAdapt), data & (spec_mask(FldHintWeight) | spec_mask(FldDivert
+               ) | spec_mask(FldReturn) | spec_mask(FldWakeCost)), "ADAPT");
     data = $urandom;
     reg_write(reg_addr(RegPwrIdle), data);
     reg_expect(reg_addr(RegPwrIdle), data & spec_mask(FldIdleTime), "PWR_IDLE");
@@ -1353,7 +1363,9 @@ module tb_top;
   // Adaptive routing
   // --------------------------------------------------------------------------
   function automatic dest_t group_dest(int group);
-    return '{group, env.rand_range(0, NumRouters - 1), env.rand_range(0, NumEndpoints - 1), 1'b0, 0};
+    return
+    '{group, env.rand_range(0, NumRouters - 1), env.rand_range(0, NumEndpoints - 1), 1'b0, 0}
+    ;
   endfunction
 
   function automatic logic [DataW-1:0] flow_header(dest_t dest, int tclass, bit ordered);
@@ -1369,8 +1381,9 @@ module tb_top;
     dest_t choices[$];
     foreach (env.dests[dst][i]) if (!env.dests[dst][i].nonmin) choices.push_back(env.dests[dst][i]);
     if (choices.size() == 0) env.fail($sformatf("no destination maps to port %0d", dst));
-    return env.make_packet(src, in_vc, flow_header(choices[$urandom%choices.size()], in_vc / NumLevels,
-                                                   1'b1), len);
+    return env.make_packet(
+        src, in_vc, flow_header(choices[$urandom%choices.size()], in_vc / NumLevels, 1'b1), len
+    );
   endfunction
 
   // Exactly fills the far buffer share of one VC: its reserved entry, plus the
@@ -1407,10 +1420,10 @@ module tb_top;
   task automatic test_congestion(int target_permille);
     localparam int Warmup = 3000;
     localparam int Window = 4000;
-    int global_ports[$];
-    int fill;
-    int hot;
-    int ordered_hot;
+    int  global_ports[$];
+    int  fill;
+    int  hot;
+    int  ordered_hot;
     real offered;
     real accepted;
     real hot_share;
@@ -1418,8 +1431,9 @@ module tb_top;
     boot(-1, fill, RoleGlobal);
     ports_of(RoleGlobal, global_ports);
     if (global_ports.size() * 4 != env.active_count())
-      env.fail($sformatf("%0d global ports among %0d, not one in four", global_ports.size(),
-                         env.active_count()));
+      env.fail(
+          $sformatf(
+          "%0d global ports among %0d, not one in four", global_ports.size(), env.active_count()));
     hot = global_ports[$urandom%global_ports.size()];
     env.set_hot(env.far_group[hot], hot);
     env.interleave      = 1'b1;
@@ -1441,8 +1455,8 @@ module tb_top;
     generate_all(1'b0);
     env.drain_num[hot] = 1;
     env.drain_den[hot] = 1;
-    offered   = real'(env.active_count()) * real'(Window) * real'(ReadyNum) / real'(ReadyDen);
-    accepted  = 100.0 * real'(env.flits_out_window) / offered;
+    offered = real'(env.active_count()) * real'(Window) * real'(ReadyNum) / real'(ReadyDen);
+    accepted = 100.0 * real'(env.flits_out_window) / offered;
     hot_share = 100.0 * real'(env.hot_sent) / real'(env.total_sent);
     $display("MEASURE congestion_percent %0.2f", accepted);
     $display("hot share %0.1f%%, routes: %0d minimal, %0d diverted", hot_share, env.minimal_count,
@@ -1486,7 +1500,7 @@ module tb_top;
     sources = local_ports;
     foreach (endpoint_ports[i]) sources.push_back(endpoint_ports[i]);
     minimal = global_ports[$urandom%global_ports.size()];
-    group   = env.far_group[minimal];
+    group = env.far_group[minimal];
     env.interleave = 1'b1;
 
     // Far buffers of every other local and global port stop draining and fill up
@@ -1512,16 +1526,17 @@ module tb_top;
 
     for (int k = 0; k < 48; k++) begin
       src = sources[$urandom%sources.size()];
-      flow.push_back(env.make_packet(src, 0, flow_header(group_dest(group), 0, 1'b0),
-                                     env.rand_range(1, 4)));
+      flow.push_back(env.make_packet(
+                     src, 0, flow_header(group_dest(group), 0, 1'b0), env.rand_range(1, 4)));
     end
     run_cycles(2500);
     on_minimal = 0;
     foreach (flow[i]) begin
       if (!flow[i].delivered_head) continue;
       if (flow[i].out_port != minimal)
-        env.fail($sformatf("packet %0d left on port %0d, whose VC had no credit", flow[i].id,
-                           flow[i].out_port));
+        env.fail($sformatf(
+                 "packet %0d left on port %0d, whose VC had no credit", flow[i].id, flow[i].out_port
+                 ));
       on_minimal++;
     end
     $display("nonmin_full: %0d of %0d packets left on minimal port %0d while the rest waited",
@@ -1590,8 +1605,13 @@ module tb_top;
     later = env.make_packet(src, 0, flow_header(dest, 0, 1'b0), 5);
     wait_quiet(3000);
     if (earlier.version != old_version || later.version != old_version + 1)
-      env.fail($sformatf("flow routed by versions %0d and %0d, expected %0d and %0d",
-                         earlier.version, later.version, old_version, old_version + 1));
+      env.fail($sformatf(
+               "flow routed by versions %0d and %0d, expected %0d and %0d",
+               earlier.version,
+               later.version,
+               old_version,
+               old_version + 1
+               ));
 
     // The flow streaming across the swap back
     for (int i = 0; i < GroupEntries; i++) begin
@@ -1632,8 +1652,15 @@ module tb_top;
       on_minimal[phase] = 0;
       for (int k = 0; k < Count; k++) begin
         tclass = int'($urandom % 2);
-        pkt = env.make_packet(src, tclass * NumLevels, flow_header(group_dest(group), tclass, 1'b0),
-                              env.rand_range(1, 9));
+        pkt = env.make_packet(
+            src,
+            tclass * NumLevels,
+            flow_header(
+                group_dest(group), tclass, 1'b0
+            ),
+            env.rand_range(
+                1, 9)
+        );
         wait_done(pkt, 500);
         if (pkt.out_port == minimal) on_minimal[phase]++;
       end
@@ -1642,14 +1669,26 @@ module tb_top;
     $display("hint_move: port %0d took %0d, %0d and %0d of %0d packets (hint 0, 7, 0)", minimal,
              on_minimal[0], on_minimal[1], on_minimal[2], Count);
     if (on_minimal[0] != Count)
-      env.fail($sformatf("with every hint at 0, %0d of %0d packets took minimal port %0d",
-                         on_minimal[0], Count, minimal));
+      env.fail($sformatf(
+               "with every hint at 0, %0d of %0d packets took minimal port %0d",
+               on_minimal[0],
+               Count,
+               minimal
+               ));
     if (on_minimal[1] > Count / 2)
-      env.fail($sformatf("with hint 7 on minimal port %0d, %0d of %0d packets still took it",
-                         minimal, on_minimal[1], Count));
+      env.fail($sformatf(
+               "with hint 7 on minimal port %0d, %0d of %0d packets still took it",
+               minimal,
+               on_minimal[1],
+               Count
+               ));
     if (on_minimal[2] != Count)
-      env.fail($sformatf("after the hint of port %0d fell to 0, %0d of %0d packets took it",
-                         minimal, on_minimal[2], Count));
+      env.fail($sformatf(
+               "after the hint of port %0d fell to 0, %0d of %0d packets took it",
+               minimal,
+               on_minimal[2],
+               Count
+               ));
   endtask
 
   // --------------------------------------------------------------------------
@@ -1681,8 +1720,15 @@ module tb_top;
       for (int src = (T - 1) * T; src < P; src++) begin
         level = env.role[src] == RoleGlobal ? 1 : 0;
         for (int tclass = 1; tclass >= 0; tclass--) begin
-          pkt = env.make_packet(src, tclass * NumLevels + level, env.header_data(
-                                group_dest(dest_groups[c]), tclass), env.rand_range(1, 9));
+          pkt = env.make_packet(
+              src,
+              tclass * NumLevels + level,
+              env.header_data(
+                  group_dest(dest_groups[c]), tclass
+              ),
+              env.rand_range(
+                  1, 9)
+          );
           waited = 0;
           while (!pkt.done) begin
             run_cycles(1);
@@ -1726,7 +1772,8 @@ module tb_top;
     generate_all(1'b0);
     offered  = real'(env.active_count()) * real'(Window) * real'(ReadyNum) / real'(ReadyDen);
     accepted = 100.0 * real'(env.flits_out_window) / offered;
-    $display("MEASURE throughput_%0dflit%s_percent %0.2f", len, cable > 100 ? "_long" : "", accepted);
+    $display("MEASURE throughput_%0dflit%s_percent %0.2f", len, cable > 100 ? "_long" : "",
+             accepted);
     $display("routes: %0d minimal, %0d diverted", env.minimal_count, env.diverted_count);
     wait_quiet(40000);
     if (accepted * 10.0 < real'(target_permille)) begin
@@ -1763,21 +1810,21 @@ module tb_top;
     presetn = 1'b0;
     check_register_map(test_name == "regs");
     case (test_name)
-      "regs":           test_regs();
-      "pairs":          test_pairs();
-      "random":         test_random(cycles);
-      "route_miss":     test_route_miss();
-      "malformed":      test_malformed();
-      "overlong":       test_overlong();
-      "swap_flow":      test_swap_flow();
-      "swap_traffic":   test_swap_traffic();
-      "core_reset":     test_core_reset();
-      "apb_reset":      test_apb_reset();
-      "apb_reset_copy": test_apb_reset_copy();
-      "deadlock":       test_deadlock();
-      "ecc":            test_ecc();
-      "latency":        test_latency(0);
-      "latency_sample": test_latency(96);
+      "regs":             test_regs();
+      "pairs":            test_pairs();
+      "random":           test_random(cycles);
+      "route_miss":       test_route_miss();
+      "malformed":        test_malformed();
+      "overlong":         test_overlong();
+      "swap_flow":        test_swap_flow();
+      "swap_traffic":     test_swap_traffic();
+      "core_reset":       test_core_reset();
+      "apb_reset":        test_apb_reset();
+      "apb_reset_copy":   test_apb_reset_copy();
+      "deadlock":         test_deadlock();
+      "ecc":              test_ecc();
+      "latency":          test_latency(0);
+      "latency_sample":   test_latency(96);
       "throughput4":      test_throughput(4, 950, 20);
       "throughput9":      test_throughput(9, 920, 20);
       "throughput4_long": test_throughput(4, 950, 170);
@@ -1787,7 +1834,7 @@ module tb_top;
       "swap_nonmin":      test_swap_nonmin();
       "hint_move":        test_hint_move();
       "group_ends":       test_group_ends();
-      default:          env.fail($sformatf("unknown test %s", test_name));
+      default:            env.fail($sformatf("unknown test %s", test_name));
     endcase
     env.final_check();
     env.pass();
