@@ -27,6 +27,28 @@ top-level test each packet has arrived exactly once, whole and uninterleaved
 on its VC, or has been dropped or poisoned as the model says, and every
 credit loop is back at its reset value.
 
+The adaptive choice depends on backlogs and hints that the pins do not show,
+so the model checks legality rather than the port taken. For each head flit
+it checks the following against one table version that may apply at the
+time the header was taken.
+
+* An ineligible packet leaves on exactly its minimal port and VC, with only
+  the nonmin bit rewritten where its intermediate group is the own group.
+* A packet that leaves with nonmin newly set must be eligible. Its
+  inter_group must differ from the own and destination groups, and the port
+  must be the group-table entry of that group or a global port whose far
+  group it is. Its level is the input level plus one on a global port, plus
+  one more from a local port onto a local port.
+* The class is kept and the level never falls.
+* Two ordered packets that enter on the same port and VC and leave on the
+  same port leave in order. The same is checked for every packet while the
+  specification owes it to every packet.
+
+A build without non-minimal routing, a BUILD register without bit 0, or the
+plusarg ``+expect_minimal`` makes every packet take exactly its minimal port.
+The testbench can override the neighbour hint of any port, which the
+adaptive tests use to steer the choice.
+
 2. Testbenches
 ==============
 
@@ -66,28 +88,73 @@ measurements on the full preset in ``make measure``.
 
 .. table:: Table 2. Top-level tests
 
-   ===============  =========================================================================
-   Test             Checks
-   ===============  =========================================================================
-   regs             register map against the C header, reset values, access errors
-   pairs            one packet between every pair of port roles
-   random           uniform traffic on every VC with backpressure and long cables
-   route_miss       packets to invalid entries are dropped, credits come home
-   malformed        each malformed header kind is dropped
-   overlong         a ten-flit packet leaves as nine flits with a poisoned tail
-   swap_flow        a table swap between two packets of one flow
-   swap_traffic     two single-entry updates, each followed by a swap, under traffic
-   core_reset       core reset in mid-traffic, a packet in the first cycle after the sweep
-   apb_reset        APB reset in mid-access, an access in the first cycle after it
-   apb_reset_copy   APB reset while a table write waits for the background copy
-   deadlock         the four-packet case of two input levels meeting on one output VC
-   ecc              single-bit and double-bit errors on a header, a middle flit, a last flit,
-                    and a last flit followed by the next packet on the same VC
-   latency          zero-load latency of every port pair, at most 18 cycles
-   latency_sample   zero-load latency on the full preset (make measure)
-   throughput4      accepted throughput with 4-flit packets at line rate (make measure)
-   throughput9      accepted throughput with 9-flit packets at line rate (make measure)
-   ===============  =========================================================================
+   ================  =========================================================================
+   Test              Checks
+   ================  =========================================================================
+   regs              register map against the C header, reset values, access errors
+   pairs             one packet between every pair of port roles
+   random            uniform traffic on every VC with backpressure and long cables
+   route_miss        packets to invalid entries are dropped, credits come home
+   malformed         each malformed header kind is dropped
+   overlong          a ten-flit packet leaves as nine flits with a poisoned tail
+   swap_flow         a table swap between two packets of one flow
+   swap_traffic      two single-entry updates, each followed by a swap, under traffic
+   core_reset        core reset in mid-traffic, a packet in the first cycle after the sweep
+   apb_reset         APB reset in mid-access, an access in the first cycle after it
+   apb_reset_copy    APB reset while a table write waits for the background copy
+   deadlock          the four-packet case of two input levels meeting on one output VC
+   ecc               single-bit and double-bit errors on a header, a middle flit, a last flit,
+                     and a last flit followed by the next packet on the same VC
+   latency           zero-load latency of every port pair, at most 18 cycles
+   latency_sample    zero-load latency on the full preset (make measure)
+   throughput4       accepted throughput with 4-flit packets at line rate (make measure)
+   throughput9       accepted throughput with 9-flit packets at line rate (make measure)
+   throughput4_long  as throughput4 with 170-cycle cables (make measure)
+   throughput9_long  as throughput9 with 170-cycle cables (make measure)
+   congestion        use case 2: two thirds of the packets of every endpoint, local and spare
+                     port go to one remote group, whose global port drains at a quarter of
+                     line rate, and global ports send to the own group, so half of all
+                     packets are hot. 4-flit packets, 2 % of them ordered, 170-cycle cables.
+                     Accepted throughput at least 80 % of offered over 4,000 cycles after
+                     3,000 cycles of warm-up
+   nonmin_full       every VC that a diverted packet could take is filled exactly to its
+                     credit limit while the minimal port drains at a quarter of line rate.
+                     Eligible packets leave on the minimal port or wait. After the drains
+                     are restored every packet is delivered
+   swap_nonmin       a table swap between two packets of one eligible flow, and a stream
+                     across a swap back, with the minimal ports' hints high so that the flow
+                     takes its candidates. Every packet matches one table version
+   hint_move         an eligible flow with every hint at 0 takes its minimal port, leaves it
+                     for other legal ports when that idle port's hint is 7 (at most half stay),
+                     and returns to it when the hint falls back to 0
+   group_ends        own group 0 with destination group 512, own group 512 with destinations
+                     0 and 511 (the first and last group-table entries), sent from every port
+                     of the last tile row on VC 4 and VC 0, each delivered within 500 cycles
+   ================  =========================================================================
+
+The random test draws each cable delay from 1 to 170 cycles, with at least
+one cable at 170 cycles in each direction. The congestion test writes every
+group-table entry on the mid preset. On the full preset it uses ``+fill=96``,
+the entries of the normal table plan, because the table writes would
+otherwise exceed the time limit of a run. The tests nonmin_full,
+swap_nonmin, hint_move and group_ends run on the mid preset only.
+
+3.1 Reduced builds
+------------------
+
+Each reduced build runs its own list from ``dv/top``. The lists are run with
+``dv/run_tests.sh --define ELH_NO_NONMIN --list tests_no_nonmin.txt dv/top``
+and likewise for the others.
+
+.. table:: Table 3. Reduced-build lists
+
+   ======================  ==================  =============================================
+   Build                   List                Tests
+   ======================  ==================  =============================================
+   ``ELH_NO_NONMIN``       tests_no_nonmin     regs, pairs and random, with every packet on
+                                               exactly its minimal port (``+expect_minimal``)
+   ``ELH_NO_SLEEP``        tests_no_sleep      regs, pairs, random
+   ======================  ==================  =============================================
 
 4. Planned Cases
 ================
@@ -95,7 +162,7 @@ measurements on the full preset in ``make measure``.
 The cases below belong to units that are not built yet. Each becomes a
 directed test when its unit lands.
 
-.. table:: Table 3. Planned cases
+.. table:: Table 4. Planned cases
 
    ======  ====================================================================================
    Case    Test
@@ -110,7 +177,6 @@ directed test when its unit lands.
            global ports at level 1: at most 8 of 16 global ports stay awake
    R5      one bank awake after a quiet period, then line-rate traffic with every output free:
            the queue stays below one packet and the latency at the zero-load figure
-   UC2     hot-group congestion case with its throughput figure
    UC3     10 % load power case with its bank and clock-enable figures
    UC4     wake of a sleeping port, with a header racing the sleep request and a wake during
            sleep entry
