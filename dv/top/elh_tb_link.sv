@@ -2,6 +2,78 @@
 // elh_tb_link.sv : link partner model of one router port
 // ============================================================================
 
+// ----------------------------------------------------------------------------
+// Sleep side settings and records, shared by every link model
+// ----------------------------------------------------------------------------
+package elh_tb_sleep_pkg;
+
+  import elh_tb_pkg::P;
+  import elh_tb_pkg::ClkPeriod;
+
+  localparam int EntryMax = 200;
+  localparam int WakeMax = 300;
+  localparam int WakeSlack = 64;
+  localparam int IdleReset = 4000;
+
+  // Entry time E and wake time W of each port, drawn at reset unless fixed
+  bit times_fixed;
+  int entry_time[P];
+  int wake_time[P];
+
+  // Programmed idle time, and the late bound for a port that stays idle
+  int idle_time = IdleReset;
+  bit idle_check;
+  int idle_slack = WakeSlack;
+
+  // Counts since the last core reset
+  longint asleep_cycles[P];
+  longint entering_cycles[P];
+  longint waking_cycles[P];
+  int req_rises[P];
+  int ack_rises[P];
+  int withdrawals[P];
+  longint last_flit_cycle[P];
+  longint req_rise_cycle[P];
+  longint ack_fall_cycle[P];
+
+  // Spans with out_sleep_req or out_sleep_ack high, the last one open while end is -1
+  longint span_start[P][$];
+  longint span_end[P][$];
+  int span_wake[P][$];
+
+  function automatic void draw_times();
+    for (int p = 0; p < P; p++) begin
+      entry_time[p] = int'($urandom_range(0, EntryMax));
+      wake_time[p]  = int'($urandom_range(1, WakeMax));
+    end
+  endfunction
+
+  function automatic void clear_counts(int port);
+    asleep_cycles[port]   = 0;
+    entering_cycles[port] = 0;
+    waking_cycles[port]   = 0;
+    req_rises[port]       = 0;
+    ack_rises[port]       = 0;
+    withdrawals[port]     = 0;
+    last_flit_cycle[port] = -1;
+    req_rise_cycle[port]  = -1;
+    ack_fall_cycle[port]  = -1;
+    span_start[port].delete();
+    span_end[port].delete();
+    span_wake[port].delete();
+  endfunction
+
+  // Wake time of the first span of port that overlaps cycles first to last, -1 if none
+  function automatic int span_overlap(int port, longint first, longint last);
+    foreach (span_start[port][i]) begin
+      if (span_start[port][i] <= last && (span_end[port][i] < 0 || span_end[port][i] >= first))
+        return span_wake[port][i];
+    end
+    return -1;
+  endfunction
+
+endpackage
+
 module elh_tb_link #(
     parameter int Port = 0
 ) (
@@ -26,8 +98,6 @@ module elh_tb_link #(
   import elh_pkg::*;
   import elh_tb_pkg::*;
 
-  localparam int WakeMax = 40;
-  localparam int EntryMax = 30;
   localparam int HintPeriod = 50;
 
   // --------------------------------------------------------------------------
@@ -54,8 +124,15 @@ module elh_tb_link #(
   bit     stalled;
   flit_t  stalled_flit;
   int     hint_timer;
-  int     entry_timer;
-  int     wake_timer;
+
+  // --------------------------------------------------------------------------
+  // Sleep side state
+  // --------------------------------------------------------------------------
+  int     entry_count;
+  int     wake_count;
+  bit     req_seen;
+  bit     waking;
+  bit     span_open;
 
   function automatic longint now_cycle();
     return $time / ClkPeriod;
@@ -81,6 +158,72 @@ module elh_tb_link #(
     end
     if (ready_vcs.size() == 0) return -1;
     return ready_vcs[$urandom%ready_vcs.size()];
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Router side of the sleep handshake
+  // --------------------------------------------------------------------------
+  longint awake_since;
+
+  function automatic void sleep_checks();
+    longint now;
+    longint since_flit;
+    longint quiet;
+    bit     lane_down;
+    now       = now_cycle();
+    lane_down = out_sleep_req || out_sleep_ack;
+    if (awake_since < 0) awake_since = now;
+    since_flit = now - (elh_tb_sleep_pkg::last_flit_cycle[Port] >= 0 ?
+        elh_tb_sleep_pkg::last_flit_cycle[Port] : awake_since);
+
+    // Request rise: drained at the pins and idle for the programmed time
+    if (out_sleep_req && !req_seen) begin
+      elh_tb_sleep_pkg::req_rises[Port]++;
+      elh_tb_sleep_pkg::req_rise_cycle[Port] = now;
+      for (int v = 0; v < NumVcs; v++) begin
+        if (env.out_open[Port][v] != null) begin
+          env.fail($sformatf(
+                   "port %0d: out_sleep_req rose while packet %0d holds output vc %0d",
+                   Port,
+                   env.out_open[Port][v].id,
+                   v
+                   ));
+        end
+      end
+      if (since_flit < longint'(elh_tb_sleep_pkg::idle_time) - 1) begin
+        env.fail($sformatf(
+                 "port %0d: out_sleep_req rose %0d cycles after the last flit, idle time %0d",
+                 Port,
+                 since_flit,
+                 elh_tb_sleep_pkg::idle_time
+                 ));
+      end
+    end
+    // Spans of a lane that is not awake
+    if (lane_down && !span_open) begin
+      span_open = 1'b1;
+      elh_tb_sleep_pkg::span_start[Port].push_back(now);
+      elh_tb_sleep_pkg::span_end[Port].push_back(-1);
+      elh_tb_sleep_pkg::span_wake[Port].push_back(elh_tb_sleep_pkg::wake_time[Port]);
+    end else if (!lane_down && span_open) begin
+      span_open = 1'b0;
+      elh_tb_sleep_pkg::span_end[Port][$] = now;
+      awake_since = now;
+    end
+
+    // A lane left idle past the programmed time plus slack must have asked to sleep
+    quiet = now - awake_since;
+    if (since_flit < quiet) quiet = since_flit;
+    if (elh_tb_sleep_pkg::idle_check && !lane_down && env.role[Port] != RoleUnused &&
+        !env.ready_hold[Port] &&
+        quiet > longint'(elh_tb_sleep_pkg::idle_time + elh_tb_sleep_pkg::idle_slack)) begin
+      env.fail($sformatf(
+               "port %0d: idle for %0d cycles without out_sleep_req, idle time %0d",
+               Port,
+               quiet,
+               elh_tb_sleep_pkg::idle_time
+               ));
+    end
   endfunction
 
   // --------------------------------------------------------------------------
@@ -166,20 +309,28 @@ module elh_tb_link #(
       far_queue.delete();
       credit_due.delete();
       credit_vc.delete();
-      ready_tokens = 0;
-      drain_tokens = 0;
-      stalled      = 1'b0;
-      hint_timer   = 0;
-      entry_timer  = 0;
-      wake_timer   = 0;
+      ready_tokens                = 0;
+      drain_tokens                = 0;
+      stalled                     = 1'b0;
+      hint_timer                  = 0;
+      entry_count                 = 0;
+      wake_count                  = 0;
+      req_seen                    = 1'b0;
+      waking                      = 1'b0;
+      span_open                   = 1'b0;
+      awake_since                 = -1;
+      elh_tb_sleep_pkg::idle_time = elh_tb_sleep_pkg::IdleReset;
+      elh_tb_sleep_pkg::clear_counts(Port);
+      if (!elh_tb_sleep_pkg::times_fixed) begin
+        elh_tb_sleep_pkg::entry_time[Port] = int'($urandom_range(0, elh_tb_sleep_pkg::EntryMax));
+        elh_tb_sleep_pkg::wake_time[Port]  = int'($urandom_range(1, elh_tb_sleep_pkg::WakeMax));
+      end
     end else if (env != null) begin
 
       // Handshake rules
       if (out_valid && (out_sleep_req || out_sleep_ack)) begin
         env.fail($sformatf("port %0d: out_valid while sleep request or acknowledge is high", Port));
       end
-      if (out_sleep_req)
-        env.fail($sformatf("port %0d: out_sleep_req raised in this release", Port));
       if (!in_ready && out_valid)
         env.fail($sformatf("port %0d: out_valid during reset or sweep", Port));
       if (stalled && !(out_valid && out_flit == stalled_flit)) begin
@@ -197,6 +348,7 @@ module elh_tb_link #(
         far_arrive_due.push_back(now_cycle() + longint'(env.cable_down[Port]));
         far_arrive_vc.push_back(vc);
         env.egress(Port, out_flit, $time);
+        elh_tb_sleep_pkg::last_flit_cycle[Port] = now_cycle();
       end
       stalled      = out_valid && !out_ready;
       stalled_flit = out_flit;
@@ -239,22 +391,35 @@ module elh_tb_link #(
         hint_timer--;
       end
 
-      // Sleep handshake: acknowledge only under a request, fall within the wake time
+      // Sleep side, drawn from the pins as sampled at this edge
+      sleep_checks();
       if (out_sleep_ack) begin
-        if (!out_sleep_req) begin
-          if (wake_timer == 0) out_sleep_ack <= 1'b0;
-          else wake_timer--;
+        elh_tb_sleep_pkg::asleep_cycles[Port]++;
+        if (!out_sleep_req) waking = 1'b1;
+        if (waking) begin
+          elh_tb_sleep_pkg::waking_cycles[Port]++;
+          wake_count++;
+          if (wake_count >= elh_tb_sleep_pkg::wake_time[Port]) begin
+            out_sleep_ack <= 1'b0;
+            elh_tb_sleep_pkg::ack_fall_cycle[Port] = now_cycle();
+            waking = 1'b0;
+            wake_count = 0;
+          end
         end
       end else if (out_sleep_req) begin
-        if (entry_timer == 0) begin
+        elh_tb_sleep_pkg::entering_cycles[Port]++;
+        if (entry_count >= elh_tb_sleep_pkg::entry_time[Port]) begin
           out_sleep_ack <= 1'b1;
-          wake_timer = int'($urandom % WakeMax);
+          elh_tb_sleep_pkg::ack_rises[Port]++;
+          entry_count = 0;
         end else begin
-          entry_timer--;
+          entry_count++;
         end
       end else begin
-        entry_timer = int'($urandom % EntryMax);
+        if (entry_count > 0) elh_tb_sleep_pkg::withdrawals[Port]++;
+        entry_count = 0;
       end
+      req_seen = out_sleep_req;
 
       env.link_down_busy[Port] = occupancy_sum(down_occupancy) + far_queue.size() +
           far_arrive_due.size();
@@ -272,6 +437,10 @@ module elh_tb_link #(
       out_sleep_req
   ))
   else $error("port %0d: sleep acknowledge without request", Port);
+
+  a_valid_only_awake :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !out_sleep_req && !out_sleep_ack)
+  else $error("port %0d: out_valid while the lane is not awake", Port);
 `endif
 
 endmodule

@@ -1269,6 +1269,8 @@ module tb_top;
     end
   endtask
 
+  `include "dv/top/tb_power.svh"
+
   // --------------------------------------------------------------------------
   // Sequencer
   // --------------------------------------------------------------------------
@@ -1310,7 +1312,7 @@ module tb_top;
       "latency_sample": test_latency(96);
       "throughput4":    test_throughput(4, 950);
       "throughput9":    test_throughput(9, 920);
-      default:          env.fail($sformatf("unknown test %s", test_name));
+      default:          run_power_test(test_name);
     endcase
     env.final_check();
     env.pass();

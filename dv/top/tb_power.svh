@@ -1,0 +1,689 @@
+// ============================================================================
+// tb_power.svh : port sleep and power management tests
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Power settings
+// ----------------------------------------------------------------------------
+localparam int PwrIdleOffset = 'h0800;
+localparam int PwrWindowOffset = 'h0804;
+localparam int PwrShedOffset = 'h0808;
+localparam int PwrAwakeOffset = 'h080C;
+
+localparam int PwrIdleReset = 4000;
+localparam int PwrWindowReset = 1024;
+localparam int PwrShedReset = 2048;
+localparam int PwrRestoreReset = 6144;
+localparam int PwrAwakeReset = 8;
+localparam int PwrMarginReset = 24;
+
+localparam int ZeroLoadMinimal = 18;
+localparam int ZeroLoadNonmin = 20;
+localparam int WakeSlack = elh_tb_sleep_pkg::WakeSlack;
+localparam int LowLoadNum = 1;
+localparam int LowLoadDen = 17;
+
+// Consolidation thresholds count flits on global ports, so they scale with the port count
+localparam int ShedBelow = PwrShedReset * P / 64;
+localparam int RestoreAbove = PwrRestoreReset * P / 64;
+
+// ----------------------------------------------------------------------------
+// Traffic for the power cases
+// ----------------------------------------------------------------------------
+bit power_gen_on;
+
+// Plain destination of a port, routed by its destination group
+function automatic bit plain_dest(int dst, output dest_t dest);
+  dest_t choices[$];
+  foreach (env.dests[dst][i]) if (!env.dests[dst][i].nonmin) choices.push_back(env.dests[dst][i]);
+  if (choices.size() == 0) return 1'b0;
+  dest = choices[$urandom%choices.size()];
+  return 1'b1;
+endfunction
+
+// Global ports that transit traffic may take: those left awake by consolidation
+function automatic bit transit_port(int port);
+  int rank;
+  rank = 0;
+  for (int p = 0; p < port; p++) if (env.role[p] == RoleGlobal) rank++;
+  return env.role[port] == RoleGlobal && rank < awake_limit();
+endfunction
+
+function automatic int global_count();
+  int count = 0;
+  for (int p = 0; p < P; p++) if (env.role[p] == RoleGlobal) count++;
+  return count;
+endfunction
+
+// Half of the global ports, rounded up
+function automatic int awake_limit();
+  return (global_count() * PwrAwakeReset + 15) / 16;
+endfunction
+
+// Packets toward global ports are unordered at level 0, and those arriving on
+// global ports are transit packets at level 1 in their intermediate group
+function automatic elh_tb_packet power_packet(int src, int dst, int len);
+  dest_t dest;
+  int tclass;
+  int level;
+  logic [DataW-1:0] bits;
+  tclass = int'($urandom % 2);
+  if (env.role[dst] != RoleGlobal) return env.packet_to(src, dst, len, -1, tclass);
+  if (!plain_dest(dst, dest)) return null;
+  level = 0;
+  if (env.role[src] == RoleGlobal) begin
+    level = 1;
+    dest.nonmin = 1'b1;
+    dest.inter_group = env.own_group;
+  end
+  bits = env.header_data(dest, tclass);
+  bits[HdrOrderedBit] = 1'b0;
+  return env.make_packet(src, tclass * 4 + level, bits, len);
+endfunction
+
+function automatic void power_generate(int src);
+  int dst;
+  do
+  dst = env.pick_output();
+  while (env.role[src] == RoleGlobal && env.role[dst] == RoleGlobal && !transit_port(
+      dst
+  ));
+  void'(power_packet(src, dst, env.rand_range(1, MaxPacketFlits)));
+endfunction
+
+always @(posedge clk) begin
+  if (env != null && power_gen_on) begin
+    for (int p = 0; p < P; p++) begin
+      if (env.role[p] != RoleUnused && env.queued_flits(p) < 2 * MaxPacketFlits) power_generate(p);
+    end
+  end
+end
+
+task automatic set_load(int num, int den);
+  for (int p = 0; p < P; p++) begin
+    env.inject_num[p] = num;
+    env.inject_den[p] = den;
+    env.ready_num[p]  = ReadyNum;
+    env.ready_den[p]  = ReadyDen;
+    env.drain_num[p]  = 1;
+    env.drain_den[p]  = 1;
+  end
+endtask
+
+task automatic set_long_cables();
+  for (int p = 0; p < P; p++) begin
+    env.cable_up[p]   = env.rand_range(20, 170);
+    env.cable_down[p] = env.rand_range(20, 170);
+  end
+endtask
+
+// ----------------------------------------------------------------------------
+// Register programming
+// ----------------------------------------------------------------------------
+task automatic power_program(int idle, int window, int shed_below, int restore_above,
+                             int awake_min);
+  reg_write(PwrIdleOffset, 32'(idle));
+  reg_write(PwrWindowOffset, 32'(window));
+  reg_write(PwrShedOffset, (32'(restore_above) << 16) | 32'(shed_below));
+  reg_write(PwrAwakeOffset, (32'(PwrMarginReset) << 8) | 32'(awake_min));
+  elh_tb_sleep_pkg::idle_time = idle;
+endtask
+
+task automatic power_boot(int idle);
+  boot();
+  power_program(idle, PwrWindowReset, ShedBelow, RestoreAbove, awake_limit());
+endtask
+
+// ----------------------------------------------------------------------------
+// Pin monitor for the measurement window
+// ----------------------------------------------------------------------------
+bit     power_window_on;
+longint power_window_cycles;
+longint power_flits_in;
+longint power_flits_out;
+longint power_global_awake;
+int     power_global_awake_max;
+longint power_bank_off;
+longint power_bank_total;
+longint power_row_off;
+longint power_row_total;
+
+task automatic power_window_clear();
+  power_window_cycles    = 0;
+  power_flits_in         = 0;
+  power_flits_out        = 0;
+  power_global_awake     = 0;
+  power_global_awake_max = 0;
+  power_bank_off         = 0;
+  power_bank_total       = 0;
+  power_row_off          = 0;
+  power_row_total        = 0;
+endtask
+
+always @(posedge clk) begin
+  int awake;
+  if (env != null && power_window_on) begin
+    power_window_cycles++;
+    awake = 0;
+    for (int p = 0; p < P; p++) begin
+      if (in_valid[p] && in_ready[p]) power_flits_in++;
+      if (out_valid[p] && out_ready[p]) power_flits_out++;
+      if (env.role[p] == RoleGlobal && !out_sleep_ack[p]) awake++;
+    end
+    power_global_awake += awake;
+    if (awake > power_global_awake_max) power_global_awake_max = awake;
+  end
+end
+
+// Input-buffer bank shutdown and row-buffer clock enables through the test hooks
+bit power_hooks = 1'b0;
+
+// ----------------------------------------------------------------------------
+// Wake waits
+// ----------------------------------------------------------------------------
+// Every delivered packet whose port was not awake between its head going in
+// and its head going out waits at most the port's wake time plus the slack,
+// beyond the zero-load latency.
+task automatic check_wake_waits(input int min_woken, output int woken, output int worst);
+  int latency;
+  int wait_cycles;
+  int wake;
+  int zero;
+  longint first;
+  longint last;
+  route_t r;
+  elh_tb_packet pkt;
+  elh_tb_packet late;
+  int late_bound;
+  woken = 0;
+  worst = 0;
+  late  = null;
+  foreach (env.pkts[id]) begin
+    pkt = env.pkts[id];
+    if (!pkt.delivered_head) continue;
+    first = pkt.t_in / ClkPeriod;
+    last  = pkt.t_out / ClkPeriod;
+    wake  = elh_tb_sleep_pkg::span_overlap(pkt.out_port, first, last);
+    if (wake < 0) continue;
+    r = env.route(pkt.version, pkt.in_vc, pkt.taken[0].data);
+    zero = r.port == pkt.out_port ? ZeroLoadMinimal : ZeroLoadNonmin;
+    latency = int'(last - first);
+    wait_cycles = latency - zero;
+    woken++;
+    if (wait_cycles > worst) worst = wait_cycles;
+    if (wait_cycles > wake + WakeSlack && late == null) begin
+      late = pkt;
+      late_bound = wake + WakeSlack;
+    end
+  end
+  $display("MEASURE woken_packets %0d", woken);
+  $display("MEASURE wake_wait_worst_cycles %0d", worst);
+  if (late != null) begin
+    env.fail($sformatf(
+             "packet %0d from port %0d vc %0d to sleeping port %0d: in at cycle %0d, head out at cycle %0d, wait %0d cycles beyond zero load, bound W + %0d = %0d",
+             late.id,
+             late.src,
+             late.in_vc,
+             late.out_port,
+             late.t_in / ClkPeriod,
+             late.t_out / ClkPeriod,
+             int'((late.t_out - late.t_in) / ClkPeriod) - ZeroLoadMinimal,
+             WakeSlack,
+             late_bound
+             ));
+  end
+  if (woken < min_woken) begin
+    env.fail($sformatf(
+             "%0d packets met a port that was not awake, at least %0d expected", woken, min_woken));
+  end
+endtask
+
+// ----------------------------------------------------------------------------
+// Sleep waits
+// ----------------------------------------------------------------------------
+task automatic wait_asleep(int port, int limit);
+  int waited;
+  waited = 0;
+  while (!out_sleep_ack[port]) begin
+    @(posedge clk);
+    waited++;
+    if (waited > limit) begin
+      env.fail($sformatf(
+               "port %0d not asleep %0d cycles after the wait began (requests %0d, last flit at cycle %0d)",
+               port,
+               limit,
+               elh_tb_sleep_pkg::req_rises[port],
+               elh_tb_sleep_pkg::last_flit_cycle[port]
+               ));
+    end
+  end
+endtask
+
+task automatic wait_request(int port, int limit);
+  int waited;
+  waited = 0;
+  while (!out_sleep_req[port]) begin
+    @(posedge clk);
+    waited++;
+    if (waited > limit)
+      env.fail($sformatf("port %0d raised no sleep request within %0d cycles", port, limit));
+  end
+endtask
+
+function automatic int used_port(role_e role, int skip = -1);
+  int ports[$];
+  for (int p = 0; p < P; p++) if (env.role[p] == role && p != skip) ports.push_back(p);
+  return ports[$urandom%ports.size()];
+endfunction
+
+function automatic void print_sleep_counts();
+  for (int p = 0; p < P; p++) begin
+    $display(
+        "MEASURE port %0d %s E %0d W %0d requests %0d sleeps %0d withdrawals %0d asleep_cycles %0d",
+        p, role_name(env.role[p]), elh_tb_sleep_pkg::entry_time[p], elh_tb_sleep_pkg::wake_time[p],
+        elh_tb_sleep_pkg::req_rises[p], elh_tb_sleep_pkg::ack_rises[p],
+        elh_tb_sleep_pkg::withdrawals[p], elh_tb_sleep_pkg::asleep_cycles[p]);
+  end
+endfunction
+
+// ----------------------------------------------------------------------------
+// Tests
+// ----------------------------------------------------------------------------
+// Reset values and write-back of the power registers
+task automatic test_power_regs();
+  logic [31:0] value;
+  boot();
+  reg_expect(PwrIdleOffset, 32'(PwrIdleReset), "PWR_IDLE");
+  reg_expect(PwrWindowOffset, 32'(PwrWindowReset), "PWR_WINDOW");
+  reg_expect(PwrShedOffset, (32'(PwrRestoreReset) << 16) | 32'(PwrShedReset), "PWR_SHED");
+  reg_expect(PwrAwakeOffset, (32'(PwrMarginReset) << 8) | 32'(PwrAwakeReset), "PWR_AWAKE");
+  value = 32'(env.rand_range(100, 65535));
+  reg_write(PwrIdleOffset, value);
+  reg_expect(PwrIdleOffset, value, "PWR_IDLE");
+  reg_write(PwrIdleOffset, 32'(PwrIdleReset));
+endtask
+
+// Every used port drains and sleeps after the programmed idle time, and wakes for a packet
+task automatic test_idle_sleep();
+  int sources[$];
+  int woken;
+  int worst;
+  int dst;
+  power_boot(PwrIdleReset);
+  elh_tb_sleep_pkg::idle_check = 1'b1;
+  set_load(ReadyNum, ReadyDen);
+  set_long_cables();
+  for (int p = 0; p < P; p++) if (env.role[p] != RoleUnused) sources.push_back(p);
+  foreach (sources[i]) begin
+    void'(power_packet(sources[i], sources[(i+1)%sources.size()], env.rand_range(1, 9)));
+  end
+  wait_quiet(4000);
+  foreach (sources[i])
+    wait_asleep(sources[i], PwrIdleReset + WakeSlack + elh_tb_sleep_pkg::EntryMax + 400);
+
+  // Wake every port with one packet, then let it sleep again
+  foreach (sources[i]) begin
+    dst = sources[i];
+    void'(power_packet(sources[(i+3)%sources.size()], dst, env.rand_range(1, 9)));
+  end
+  wait_quiet(4000);
+  check_wake_waits(sources.size(), woken, worst);
+  foreach (sources[i])
+    wait_asleep(sources[i], PwrIdleReset + WakeSlack + elh_tb_sleep_pkg::EntryMax + 400);
+  elh_tb_sleep_pkg::idle_check = 1'b0;
+  print_sleep_counts();
+endtask
+
+// A header for a port arrives in the cycle its sleep request rises, and one cycle later
+task automatic test_sleep_race();
+  localparam int Idle = 300;
+  int targets[$];
+  int src;
+  int dst;
+  int lag;
+  int rise_delay;
+  int offset;
+  int seen;
+  bit reached[2];
+  longint push_cycle;
+  longint last_flit;
+  elh_tb_packet pkt;
+  int woken;
+  int worst;
+  power_boot(Idle);
+  set_load(ReadyNum, ReadyDen);
+  targets.push_back(used_port(RoleEndpoint));
+  targets.push_back(used_port(RoleLocal));
+  targets.push_back(used_port(RoleGlobal));
+  foreach (targets[i]) elh_tb_sleep_pkg::entry_time[targets[i]] = elh_tb_sleep_pkg::EntryMax;
+  elh_tb_sleep_pkg::times_fixed = 1'b1;
+
+  foreach (targets[t]) begin
+    dst = targets[t];
+    src = used_port(RoleLocal, dst);
+    reached = '{1'b0, 1'b0};
+
+    // Ingress lag of the source link and the request delay after a flit
+    @(posedge clk);
+    push_cycle = $time / ClkPeriod;
+    pkt = power_packet(src, dst, 1);
+    wait_done(pkt, 1000);
+    lag = int'(pkt.t_in / ClkPeriod - push_cycle);
+    last_flit = elh_tb_sleep_pkg::last_flit_cycle[dst];
+    wait_request(dst, Idle + 400);
+    @(posedge clk);
+    rise_delay = int'(elh_tb_sleep_pkg::req_rise_cycle[dst] - last_flit);
+    $display("race port %0d from %0d: ingress lag %0d, request %0d cycles after the last flit",
+             dst, src, lag, rise_delay);
+    wait_quiet(Idle + 1000);
+
+    for (int attempt = 0; attempt < 8 && !(reached[0] && reached[1]); attempt++) begin
+      offset = reached[0] ? 1 : 0;
+      pkt = power_packet(src, dst, 1);
+      wait_done(pkt, 2000);
+      last_flit = elh_tb_sleep_pkg::last_flit_cycle[dst];
+      while ($time / ClkPeriod < last_flit + rise_delay + offset - lag) @(posedge clk);
+      pkt = power_packet(src, dst, env.rand_range(1, 9));
+      wait_done(pkt, 2000);
+      seen = int'(pkt.t_in / ClkPeriod - elh_tb_sleep_pkg::req_rise_cycle[dst]);
+      $display("race port %0d: header in %0d cycles after the request rose, aimed at %0d", dst,
+               seen, offset);
+      if (seen == 0 || seen == 1) reached[seen] = 1'b1;
+      wait_quiet(Idle + 1000);
+    end
+    if (!reached[0] || !reached[1]) begin
+      env.fail($sformatf("port %0d: header never met the request rise at offsets 0 and 1", dst));
+    end
+  end
+  check_wake_waits(2 * targets.size(), woken, worst);
+  print_sleep_counts();
+endtask
+
+// A header arrives during sleep entry with the entry time at its maximum
+task automatic test_wake_in_entry();
+  localparam int Idle = 300;
+  int offsets[3];
+  int dst;
+  int src;
+  int woken;
+  int worst;
+  int latency;
+  elh_tb_packet pkt;
+  power_boot(Idle);
+  set_load(ReadyNum, ReadyDen);
+  elh_tb_sleep_pkg::times_fixed = 1'b1;
+  offsets = '{1, elh_tb_sleep_pkg::EntryMax / 2, elh_tb_sleep_pkg::EntryMax - 4};
+  for (int round = 0; round < 6; round++) begin
+    dst = used_port(round % 3 == 0 ? RoleEndpoint : round % 3 == 1 ? RoleLocal : RoleGlobal);
+    src = used_port(RoleLocal, dst);
+    elh_tb_sleep_pkg::entry_time[dst] = elh_tb_sleep_pkg::EntryMax;
+    elh_tb_sleep_pkg::wake_time[dst] = env.rand_range(100, elh_tb_sleep_pkg::WakeMax);
+    wait_quiet(200);
+    while (out_sleep_req[dst] || out_sleep_ack[dst]) @(posedge clk);
+    wait_request(dst, Idle + 400);
+    repeat (offsets[round%3]) @(posedge clk);
+    if (out_sleep_ack[dst]) env.fail($sformatf("port %0d asleep before its entry time", dst));
+    pkt = power_packet(src, dst, env.rand_range(1, 9));
+    wait_done(pkt, 4000);
+    latency = int'((pkt.t_out - pkt.t_in) / ClkPeriod);
+    $display("MEASURE entry_wake port %0d offset %0d E %0d W %0d latency %0d", dst,
+             offsets[round%3], elh_tb_sleep_pkg::entry_time[dst], elh_tb_sleep_pkg::wake_time[dst],
+             latency);
+  end
+  wait_quiet(4000);
+  check_wake_waits(6, woken, worst);
+endtask
+
+// Two sleeping ports of one tile column, three ordered nine-flit packets on one input VC
+task automatic test_column_wake();
+  localparam int Idle = 300;
+  int first_port;
+  int second_port;
+  int src;
+  int level;
+  int tclass;
+  int wake;
+  int wait_cycles;
+  dest_t dest;
+  logic [DataW-1:0] bits;
+  elh_tb_packet pkts[3];
+  bit found;
+  power_boot(Idle);
+  set_load(ReadyNum, ReadyDen);
+  found = 1'b0;
+  for (int c = 0; c < T && !found; c++) begin
+    first_port  = -1;
+    second_port = -1;
+    for (int j = 0; j < T; j++) begin
+      if (env.role[j*T+c] == RoleUnused || env.dests[j*T+c].size() == 0) continue;
+      if (first_port < 0) first_port = j * T + c;
+      else if (second_port < 0) second_port = j * T + c;
+    end
+    found = second_port >= 0;
+  end
+  if (!found) env.fail("no tile column with two used ports");
+  src = used_port(RoleLocal, first_port);
+  if (src == second_port) src = used_port(RoleEndpoint);
+  wake = env.rand_range(150, elh_tb_sleep_pkg::WakeMax);
+  elh_tb_sleep_pkg::times_fixed = 1'b1;
+  elh_tb_sleep_pkg::wake_time[first_port] = wake;
+  elh_tb_sleep_pkg::wake_time[second_port] = wake;
+  $display("column case: ports %0d and %0d, source %0d, W %0d", first_port, second_port, src, wake);
+  for (int round = 0; round < 3; round++) begin
+    wait_asleep(first_port, Idle + 1000);
+    wait_asleep(second_port, Idle + 1000);
+    tclass = round % 2;
+    level  = 0;
+    for (int i = 0; i < 3; i++) begin
+      dest = env.pick_dest(i < 2 ? first_port : second_port);
+      bits = env.header_data(dest, tclass);
+      bits[HdrOrderedBit] = 1'b1;
+      pkts[i] = env.make_packet(src, tclass * 4 + level, bits, MaxPacketFlits);
+    end
+    wait_done(pkts[2], 4000);
+    wait_cycles = int'((pkts[2].t_out - pkts[2].t_in) / ClkPeriod) - ZeroLoadMinimal;
+    $display("MEASURE column_wake_wait_cycles %0d bound %0d", wait_cycles, wake + WakeSlack);
+    if (wait_cycles > wake + WakeSlack) begin
+      env.fail($sformatf(
+               "packet %0d to port %0d behind two packets to port %0d: in at cycle %0d, head out at cycle %0d, wait %0d, bound %0d",
+               pkts[2].id,
+               second_port,
+               first_port,
+               pkts[2].t_in / ClkPeriod,
+               pkts[2].t_out / ClkPeriod,
+               wait_cycles,
+               wake + WakeSlack
+               ));
+    end
+    wait_quiet(2000);
+  end
+endtask
+
+// Load steps from 10 % to line rate: shed global ports are restored and awake
+task automatic test_load_step();
+  int globals [$];
+  int asleep  [$];
+  int bound;
+  int waited;
+  int pending;
+  power_boot(PwrIdleReset);
+  set_load(LowLoadNum, LowLoadDen);
+  set_long_cables();
+  ports_of(RoleGlobal, globals);
+  power_gen_on = 1'b1;
+  waited = 0;
+  while (asleep.size() < globals.size() - awake_limit() && waited < 40000) begin
+    run_cycles(100);
+    waited += 100;
+    asleep.delete();
+    foreach (globals[i]) if (out_sleep_ack[globals[i]]) asleep.push_back(globals[i]);
+  end
+  $display("MEASURE step_shed_ports %0d of %0d after %0d cycles", asleep.size(), globals.size(),
+           waited);
+  if (asleep.size() == 0) env.fail("no global port was shed and asleep at 10 % load");
+
+  // Step to line rate
+  set_load(ReadyNum, ReadyDen);
+  bound  = (asleep.size() + 1) * PwrWindowReset + elh_tb_sleep_pkg::WakeMax + WakeSlack;
+  waited = 0;
+  do begin
+    @(posedge clk);
+    waited++;
+    pending = 0;
+    foreach (asleep[i]) if (out_sleep_req[asleep[i]] || out_sleep_ack[asleep[i]]) pending++;
+  end while (pending > 0 && waited <= bound);
+  $display("MEASURE step_restore_cycles %0d bound %0d", waited, bound);
+  if (pending > 0) begin
+    foreach (asleep[i]) begin
+      if (out_sleep_req[asleep[i]] || out_sleep_ack[asleep[i]]) begin
+        env.fail($sformatf(
+                 "global port %0d still not awake %0d cycles after the step to line rate (request %0d acknowledge %0d, W %0d)",
+                 asleep[i],
+                 bound,
+                 out_sleep_req[asleep[i]],
+                 out_sleep_ack[asleep[i]],
+                 elh_tb_sleep_pkg::wake_time[asleep[i]]
+                 ));
+      end
+    end
+  end
+  run_cycles(2000);
+  power_gen_on = 1'b0;
+  wait_quiet(60000);
+endtask
+
+// Use case 3: 10 % uniform load with transit traffic on global ports
+task automatic test_low_load(int cycles);
+  localparam int Warmup = 12000;
+  real offered;
+  real accepted;
+  real taken;
+  real bank_off;
+  real row_off;
+  real awake;
+  int  slept;
+  watchdog_cycles = longint'(cycles) + 200000;
+  power_boot(PwrIdleReset);
+  set_load(LowLoadNum, LowLoadDen);
+  set_long_cables();
+  elh_tb_sleep_pkg::idle_check = 1'b1;
+  power_gen_on = 1'b1;
+  run_cycles(Warmup);
+  power_window_clear();
+  power_window_on = 1'b1;
+  run_cycles(cycles);
+  power_window_on = 1'b0;
+  power_gen_on = 1'b0;
+
+  // Figures
+  offered = real'(env.active_count()) * real'(cycles) * real'(LowLoadNum) / real'(LowLoadDen);
+  taken = 100.0 * real'(power_flits_in) / offered;
+  accepted = 100.0 * real'(power_flits_out) / offered;
+  awake = real'(power_global_awake) / real'(power_window_cycles);
+  bank_off = power_bank_total > 0 ? 100.0 * real'(power_bank_off) / real'(power_bank_total) : 0.0;
+  row_off = power_row_total > 0 ? 100.0 * real'(power_row_off) / real'(power_row_total) : 0.0;
+  slept = 0;
+  for (int p = 0; p < P; p++) if (elh_tb_sleep_pkg::ack_rises[p] > 0) slept++;
+  $display("MEASURE low_load_window_cycles %0d", power_window_cycles);
+  $display("MEASURE low_load_offered_flits %0.0f taken_percent %0.2f accepted_percent %0.2f",
+           offered, taken, accepted);
+  $display("MEASURE low_load_global_awake_mean %0.2f max %0d of %0d, limit %0d", awake,
+           power_global_awake_max, global_count(), awake_limit());
+  $display("MEASURE low_load_bank_shutdown_percent %0.2f", bank_off);
+  $display("MEASURE low_load_row_enable_off_percent %0.2f", row_off);
+  $display("MEASURE low_load_ports_slept %0d", slept);
+  print_sleep_counts();
+  wait_quiet(60000);
+  elh_tb_sleep_pkg::idle_check = 1'b0;
+
+  // Checks
+  if (taken < 99.0 || accepted < 99.0) begin
+    env.fail(
+        $sformatf(
+        "accepted %0.2f%% and taken %0.2f%% of the offered %0.0f flits", accepted, taken, offered));
+  end
+  if (awake > real'(awake_limit())) begin
+    env.fail($sformatf(
+             "%0.2f of %0d global ports awake on average, at most %0d allowed",
+             awake,
+             global_count(),
+             awake_limit()
+             ));
+  end
+  if (!power_hooks) begin
+    env.fail("bank shutdown and row-buffer clock enables cannot be read: no test hooks");
+  end
+  if (bank_off < 60.0)
+    env.fail($sformatf("input-buffer bank-cycles in shutdown %0.2f%%, at least 60%%", bank_off));
+  if (row_off < 50.0)
+    env.fail($sformatf("row-buffer clock enables off %0.2f%%, at least 50%%", row_off));
+endtask
+
+// Use case 4: random wake times, bursts separated by idle gaps
+task automatic test_wake_random(int cycles);
+  localparam int Idle = 400;
+  int woken;
+  int worst;
+  int phase;
+  watchdog_cycles = longint'(cycles) + 100000;
+  power_boot(Idle);
+  set_load(ReadyNum / 2, ReadyDen);
+  set_long_cables();
+  elh_tb_sleep_pkg::idle_check = 1'b1;
+  phase = 0;
+  while (phase < cycles) begin
+    for (int p = 0; p < P; p++) begin
+      if (env.role[p] != RoleUnused && $urandom % 4 == 0) begin
+        repeat (env.rand_range(1, 3))
+            void'(power_packet(p, env.pick_output(), env.rand_range(1, MaxPacketFlits)));
+      end
+    end
+    run_cycles(env.rand_range(50, 3 * Idle));
+    phase += 3 * Idle / 2;
+  end
+  wait_quiet(60000);
+  elh_tb_sleep_pkg::idle_check = 1'b0;
+  check_wake_waits(20, woken, worst);
+  print_sleep_counts();
+endtask
+
+// A build without port sleep never raises a request, even when idle
+task automatic test_no_sleep();
+  logic [31:0] data;
+  boot();
+  reg_read(reg_addr(RegBuild), data);
+  if (data[fld(FldBuildSleep)] !== 1'b0) env.fail($sformatf("BUILD %08h reports port sleep", data));
+  set_load(ReadyNum, ReadyDen);
+  for (int round = 0; round < 3; round++) begin
+    for (int p = 0; p < P; p++) begin
+      if (env.role[p] != RoleUnused) void'(power_packet(p, env.pick_output(), 4));
+    end
+    wait_quiet(4000);
+    run_cycles(PwrIdleReset + 500);
+  end
+  for (int p = 0; p < P; p++) begin
+    if (elh_tb_sleep_pkg::req_rises[p] != 0)
+      env.fail($sformatf(
+               "port %0d raised out_sleep_req %0d times", p, elh_tb_sleep_pkg::req_rises[p]));
+  end
+endtask
+
+// ----------------------------------------------------------------------------
+// Dispatch
+// ----------------------------------------------------------------------------
+task automatic run_power_test(string name);
+  int cycles;
+  if (!$value$plusargs("cycles=%d", cycles)) cycles = 50000;
+  case (name)
+    "power_regs":    test_power_regs();
+    "idle_sleep":    test_idle_sleep();
+    "sleep_race":    test_sleep_race();
+    "wake_in_entry": test_wake_in_entry();
+    "column_wake":   test_column_wake();
+    "load_step":     test_load_step();
+    "low_load":      test_low_load(cycles);
+    "wake_random":   test_wake_random(cycles);
+    "no_sleep":      test_no_sleep();
+    default:         env.fail($sformatf("unknown test %s", name));
+  endcase
+endtask
