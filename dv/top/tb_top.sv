@@ -1786,6 +1786,8 @@ module tb_top;
     end
   endtask
 
+  `include "dv/top/tb_power.svh"
+
   // --------------------------------------------------------------------------
   // Sequencer
   // --------------------------------------------------------------------------
@@ -1834,7 +1836,7 @@ module tb_top;
       "swap_nonmin":      test_swap_nonmin();
       "hint_move":        test_hint_move();
       "group_ends":       test_group_ends();
-      default:            env.fail($sformatf("unknown test %s", test_name));
+      default:            run_power_test(test_name);
     endcase
     env.final_check();
     env.pass();
