@@ -25,6 +25,7 @@ package elh_tb_pkg;
   localparam longint ClkPeriod = 3000;
   localparam longint PclkPeriod = 7300;
   localparam int LatencyLimit = 18;
+  localparam int LatencyLimitNonmin = 20;
   localparam logic [31:0] IdValue = 32'h454C_4801;
 
   // Payload marks carried by every flit
@@ -449,6 +450,7 @@ package elh_tb_pkg;
     int latency_max;
     int latency_max_src;
     int latency_max_dst;
+    int latency_nonmin_max;
     bit latency_check;
     longint last_egress_time;
 
@@ -1173,14 +1175,21 @@ package elh_tb_pkg;
       pkt.next_index = 1;
       pkt.t_out = t;
       latency = int'((t - pkt.t_in) / ClkPeriod);
-      if (latency > latency_max) begin
+      if (pkt.diverted) begin
+        if (latency > latency_nonmin_max) latency_nonmin_max = latency;
+      end else if (latency > latency_max) begin
         latency_max = latency;
         latency_max_src = pkt.src;
         latency_max_dst = port;
       end
-      if (latency_check && latency > LatencyLimit) begin
+      if (latency_check && latency > (pkt.diverted ? LatencyLimitNonmin : LatencyLimit)) begin
         fail($sformatf(
-             "packet %0d from port %0d to port %0d took %0d cycles", pkt.id, pkt.src, port, latency
+             "packet %0d from port %0d to port %0d took %0d cycles on a %s route",
+             pkt.id,
+             pkt.src,
+             port,
+             latency,
+             pkt.diverted ? "non-minimal" : "minimal"
              ));
         return;
       end

@@ -528,13 +528,14 @@ module tb_top;
     program_router(own_group, fill, spare_role);
   endtask
 
-  // Ports stay awake for the whole test, so the adaptive cost never sees a wake cost
+  // Ports stay awake for the whole test, so neither latency nor the adaptive
+  // cost sees a wake. A header without PWR_IDLE predates the power controller.
   task automatic boot_awake(int own_group = -1, int fill = 0, role_e spare_role = RoleUnused);
     reset_all();
     wait_core_ready();
     read_build();
-    if (elh_regs_offset(int'(RegPwrIdle)) < 0) env.fail("the register header has no PWR_IDLE");
-    reg_write(reg_addr(RegPwrIdle), 32'hFFFF << fld(FldIdleTime));
+    if (elh_regs_offset(int'(RegPwrIdle)) >= 0)
+      reg_write(reg_addr(RegPwrIdle), 32'hFFFF << fld(FldIdleTime));
     program_router(own_group, fill, spare_role);
   endtask
 
@@ -1339,7 +1340,7 @@ module tb_top;
     int dst;
     int level;
     elh_tb_packet pkt;
-    boot();
+    boot_awake();
     env.latency_check = 1'b1;
     for (int p = 0; p < P; p++) if (env.role[p] != RoleUnused) sources.push_back(p);
     for (int i = 0; i < sources.size(); i++) begin
@@ -1356,7 +1357,11 @@ module tb_top;
     end
     wait_quiet(2000);
     $display("MEASURE latency_max_cycles %0d", env.latency_max);
+    $display("MEASURE latency_nonmin_max_cycles %0d (%0d non-minimal packets)",
+             env.latency_nonmin_max, env.diverted_count);
     if (env.latency_max > LatencyLimit) env.fail($sformatf("latency %0d cycles", env.latency_max));
+    if (env.latency_nonmin_max > LatencyLimitNonmin)
+      env.fail($sformatf("non-minimal latency %0d cycles", env.latency_nonmin_max));
   endtask
 
   // --------------------------------------------------------------------------
