@@ -529,7 +529,8 @@ module tb_top;
   endtask
 
   // Ports stay awake for the whole test, so neither latency nor the adaptive
-  // cost sees a wake. A header without PWR_IDLE predates the power controller.
+  // cost sees a wake. Without PWR_IDLE in the header the idle time keeps its
+  // reset value.
   task automatic boot_awake(int own_group = -1, int fill = 0, role_e spare_role = RoleUnused);
     reset_all();
     wait_core_ready();
