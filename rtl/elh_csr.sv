@@ -16,6 +16,8 @@ module elh_csr #(
     output apb_rsp_t             apb_rsp_o,
     output elh_pkg::own_cfg_t    own_o,
     output elh_pkg::port_cfg_t   port_cfg_o  [P],
+    output elh_pkg::adapt_cfg_t  adapt_cfg_o,
+    output elh_pkg::pwr_cfg_t    pwr_cfg_o,
     output elh_pkg::tbl_wr_t     tbl_wr_o,
     output logic                 tbl_swap_o,
     output elh_pkg::tbl_rd_req_t tbl_rd_req_o[P],
@@ -43,8 +45,24 @@ module elh_csr #(
   localparam logic [AddrW-1:0] AddrSwap = 16'h0018;
   localparam logic [AddrW-1:0] AddrTblIndex = 16'h0020;
   localparam logic [AddrW-1:0] AddrTblData = 16'h0024;
+  localparam logic [AddrW-1:0] AddrAdapt = 16'h0030;
   localparam logic [AddrW-1:0] AddrPortBase = 16'h0100;
   localparam logic [AddrW-1:0] AddrPortEnd = 16'h0300;
+  localparam logic [AddrW-1:0] AddrPwrIdle = 16'h0800;
+  localparam logic [AddrW-1:0] AddrPwrWindow = 16'h0804;
+  localparam logic [AddrW-1:0] AddrPwrShed = 16'h0808;
+  localparam logic [AddrW-1:0] AddrPwrAwake = 16'h080C;
+
+  // Field positions of ADAPT and the power registers
+  localparam int unsigned WeightW = $bits(AdaptCfgReset.hint_weight);
+  localparam int unsigned WeightLsb = 0;
+  localparam int unsigned DivertLsb = 8;
+  localparam int unsigned ReturnLsb = 16;
+  localparam int unsigned WakeCostLsb = 24;
+  localparam int unsigned ShedBelowLsb = 0;
+  localparam int unsigned RestoreAboveLsb = 16;
+  localparam int unsigned AwakeMinLsb = 0;
+  localparam int unsigned BankMarginLsb = 8;
 
   localparam logic [DataW-1:0] IdValue = 32'h454C_4801;
 
@@ -175,34 +193,41 @@ module elh_csr #(
   // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
-  own_cfg_t                     own_q;
-  role_e                        role_q            [P];
-  logic     [   AllowWidth-1:0] allowance_q       [P];
-  logic     [   GroupWidth-1:0] far_group_q       [P];
-  logic     [TableIdxWidth-1:0] tbl_index_q;
-  table_e                       tbl_select_q;
-  logic                         tbl_read_active_q;
-  logic     [        PortW-1:0] tbl_read_port_q;
-  logic                         active_copy_q;
+  own_cfg_t                       own_q;
+  role_e                          role_q            [P];
+  logic       [   AllowWidth-1:0] allowance_q       [P];
+  logic       [   GroupWidth-1:0] far_group_q       [P];
+  logic       [TableIdxWidth-1:0] tbl_index_q;
+  table_e                         tbl_select_q;
+  logic                           tbl_read_active_q;
+  logic       [        PortW-1:0] tbl_read_port_q;
+  logic                           active_copy_q;
+  adapt_cfg_t                     adapt_q;
+  pwr_cfg_t                       pwr_q;
 
   // --------------------------------------------------------------------------
   // Decode
   // --------------------------------------------------------------------------
-  logic                         port_range;
-  logic     [        PortW-1:0] port_index;
-  logic                         port_far;
-  logic                         port_valid;
-  logic     [         SelW-1:0] port_sel;
-  logic                         index_valid;
-  logic                         read_port_valid;
-  logic     [         SelW-1:0] read_port_sel;
-  logic                         dec_err;
-  logic     [        DataW-1:0] dec_rdata;
-  op_e                          dec_op;
-  logic                         wr_own;
-  logic                         wr_tbl_index;
-  logic                         wr_port_cfg;
-  logic                         wr_port_far;
+  logic                           port_range;
+  logic       [        PortW-1:0] port_index;
+  logic                           port_far;
+  logic                           port_valid;
+  logic       [         SelW-1:0] port_sel;
+  logic                           index_valid;
+  logic                           read_port_valid;
+  logic       [         SelW-1:0] read_port_sel;
+  logic                           dec_err;
+  logic       [        DataW-1:0] dec_rdata;
+  op_e                            dec_op;
+  logic                           wr_own;
+  logic                           wr_tbl_index;
+  logic                           wr_port_cfg;
+  logic                           wr_port_far;
+  logic                           wr_adapt;
+  logic                           wr_pwr_idle;
+  logic                           wr_pwr_window;
+  logic                           wr_pwr_shed;
+  logic                           wr_pwr_awake;
 
   assign port_range  = cap_addr_q >= AddrPortBase && cap_addr_q < AddrPortEnd;
   assign port_index  = PortW'((cap_addr_q - AddrPortBase) >> 3);
@@ -223,13 +248,18 @@ module elh_csr #(
   end
 
   always_comb begin
-    dec_err      = 1'b0;
-    dec_rdata    = '0;
-    dec_op       = OpNone;
-    wr_own       = 1'b0;
-    wr_tbl_index = 1'b0;
-    wr_port_cfg  = 1'b0;
-    wr_port_far  = 1'b0;
+    dec_err       = 1'b0;
+    dec_rdata     = '0;
+    dec_op        = OpNone;
+    wr_own        = 1'b0;
+    wr_tbl_index  = 1'b0;
+    wr_port_cfg   = 1'b0;
+    wr_port_far   = 1'b0;
+    wr_adapt      = 1'b0;
+    wr_pwr_idle   = 1'b0;
+    wr_pwr_window = 1'b0;
+    wr_pwr_shed   = 1'b0;
+    wr_pwr_awake  = 1'b0;
 
     if (cap_addr_q[1:0] != 2'b00 || (cap_write_q && cap_strb_q != '1) || !ready_q) begin
       dec_err = 1'b1;
@@ -289,6 +319,31 @@ module elh_csr #(
           end else begin
             dec_op = cap_write_q ? OpTableWrite : OpTableRead;
           end
+        end
+        AddrAdapt: begin
+          wr_adapt = cap_write_q;
+          dec_rdata[WeightLsb+:WeightW] = adapt_q.hint_weight;
+          dec_rdata[DivertLsb+:CostWidth] = adapt_q.divert_threshold;
+          dec_rdata[ReturnLsb+:CostWidth] = adapt_q.return_threshold;
+          dec_rdata[WakeCostLsb+:CostWidth] = adapt_q.wake_cost;
+        end
+        AddrPwrIdle: begin
+          wr_pwr_idle = cap_write_q;
+          dec_rdata[IdleWidth-1:0] = pwr_q.idle_time;
+        end
+        AddrPwrWindow: begin
+          wr_pwr_window = cap_write_q;
+          dec_rdata[WindowWidth-1:0] = pwr_q.window;
+        end
+        AddrPwrShed: begin
+          wr_pwr_shed = cap_write_q;
+          dec_rdata[ShedBelowLsb+:WindowWidth] = pwr_q.shed_below;
+          dec_rdata[RestoreAboveLsb+:WindowWidth] = pwr_q.restore_above;
+        end
+        AddrPwrAwake: begin
+          wr_pwr_awake = cap_write_q;
+          dec_rdata[AwakeMinLsb+:PortW] = pwr_q.awake_global_min;
+          dec_rdata[BankMarginLsb+:MarginWidth] = pwr_q.bank_margin;
         end
         default: dec_err = 1'b1;
       endcase
@@ -431,6 +486,42 @@ module elh_csr #(
   assign own_o = own_q;
 
   // --------------------------------------------------------------------------
+  // Adaptive and power settings
+  // --------------------------------------------------------------------------
+  // Both sets are stored in every build. Builds without non-minimal routing or
+  // port sleep leave the outputs unread, so software sees one register map.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adapt_q <= AdaptCfgReset;
+      pwr_q   <= PwrCfgReset;
+    end else if (decode_now && !dec_err) begin
+      if (wr_adapt) begin
+        adapt_q.hint_weight      <= cap_wdata_q[WeightLsb+:WeightW];
+        adapt_q.divert_threshold <= cap_wdata_q[DivertLsb+:CostWidth];
+        adapt_q.return_threshold <= cap_wdata_q[ReturnLsb+:CostWidth];
+        adapt_q.wake_cost        <= cap_wdata_q[WakeCostLsb+:CostWidth];
+      end
+      if (wr_pwr_idle) begin
+        pwr_q.idle_time <= cap_wdata_q[IdleWidth-1:0];
+      end
+      if (wr_pwr_window) begin
+        pwr_q.window <= cap_wdata_q[WindowWidth-1:0];
+      end
+      if (wr_pwr_shed) begin
+        pwr_q.shed_below    <= cap_wdata_q[ShedBelowLsb+:WindowWidth];
+        pwr_q.restore_above <= cap_wdata_q[RestoreAboveLsb+:WindowWidth];
+      end
+      if (wr_pwr_awake) begin
+        pwr_q.awake_global_min <= cap_wdata_q[AwakeMinLsb+:PortW];
+        pwr_q.bank_margin      <= cap_wdata_q[BankMarginLsb+:MarginWidth];
+      end
+    end
+  end
+
+  assign adapt_cfg_o = adapt_q;
+  assign pwr_cfg_o   = pwr_q;
+
+  // --------------------------------------------------------------------------
   // Table commands
   // --------------------------------------------------------------------------
   tbl_wr_t                tbl_wr_q;
@@ -507,6 +598,11 @@ module elh_csr #(
   ));
   a_rd_rsp_expected :
   assert property (@(posedge clk) disable iff (!rst_n) rd_rsp.valid |-> state_q == StWaitRead);
+  a_settings_need_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(decode_now && !dec_err && cap_write_q) |=> $stable(
+      {adapt_q, pwr_q}
+  ));
   a_rd_req_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
     tbl_rd_req_q.valid |-> state_q == StWaitRead);
