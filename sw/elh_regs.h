@@ -18,13 +18,21 @@
 #define ELH_SWAP_OFFSET           0x0018u
 #define ELH_TBL_INDEX_OFFSET      0x0020u
 #define ELH_TBL_DATA_OFFSET       0x0024u
+#define ELH_ADAPT_OFFSET          0x0030u
 #define ELH_PORT_CFG_OFFSET(p)    (0x0100u + 8u * (unsigned)(p))
 #define ELH_PORT_FAR_OFFSET(p)    (0x0104u + 8u * (unsigned)(p))
+#define ELH_PWR_IDLE_OFFSET       0x0800u
+#define ELH_PWR_WINDOW_OFFSET     0x0804u
+#define ELH_PWR_SHED_OFFSET       0x0808u
+#define ELH_PWR_AWAKE_OFFSET      0x080Cu
 
 /* Reserved in this release, every access answers with PSLVERR */
-#define ELH_ERR_PWR_BASE          0x0800u
-#define ELH_ERR_PWR_LAST          0x0FFFu
+#define ELH_ERR_BASE              0x0A00u
+#define ELH_ERR_LAST              0x0FFFu
 #define ELH_COUNTER_OFFSET(p, k)  (0x1000u + 0x20u * (unsigned)(p) + 4u * (unsigned)(k))
+
+/* Start of the power and error block, the former name of this range */
+#define ELH_ERR_PWR_BASE          ELH_PWR_IDLE_OFFSET
 
 /* ----------------------------------------------------------------------------
  * Reset values
@@ -36,6 +44,11 @@
 #define ELH_TBL_INDEX_RESET       0x00000000u
 #define ELH_PORT_CFG_RESET        0x00000000u
 #define ELH_PORT_FAR_RESET        0x00000000u
+#define ELH_ADAPT_RESET           0x18010201u
+#define ELH_PWR_IDLE_RESET        0x00000FA0u
+#define ELH_PWR_WINDOW_RESET      0x00000400u
+#define ELH_PWR_SHED_RESET        0x18000800u
+#define ELH_PWR_AWAKE_RESET       0x00001808u
 
 /* ----------------------------------------------------------------------------
  * CONFIG
@@ -113,6 +126,19 @@
 #define ELH_TBL_DATA_VALID_MASK          0x00000080u
 
 /* ----------------------------------------------------------------------------
+ * ADAPT
+ * ----------------------------------------------------------------------------
+ */
+#define ELH_ADAPT_HINT_WEIGHT_SHIFT      0u
+#define ELH_ADAPT_HINT_WEIGHT_MASK       0x0000000Fu
+#define ELH_ADAPT_DIVERT_SHIFT           8u
+#define ELH_ADAPT_DIVERT_MASK            0x0000FF00u
+#define ELH_ADAPT_RETURN_SHIFT           16u
+#define ELH_ADAPT_RETURN_MASK            0x00FF0000u
+#define ELH_ADAPT_WAKE_COST_SHIFT        24u
+#define ELH_ADAPT_WAKE_COST_MASK         0xFF000000u
+
+/* ----------------------------------------------------------------------------
  * PORT_CFG and PORT_FAR
  * ----------------------------------------------------------------------------
  */
@@ -128,6 +154,26 @@
 
 #define ELH_PORT_FAR_GROUP_SHIFT         0u
 #define ELH_PORT_FAR_GROUP_MASK          0x000003FFu
+
+/* ----------------------------------------------------------------------------
+ * PWR_IDLE, PWR_WINDOW, PWR_SHED and PWR_AWAKE
+ * ----------------------------------------------------------------------------
+ */
+#define ELH_PWR_IDLE_TIME_SHIFT          0u
+#define ELH_PWR_IDLE_TIME_MASK           0x0000FFFFu
+
+#define ELH_PWR_WINDOW_CYCLES_SHIFT      0u
+#define ELH_PWR_WINDOW_CYCLES_MASK       0x0000FFFFu
+
+#define ELH_PWR_SHED_BELOW_SHIFT         0u
+#define ELH_PWR_SHED_BELOW_MASK          0x0000FFFFu
+#define ELH_PWR_SHED_RESTORE_SHIFT       16u
+#define ELH_PWR_SHED_RESTORE_MASK        0xFFFF0000u
+
+#define ELH_PWR_AWAKE_GLOBAL_MIN_SHIFT   0u
+#define ELH_PWR_AWAKE_GLOBAL_MIN_MASK    0x0000003Fu
+#define ELH_PWR_AWAKE_BANK_MARGIN_SHIFT  8u
+#define ELH_PWR_AWAKE_BANK_MARGIN_MASK   0x0000FF00u
 
 /* ----------------------------------------------------------------------------
  * COUNTER index k
