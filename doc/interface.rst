@@ -527,8 +527,9 @@ port looks up no header.
 12.2 Register map
 -----------------
 
-All registers belong to the core clock domain and are cleared by a core
-reset. The map below is also given as a C header (``sw/elh_regs.h``).
+All registers belong to the core clock domain, and a core reset returns each
+of them to the reset value given in the table. The map below is also given as
+a C header (``sw/elh_regs.h``).
 
 .. table:: Table 10. Register map
 
@@ -547,10 +548,22 @@ reset. The map below is also given as a C header (``sw/elh_regs.h``).
    0x0024            TBL_DATA     RW      write: entry [7] valid, [5:0] port into the shadow
                                           copy of every port. Read: the entry selected by
                                           TBL_INDEX, other bits 0.
+   0x0030            ADAPT        RW      [3:0] hint weight, [15:8] divert threshold,
+                                          [23:16] return threshold, [31:24] wake cost.
+                                          Reset 0x18010201 (1, 2, 1 and 24).
    0x0100 + 8p       PORT_CFG[p]  RW      [1:0] role (0 unused, 1 endpoint, 2 local,
                                           3 global), [24:16] cable credit allowance in flits
    0x0104 + 8p       PORT_FAR[p]  RW      [9:0] group at the far end of the port
-   0x0800 - 0x0FFF   reserved     --      error and power registers of a later release
+   0x0800            PWR_IDLE     RW      [15:0] idle time in cycles. Reset 4000.
+   0x0804            PWR_WINDOW   RW      [15:0] consolidation window in cycles.
+                                          Reset 1024.
+   0x0808            PWR_SHED     RW      [15:0] shed below, [31:16] restore above, both
+                                          in flits sent on global ports per window.
+                                          Reset 0x18000800 (2048 and 6144).
+   0x080C            PWR_AWAKE    RW      [5:0] minimum number of awake global ports,
+                                          [15:8] bank wake margin in flits.
+                                          Reset 0x00001808 (8 and 24).
+   0x0A00 - 0x0FFF   reserved     --      error registers of a later release
    0x1000 + 0x20p    reserved     --      per-port counters of a later release: at +4k,
                                           k = 0 packets in, 1 flits in, 2 packets out,
                                           3 flits out, 4 drops, 5 corrected ECC errors,
@@ -559,6 +572,15 @@ reset. The map below is also given as a C header (``sw/elh_regs.h``).
 
 The table index of a group-table entry is (g - own_group - 1) mod groups, as
 in Table 7. STATUS bit 2 toggles on every swap.
+
+ADAPT sets the cost comparison of the adaptive stage, and the four PWR
+registers set the power controller of Section 11. Every value is accepted and
+stored as written, and a written value reaches the core before its access
+completes. The registers are present in every build, so software sees one
+map. In a build without non-minimal routing (``ELH_NO_NONMIN``) ADAPT is
+written and read back as usual but has no effect. In a build without port
+sleep (``ELH_NO_SLEEP``) the same holds for PWR_IDLE, PWR_WINDOW, PWR_SHED
+and PWR_AWAKE.
 
 13. Concurrent Requests
 =======================
