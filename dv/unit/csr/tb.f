@@ -1,3 +1,5 @@
 -f rtl/common/common.f
--f rtl/top.f
+rtl/elh_apb_bridge.sv
+rtl/elh_csr.sv
 dv/unit/csr/tb_csr.sv
+dv/unit/csr/csr_regs_dpi.c

@@ -33,18 +33,22 @@ module tb_csr;
   localparam logic [15:0] RegTblIndex = 16'h0020;
   localparam logic [15:0] RegTblData = 16'h0024;
 
-  localparam logic [15:0] UnlistedAddrs[20] = '{
+  localparam logic [15:0] UnlistedAddrs[24] = '{
       16'h000C,
       16'h001C,
       16'h0028,
       16'h002C,
+      16'h0034,
       16'h0040,
       16'h00FC,
       16'h0300,
       16'h0400,
       16'h07FC,
-      16'h0800,
+      16'h0810,
+      16'h09FC,
       16'h0A00,
+      16'h0A04,
+      16'h0C00,
       16'h0FFC,
       16'h1000,
       16'h1004,
@@ -60,6 +64,91 @@ module tb_csr;
   localparam logic [31:0] MaskTblIndex = 32'h3F01_33FF;
   localparam logic [31:0] MaskPortCfg = 32'h01FF_0003;
   localparam logic [31:0] MaskPortFar = 32'h0000_03FF;
+
+  // Adaptive and power settings, in Table 10 order
+  typedef enum int {
+    SetAdapt,
+    SetPwrIdle,
+    SetPwrWindow,
+    SetPwrShed,
+    SetPwrAwake,
+    NumSettings
+  } setting_reg_e;
+
+  typedef enum int {
+    FldHintWeight,
+    FldDivert,
+    FldReturn,
+    FldWakeCost,
+    FldIdleTime,
+    FldWindow,
+    FldShedBelow,
+    FldRestoreAbove,
+    FldAwakeGlobalMin,
+    FldBankMargin,
+    NumSettingFields
+  } setting_fld_e;
+
+  localparam int HeaderErrBase = 5;
+  localparam int HeaderErrLast = 6;
+  localparam int HeaderCounterBase = 7;
+
+  localparam logic [15:0] SpecSettingAddrs[NumSettings] = '{
+      16'h0030,
+      16'h0800,
+      16'h0804,
+      16'h0808,
+      16'h080C
+  };
+
+  localparam string SettingNames[NumSettings] = '{
+      "ADAPT",
+      "PWR_IDLE",
+      "PWR_WINDOW",
+      "PWR_SHED",
+      "PWR_AWAKE"
+  };
+
+  import "DPI-C" function int regs_header_offset(input int id);
+  import "DPI-C" function int regs_header_reset(input int id);
+  import "DPI-C" function int regs_header_shift(input int id);
+  import "DPI-C" function int regs_header_mask(input int id);
+
+  function automatic setting_reg_e field_register(setting_fld_e field);
+    case (field)
+      FldHintWeight, FldDivert, FldReturn, FldWakeCost: return SetAdapt;
+      FldIdleTime:                                      return SetPwrIdle;
+      FldWindow:                                        return SetPwrWindow;
+      FldShedBelow, FldRestoreAbove:                    return SetPwrShed;
+      default:                                          return SetPwrAwake;
+    endcase
+  endfunction
+
+  function automatic logic [15:0] setting_addr(setting_reg_e id);
+    return 16'(regs_header_offset(int'(id)));
+  endfunction
+
+  function automatic logic [31:0] field_mask(setting_fld_e field);
+    return 32'(regs_header_mask(int'(field)));
+  endfunction
+
+  // Writable bits of a register, the union of its field masks
+  function automatic logic [31:0] setting_mask(setting_reg_e id);
+    logic [31:0] mask;
+    mask = '0;
+    for (int f = 0; f < int'(NumSettingFields); f++) begin
+      if (field_register(setting_fld_e'(f)) == id) mask |= field_mask(setting_fld_e'(f));
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [31:0] field_of(setting_fld_e field, logic [31:0] value);
+    return (value & field_mask(field)) >> regs_header_shift(int'(field));
+  endfunction
+
+  function automatic logic [31:0] field_to(setting_fld_e field, logic [31:0] value);
+    return (value << regs_header_shift(int'(field))) & field_mask(field);
+  endfunction
 
   function automatic logic [15:0] reg_port_cfg(int p);
     return 16'(16'h0100 + 8 * p);
@@ -101,6 +190,8 @@ module tb_csr;
   apb_rsp_t    apb_rsp;
   own_cfg_t    own;
   port_cfg_t   port_cfg  [P];
+  adapt_cfg_t  adapt_cfg;
+  pwr_cfg_t    pwr_cfg;
   tbl_wr_t     tbl_wr;
   logic        tbl_swap;
   tbl_rd_req_t tbl_rd_req[P];
@@ -121,6 +212,8 @@ module tb_csr;
       .apb_rsp_o   (apb_rsp),
       .own_o       (own),
       .port_cfg_o  (port_cfg),
+      .adapt_cfg_o (adapt_cfg),
+      .pwr_cfg_o   (pwr_cfg),
       .tbl_wr_o    (tbl_wr),
       .tbl_swap_o  (tbl_swap),
       .tbl_rd_req_o(tbl_rd_req),
@@ -284,10 +377,11 @@ module tb_csr;
   // --------------------------------------------------------------------------
   logic        [31:0] ref_own;
   logic        [31:0] ref_tbl_index;
-  logic        [31:0] ref_port_cfg    [P];
-  logic        [31:0] ref_port_far    [P];
+  logic        [31:0] ref_port_cfg    [          P];
+  logic        [31:0] ref_port_far    [          P];
+  logic        [31:0] ref_setting     [NumSettings];
   bit                 ref_active;
-  logic        [ 7:0] ref_table       [2] [3][MaxEntries];
+  logic        [ 7:0] ref_table       [          2] [3][MaxEntries];
   int unsigned        ref_wr_pulses;
   int unsigned        ref_swap_pulses;
 
@@ -297,6 +391,9 @@ module tb_csr;
     for (int p = 0; p < P; p++) begin
       ref_port_cfg[p] = '0;
       ref_port_far[p] = '0;
+    end
+    for (int r = 0; r < int'(NumSettings); r++) begin
+      ref_setting[r] = 32'(regs_header_reset(r));
     end
     ref_active = 1'b0;
     for (int c = 0; c < 2; c++) begin
@@ -338,6 +435,13 @@ module tb_csr;
         if (write && apply) ref_port_cfg[port] = wdata & MaskPortCfg;
       end
       return 1'b0;
+    end
+    for (int r = 0; r < int'(NumSettings); r++) begin
+      if (addr == setting_addr(setting_reg_e'(r))) begin
+        rdata = ref_setting[r];
+        if (write && apply) ref_setting[r] = wdata & setting_mask(setting_reg_e'(r));
+        return 1'b0;
+      end
     end
     t     = int'(ref_tbl_index[13:12]);
     index = int'(ref_tbl_index[9:0]);
@@ -504,11 +608,50 @@ module tb_csr;
         fail($sformatf("port_cfg_o[%0d] differs from PORT_CFG/PORT_FAR", p));
       end
     end
+    check_setting_outputs();
     if (wr_pulses != ref_wr_pulses) begin
       fail($sformatf("%0d table write pulses, expected %0d", wr_pulses, ref_wr_pulses));
     end
     if (swap_pulses != ref_swap_pulses) begin
       fail($sformatf("%0d swap pulses, expected %0d", swap_pulses, ref_swap_pulses));
+    end
+  endtask
+
+  function automatic logic [31:0] output_field(setting_fld_e field);
+    case (field)
+      FldHintWeight:     return 32'(adapt_cfg.hint_weight);
+      FldDivert:         return 32'(adapt_cfg.divert_threshold);
+      FldReturn:         return 32'(adapt_cfg.return_threshold);
+      FldWakeCost:       return 32'(adapt_cfg.wake_cost);
+      FldIdleTime:       return 32'(pwr_cfg.idle_time);
+      FldWindow:         return 32'(pwr_cfg.window);
+      FldShedBelow:      return 32'(pwr_cfg.shed_below);
+      FldRestoreAbove:   return 32'(pwr_cfg.restore_above);
+      FldAwakeGlobalMin: return 32'(pwr_cfg.awake_global_min);
+      default:           return 32'(pwr_cfg.bank_margin);
+    endcase
+  endfunction
+
+  // adapt_cfg_o and pwr_cfg_o against the model, field by field
+  task automatic check_setting_outputs();
+    for (int f = 0; f < int'(NumSettingFields); f++) begin
+      setting_fld_e field;
+      logic [31:0] expected;
+      field    = setting_fld_e'(f);
+      expected = field_of(field, ref_setting[field_register(field)]);
+      if (output_field(field) !== expected) begin
+        fail($sformatf(
+             "%s field %s drives 0x%0h, expected 0x%0h",
+             SettingNames[field_register(
+                 field
+             )],
+             field.name(),
+             output_field(
+                 field
+             ),
+             expected
+             ));
+      end
     end
   endtask
 
@@ -570,6 +713,31 @@ module tb_csr;
       table_read(t, 0, 1'b0, 0);
       table_read(t, int'(table_size(t)) - 1, 1'b1, P - 1);
     end
+
+    // header offsets against Table 10
+    for (int r = 0; r < int'(NumSettings); r++) begin
+      if (setting_addr(setting_reg_e'(r)) != SpecSettingAddrs[r]) begin
+        fail($sformatf(
+             "header places %s at 0x%04h, specified 0x%04h",
+             SettingNames[r],
+             setting_addr(
+                 setting_reg_e'(r)
+             ),
+             SpecSettingAddrs[r]
+             ));
+      end
+    end
+    if (regs_header_offset(
+            HeaderErrBase
+        ) != 'h0A00 || regs_header_offset(
+            HeaderErrLast
+        ) != 'h0FFF || regs_header_offset(
+            HeaderCounterBase
+        ) != 'h1000) begin
+      fail("header error or counter range differs from Table 10");
+    end
+
+    for (int r = 0; r < int'(NumSettings); r++) rd(setting_addr(setting_reg_e'(r)));
     check_outputs();
   endtask
 
@@ -665,8 +833,32 @@ module tb_csr;
     apb_expect_error(1'b1, RegTblData, 32'h0000_0085);
     apb_expect_error(1'b0, RegTblData, 32'h0);
 
+    // adaptive and power settings, then the error block
+    for (int r = 0; r < int'(NumSettings); r++) wr(setting_addr(setting_reg_e'(r)), $urandom);
+    for (int r = 0; r < int'(NumSettings); r++) begin
+      logic [15:0] addr;
+      addr = setting_addr(setting_reg_e'(r));
+      for (int offset = 1; offset < 4; offset++) begin
+        apb_expect_error(1'b1, addr + 16'(offset), ~ref_setting[r]);
+        apb_expect_error(1'b0, addr + 16'(offset), 32'h0);
+      end
+      for (int strb = 0; strb < 15; strb++) begin
+        apb_expect_error(1'b1, addr, ~ref_setting[r], 4'(strb));
+      end
+    end
+    for (
+        int addr = regs_header_offset(HeaderErrBase);
+        addr <= regs_header_offset(HeaderErrLast);
+        addr += 'h1FC
+    ) begin
+      apb_expect_error(1'b1, 16'(addr), 32'hFFFF_FFFF);
+      apb_expect_error(1'b0, 16'(addr), 32'h0);
+    end
+    apb_expect_error(1'b0, 16'(regs_header_offset(HeaderErrLast) - 3), 32'h0);
+
     // nothing changed
     check_outputs();
+    for (int r = 0; r < int'(NumSettings); r++) rd(setting_addr(setting_reg_e'(r)));
     rd(RegOwn);
     rd(reg_port_cfg(1));
     rd(reg_port_far(1));
@@ -965,6 +1157,91 @@ module tb_csr;
     end
   endtask
 
+  // Every bit of every field, alone and together, read back and at the outputs
+  task automatic test_settings();
+    for (int r = 0; r < int'(NumSettings); r++) begin
+      setting_reg_e        id;
+      logic         [15:0] addr;
+      logic         [31:0] rdata;
+      bit                  err;
+      id   = setting_reg_e'(r);
+      addr = setting_addr(id);
+      if (setting_mask(id) == '0) fail($sformatf("header gives %s no fields", SettingNames[r]));
+
+      wr(addr, 32'hFFFF_FFFF);
+      rd(addr);
+      check_outputs();
+      wr(addr, ~setting_mask(id));
+      apb_raw(1'b0, addr, 32'h0, 4'h0, rdata, err);
+      if (err || rdata != 32'h0) begin
+        fail($sformatf("%s reads 0x%08h after a write of reserved bits", SettingNames[r], rdata));
+      end
+      check_outputs();
+
+      for (int f = 0; f < int'(NumSettingFields); f++) begin
+        setting_fld_e field;
+        logic [31:0] mask;
+        field = setting_fld_e'(f);
+        if (field_register(field) != id) continue;
+        mask = field_mask(field);
+        for (int b = 0; b < 32; b++) begin
+          if (mask[b]) begin
+            wr(addr, 32'h1 << b);
+            rd(addr);
+            check_outputs();
+          end
+        end
+        wr(addr, field_mask(field));
+        rd(addr);
+        check_outputs();
+        wr(addr, field_to(field, $urandom) | ~setting_mask(id));
+        rd(addr);
+        check_outputs();
+      end
+      wr(addr, $urandom);
+    end
+
+    // writes to one register leave the others alone
+    for (int r = 0; r < int'(NumSettings); r++) rd(setting_addr(setting_reg_e'(r)));
+    rd(RegOwn);
+    rd(reg_port_cfg(0));
+    check_outputs();
+  endtask
+
+  // A core reset returns the settings to the header's reset values, also
+  // when it meets a write to them
+  task automatic test_settings_reset();
+    for (int n = 0; n < 8; n++) begin
+      logic [31:0] rdata;
+      bit          err;
+      int          target;
+      for (int r = 0; r < int'(NumSettings); r++) begin
+        logic [31:0] value;
+        value = $urandom;
+        if (((value ^ ref_setting[r]) & setting_mask(setting_reg_e'(r))) == '0) value = ~value;
+        wr(setting_addr(setting_reg_e'(r)), value);
+      end
+      check_outputs();
+
+      target = draw(0, int'(NumSettings) - 1);
+      fork
+        apb_raw(1'b1, setting_addr(setting_reg_e'(target)), $urandom, 4'hF, rdata, err);
+        begin
+          repeat (draw(0, 12)) @(posedge clk);
+          core_reset_pulse(draw(3, 20));
+        end
+        begin
+          @(negedge rst_n);
+          @(negedge clk);
+          check_setting_outputs();
+        end
+      join
+      wait_ready();
+      for (int r = 0; r < int'(NumSettings); r++) rd(setting_addr(setting_reg_e'(r)));
+      check_outputs();
+    end
+  endtask
+
   task automatic test_random();
     copy_min = 1;
     copy_max = 150;
@@ -975,7 +1252,7 @@ module tb_csr;
       int          p;
       int          t;
       logic [15:0] addr;
-      kind = draw(0, 11);
+      kind = draw(0, 13);
       p    = draw(0, P - 1);
       t    = draw(0, 3);
       unique case (kind)
@@ -998,6 +1275,8 @@ module tb_csr;
           apb_check(1'b1, addr, $urandom, 4'($urandom));
         end
         10: rd(RegStatus);
+        12: wr(setting_addr(setting_reg_e'(draw(0, int'(NumSettings) - 1))), $urandom);
+        13: rd(setting_addr(setting_reg_e'(draw(0, int'(NumSettings) - 1))));
         default: begin
           wr(RegTblIndex, tbl_index_value(t % 3, random_index(t % 3), 1'($urandom), p));
           rd(RegTblData);
@@ -1040,6 +1319,8 @@ module tb_csr;
       "core_reset_wait":  test_core_reset_wait();
       "apb_reset":        test_apb_reset();
       "abandoned_write":  test_abandoned_write();
+      "settings":         test_settings();
+      "settings_reset":   test_settings_reset();
       "random":           test_random();
       default:            fail($sformatf("unknown test %s", test_name));
     endcase
