@@ -33,18 +33,32 @@ module elh_col #(
   // --------------------------------------------------------------------------
   // Sizes and types
   // --------------------------------------------------------------------------
-  localparam int unsigned NumReq = T * NumVcs;
-  localparam int unsigned IdxW = $clog2(NumReq);
   localparam int unsigned BufDepth = Cfg.col_buf_depth;
   localparam int unsigned CountW = $clog2(BufDepth + 1);
   localparam int unsigned OccW = $clog2(T * BufDepth + 1);
-  localparam int unsigned FlitW = $bits(flit_t);
+  localparam int unsigned DataW = $bits(flit_t) - VcWidth - 3;
   localparam int unsigned OccMax = 255;
 
+  typedef logic [VcWidth-1:0] vc_t;
+  typedef logic [SrcW-1:0] src_t;
+
+  // Column channel stage
   typedef struct packed {
     logic [AgeWidth-1:0] age;
     flit_t               flit;
   } entry_t;
+
+  // Column buffer entry, listed by output VC
+  typedef struct packed {
+    logic [AgeWidth-1:0] age;
+    logic                head;
+  } meta_t;
+
+  typedef struct packed {
+    logic             tail;
+    logic             poison;
+    logic [DataW-1:0] data;
+  } payload_t;
 
   // --------------------------------------------------------------------------
   // Column channels
@@ -81,32 +95,46 @@ module elh_col #(
   // --------------------------------------------------------------------------
   // Column buffers
   // --------------------------------------------------------------------------
-  logic   [ NumVcs-1:0] head_valid  [T];
-  entry_t               head_data   [T] [NumVcs];
-  logic   [      T-1:0] buf_empty;
-  logic   [      T-1:0] read_valid;
-  logic   [      T-1:0] early;
-  crd_t                 crd_stage1_q[T];
-  crd_t                 crd_stage2_q[T];
-  logic                 grant_valid;
-  logic   [VcWidth-1:0] grant_vc;
-  logic   [   SrcW-1:0] grant_src;
+  logic     [NumVcs-1:0] head_valid  [T];
+  meta_t                 head_meta   [T] [NumVcs];
+  payload_t              rd_data     [T];
+  vc_t                   local_vc    [T];
+  logic     [     T-1:0] buf_empty;
+  logic     [     T-1:0] read_valid;
+  logic     [     T-1:0] early;
+  crd_t                  crd_stage1_q[T];
+  crd_t                  crd_stage2_q[T];
+  logic                  grant_valid;
+  vc_t                   grant_vc;
+  src_t                  grant_src;
 
   for (genvar r = 0; r < T; r++) begin : g_buf
     /* verilator lint_off UNUSEDSIGNAL */
-    // Per-VC counts unused, the column keeps one occupancy counter
-    logic [CountW-1:0] count[NumVcs];
+    // Per-VC counts and second flits unused, the output arbiter looks at
+    // list heads only
+    logic     [CountW-1:0] count    [NumVcs];
+    meta_t                 next_meta[NumVcs];
     /* verilator lint_on UNUSEDSIGNAL */
+    meta_t                 wr_meta;
+    payload_t              wr_data;
 
-    assign read_valid[r] = grant_valid && (T == 1 || grant_src == SrcW'(r));
+    assign read_valid[r] = grant_valid && (T == 1 || grant_src == src_t'(r));
 
     // Pending credit returns hold the buffer clock on, as in the row buffers
     assign early[r] = stage1_valid_q[r] || crd_stage1_q[r].valid || crd_stage2_q[r].valid;
 
+    assign wr_meta = '{age: stage2_entry_q[r].age, head: stage2_entry_q[r].flit.head};
+    assign wr_data = '{
+            tail: stage2_entry_q[r].flit.tail,
+            poison: stage2_entry_q[r].flit.poison,
+            data: stage2_entry_q[r].flit.data
+        };
+
     elh_vc_buf #(
         .Depth (BufDepth),
         .NumVcs(NumVcs),
-        .data_t(entry_t)
+        .meta_t(meta_t),
+        .data_t(payload_t)
     ) u_buf (
         .clk         (clk),
         .rst_n       (rst_n),
@@ -114,11 +142,15 @@ module elh_col #(
         .early_i     (early[r]),
         .wr_valid_i  (stage2_valid_q[r]),
         .wr_vc_i     (stage2_entry_q[r].flit.vc),
-        .wr_data_i   (stage2_entry_q[r]),
+        .wr_meta_i   (wr_meta),
+        .wr_data_i   (wr_data),
         .rd_valid_i  (read_valid[r]),
         .rd_vc_i     (grant_vc),
+        .rd_data_vc_i(local_vc[r]),
+        .rd_data_o   (rd_data[r]),
         .head_valid_o(head_valid[r]),
-        .head_data_o (head_data[r]),
+        .head_meta_o (head_meta[r]),
+        .next_meta_o (next_meta),
         .count_o     (count),
         .empty_o     (buf_empty[r]),
         .clk_on_o    (colbuf_clk_on_o[r])
@@ -142,66 +174,83 @@ module elh_col #(
   // --------------------------------------------------------------------------
   // Eligibility
   // --------------------------------------------------------------------------
-  logic  [  NumReq-1:0] request;
-  logic  [AgeWidth-1:0] request_age [NumReq];
-  flit_t                request_flit[NumReq];
-  logic  [  NumReq-1:0] vc_open;
+  logic [  NumVcs-1:0] request    [T];
+  logic [AgeWidth-1:0] request_age[T] [NumVcs];
 
   for (genvar r = 0; r < T; r++) begin : g_row
     for (genvar v = 0; v < NumVcs; v++) begin : g_vc
-      localparam int unsigned Idx = r * NumVcs + v;
+      logic vc_open;
 
-      assign request_flit[Idx] = head_data[r][v].flit;
-      assign request_age[Idx] = head_data[r][v].age;
+      assign request_age[r][v] = head_meta[r][v].age;
 
-      assign vc_open[Idx] = head_data[r][v].flit.head ? !vc_held_i[v]
-                          : vc_held_i[v] && (T == 1 || vc_owner_i[v] == SrcW'(r));
+      assign vc_open = head_meta[r][v].head ? !vc_held_i[v]
+                     : vc_held_i[v] && (T == 1 || vc_owner_i[v] == src_t'(r));
 
-      assign request[Idx] = head_valid[r][v] && vc_credit_ok_i[v] && vc_open[Idx] && egress_ready_i;
+      assign request[r][v] = head_valid[r][v] && vc_credit_ok_i[v] && vc_open && egress_ready_i;
     end
   end
 
   // --------------------------------------------------------------------------
   // Output arbiter
   // --------------------------------------------------------------------------
-  logic [NumReq-1:0] grant_onehot;
-  logic [  IdxW-1:0] grant_idx;
-  logic [ FlitW-1:0] grant_bits;
+  // Oldest first in two levels: each column buffer picks its oldest VC head,
+  // and the oldest of those wins. The buffer's pick addresses its read port
+  // while the second level runs. Ties go round-robin over VCs within a buffer
+  // and over buffers.
+  logic [       T-1:0] local_valid;
+  logic [AgeWidth-1:0] local_age    [T];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The index outputs are used, the one-hot grants are not
+  logic [  NumVcs-1:0] local_onehot [T];
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [       T-1:0] grant_onehot;
 
-  assign grant_valid = |request;
+  for (genvar r = 0; r < T; r++) begin : g_local
+    assign local_valid[r] = |request[r];
+
+    elh_arb_age #(
+        .N   (NumVcs),
+        .AgeW(AgeWidth)
+    ) u_arb (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .req_i    (request[r]),
+        .age_i    (request_age[r]),
+        .advance_i(read_valid[r]),
+        .gnt_o    (local_onehot[r]),
+        .gnt_idx_o(local_vc[r])
+    );
+
+    assign local_age[r] = request_age[r][local_vc[r]];
+  end
+
+  assign grant_valid = |local_valid;
 
   elh_arb_age #(
-      .N   (NumReq),
+      .N   (T),
       .AgeW(AgeWidth)
   ) u_arb (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req_i    (request),
-      .age_i    (request_age),
+      .req_i    (local_valid),
+      .age_i    (local_age),
       .advance_i(grant_valid),
       .gnt_o    (grant_onehot),
-      .gnt_idx_o(grant_idx)
+      .gnt_idx_o(grant_src)
   );
 
-  assign grant_vc = grant_idx[VcWidth-1:0];
+  assign grant_vc = local_vc[grant_src];
 
-  if (T > 1) begin : g_src
-    assign grant_src = grant_idx[IdxW-1:VcWidth];
-  end else begin : g_src_single
-    assign grant_src = '0;
-  end
-
-  // Flit select
-  always_comb begin
-    grant_bits = '0;
-    for (int i = 0; i < NumReq; i++) begin
-      grant_bits |= request_flit[i] & {FlitW{grant_onehot[i]}};
-    end
-  end
-
+  // Flit rebuilt from the list VC, the head bit and the read payload
   assign grant_valid_o = grant_valid;
-  assign grant_flit_o  = flit_t'(grant_bits);
-  assign grant_src_o   = grant_src;
+  assign grant_flit_o = '{
+          vc: grant_vc,
+          head: head_meta[grant_src][grant_vc].head,
+          tail: rd_data[grant_src].tail,
+          poison: rd_data[grant_src].poison,
+          data: rd_data[grant_src].data
+      };
+  assign grant_src_o = grant_src;
 
   // --------------------------------------------------------------------------
   // Occupancy
@@ -250,6 +299,10 @@ module elh_col #(
       grant_onehot
   ) && (grant_valid == (|grant_onehot)));
 
+  a_grant_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grant_valid |-> request[grant_src][grant_vc]);
+
   a_grant_vc :
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> grant_flit_o.vc == grant_vc);
 
@@ -274,6 +327,29 @@ module elh_col #(
 
   a_one_credit_return :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(crd_valid_vector));
+
+  // Clock enables follow held flits, flits one stage away and pending
+  // credit returns, and rise a cycle ahead of every write
+  for (genvar r = 0; r < T; r++) begin : g_assert_clock
+    logic clk_on_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        clk_on_q <= 1'b0;
+      end else begin
+        clk_on_q <= colbuf_clk_on_o[r];
+      end
+    end
+
+    a_clock_exact :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      colbuf_clk_on_o[r] == (!buf_empty[r] || early[r] || stage2_valid_q[r]));
+    a_clock_ahead :
+    assert property (@(posedge clk) disable iff (!rst_n) stage2_valid_q[r] |-> clk_on_q);
+    a_clock_off_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !colbuf_clk_on_o[r] |-> buf_empty[r] && !stage2_valid_q[r] && !read_valid[r]);
+  end
 
   a_channel_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

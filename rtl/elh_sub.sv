@@ -26,24 +26,60 @@ module elh_sub #(
 
   localparam int unsigned Depth = Cfg.row_buf_depth;
   localparam int unsigned CountW = $clog2(Depth + 1);
+  localparam int unsigned IdxW = T > 1 ? $clog2(T) : 1;
+  localparam int unsigned DataW = $bits(iflit_t) - AgeWidth - PortWidth - 2 * VcWidth - 3;
+
+  // --------------------------------------------------------------------------
+  // Row buffer entry
+  // --------------------------------------------------------------------------
+  // The allocator sees the fields below for the first two flits of every
+  // list, and reads the payload of one list a cycle. The input VC is the list
+  // and the output port is the channel within this column, so neither is
+  // stored.
+  typedef struct packed {
+    logic [AgeWidth-1:0] age;
+    logic [IdxW-1:0]     chan;
+    logic [VcWidth-1:0]  out_vc;
+    logic                head;
+    logic                tail;
+  } meta_t;
+
+  typedef struct packed {
+    logic             poison;
+    logic [DataW-1:0] data;
+  } payload_t;
 
   // --------------------------------------------------------------------------
   // Row buffers, one per input of the row, lists keyed by input VC
   // --------------------------------------------------------------------------
-  logic   [ NumVcs-1:0] head_valid[T];
-  logic   [ NumVcs-1:0] head_more [T];
-  iflit_t               head_flit [T] [NumVcs];
-  logic   [ CountW-1:0] count     [T] [NumVcs];
-  logic   [      T-1:0] empty;
-  logic                 rd_valid  [T];
-  logic   [VcWidth-1:0] rd_vc     [T];
-  crd_t                 crd_q     [T];
+  logic     [ NumVcs-1:0] head_valid[T];
+  logic     [ NumVcs-1:0] head_more [T];
+  meta_t                  head_meta [T] [NumVcs];
+  meta_t                  next_meta [T] [NumVcs];
+  payload_t               rd_data   [T];
+  logic     [ CountW-1:0] count     [T] [NumVcs];
+  logic     [      T-1:0] empty;
+  logic                   rd_valid  [T];
+  logic     [VcWidth-1:0] rd_vc     [T];
+  meta_t                  wr_meta   [T];
+  payload_t               wr_data   [T];
+  crd_t                   crd_q     [T];
 
   for (genvar i = 0; i < T; i++) begin : g_rowbuf
+    assign wr_meta[i] = '{
+            age: in_flit_i[i].age,
+            chan: in_flit_i[i].out_port[IdxW+:IdxW],
+            out_vc: in_flit_i[i].flit.vc,
+            head: in_flit_i[i].flit.head,
+            tail: in_flit_i[i].flit.tail
+        };
+    assign wr_data[i] = '{poison: in_flit_i[i].flit.poison, data: in_flit_i[i].flit.data};
+
     elh_vc_buf #(
         .Depth (Depth),
         .NumVcs(NumVcs),
-        .data_t(iflit_t)
+        .meta_t(meta_t),
+        .data_t(payload_t)
     ) u_buf (
         .clk         (clk),
         .rst_n       (rst_n),
@@ -51,11 +87,15 @@ module elh_sub #(
         .early_i     (in_early_i[i] || crd_q[i].valid),
         .wr_valid_i  (in_valid_i[i]),
         .wr_vc_i     (in_flit_i[i].in_vc),
-        .wr_data_i   (in_flit_i[i]),
+        .wr_meta_i   (wr_meta[i]),
+        .wr_data_i   (wr_data[i]),
         .rd_valid_i  (rd_valid[i]),
         .rd_vc_i     (rd_vc[i]),
+        .rd_data_vc_i(rd_vc[i]),
+        .rd_data_o   (rd_data[i]),
         .head_valid_o(head_valid[i]),
-        .head_data_o (head_flit[i]),
+        .head_meta_o (head_meta[i]),
+        .next_meta_o (next_meta[i]),
         .count_o     (count[i]),
         .empty_o     (empty[i]),
         .clk_on_o    (rowbuf_clk_on_o[i])
@@ -70,15 +110,19 @@ module elh_sub #(
   // Allocation
   // --------------------------------------------------------------------------
   elh_sub_alloc #(
-      .Cfg    (Cfg),
-      .iflit_t(iflit_t),
-      .Col    (Col)
+      .Cfg      (Cfg),
+      .iflit_t  (iflit_t),
+      .meta_t   (meta_t),
+      .payload_t(payload_t),
+      .Col      (Col)
   ) u_alloc (
       .clk         (clk),
       .rst_n       (rst_n),
       .head_valid_i(head_valid),
       .head_more_i (head_more),
-      .head_flit_i (head_flit),
+      .head_meta_i (head_meta),
+      .next_meta_i (next_meta),
+      .rd_data_i   (rd_data),
       .rd_valid_o  (rd_valid),
       .rd_vc_o     (rd_vc),
       .ch_valid_o  (ch_valid_o),
@@ -118,12 +162,15 @@ module elh_sub #(
   for (genvar i = 0; i < T; i++) begin : g_assert
     int unsigned total;
     logic        early_q;
+    logic        clk_on_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        early_q <= 1'b0;
+        early_q  <= 1'b0;
+        clk_on_q <= 1'b0;
       end else begin
-        early_q <= in_early_i[i];
+        early_q  <= in_early_i[i];
+        clk_on_q <= rowbuf_clk_on_o[i];
       end
     end
 
@@ -136,7 +183,8 @@ module elh_sub #(
 
     a_in_column :
     assert property (@(posedge clk) disable iff (!rst_n)
-        in_valid_i[i] |-> 32'(in_flit_i[i].out_port) % T == Col);
+        in_valid_i[i] |-> 32'(in_flit_i[i].out_port) % T == Col &&
+                          32'(in_flit_i[i].out_port) < Cfg.num_ports);
     a_early_ahead :
     assert property (@(posedge clk) disable iff (!rst_n) in_valid_i[i] |-> early_q);
     a_read_head :
@@ -145,9 +193,18 @@ module elh_sub #(
     assert property (@(posedge clk) disable iff (!rst_n) total <= Depth);
     a_empty :
     assert property (@(posedge clk) disable iff (!rst_n) empty[i] == (total == 0));
-    a_clock_on :
+
+    // The enable is high exactly while the buffer holds flits, a flit is one
+    // stage away or a credit return is pending. It rises a cycle ahead of
+    // every arrival, so a registered gate enable misses none.
+    a_clock_exact :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (!empty[i] || in_valid_i[i] || !gate_en_i) |-> rowbuf_clk_on_o[i]);
+        rowbuf_clk_on_o[i] == (!empty[i] || in_early_i[i] || in_valid_i[i] || crd_q[i].valid));
+    a_clock_ahead :
+    assert property (@(posedge clk) disable iff (!rst_n) in_valid_i[i] |-> clk_on_q);
+    a_clock_off_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !rowbuf_clk_on_o[i] |-> empty[i] && !in_valid_i[i] && !rd_valid[i]);
 
     for (genvar v = 0; v < NumVcs; v++) begin : g_vc
       a_head_count :
@@ -159,13 +216,13 @@ module elh_sub #(
         if (!rst_n) begin
           open_q <= 1'b0;
         end else begin
-          open_q <= rd_valid[i] && rd_vc[i] == VcWidth'(v) && !head_flit[i][v].flit.tail;
+          open_q <= rd_valid[i] && rd_vc[i] == VcWidth'(v) && !head_meta[i][v].tail;
         end
       end
 
       a_list_packet :
       assert property (@(posedge clk) disable iff (!rst_n)
-          open_q && head_valid[i][v] |-> !head_flit[i][v].flit.head);
+          open_q && head_valid[i][v] |-> !head_meta[i][v].head);
     end
   end
   /* verilator lint_on SYNCASYNCNET */

@@ -3,17 +3,21 @@
 // ============================================================================
 
 module elh_sub_alloc #(
-    parameter  elh_pkg::cfg_t Cfg     = elh_pkg::CfgDefault,
-    parameter  type           iflit_t = elh_pkg::iflit_default_t,
-    parameter  int unsigned   Col     = 0,
-    localparam int unsigned   T       = Cfg.tiles_per_side,
-    localparam int unsigned   IdxW    = T > 1 ? $clog2(T) : 1
+    parameter  elh_pkg::cfg_t Cfg       = elh_pkg::CfgDefault,
+    parameter  type           iflit_t   = elh_pkg::iflit_default_t,
+    parameter  type           meta_t    = logic,
+    parameter  type           payload_t = logic,
+    parameter  int unsigned   Col       = 0,
+    localparam int unsigned   T         = Cfg.tiles_per_side,
+    localparam int unsigned   IdxW      = T > 1 ? $clog2(T) : 1
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
     input  logic          [ elh_pkg::NumVcs-1:0] head_valid_i[T],
     input  logic          [ elh_pkg::NumVcs-1:0] head_more_i [T],
-    input  iflit_t                               head_flit_i [T][elh_pkg::NumVcs],
+    input  meta_t                                head_meta_i [T][elh_pkg::NumVcs],
+    input  meta_t                                next_meta_i [T][elh_pkg::NumVcs],
+    input  payload_t                             rd_data_i   [T],
     output logic                                 rd_valid_o  [T],
     output logic          [elh_pkg::VcWidth-1:0] rd_vc_o     [T],
     output logic                                 ch_valid_o  [T],
@@ -28,14 +32,6 @@ module elh_sub_alloc #(
   typedef logic [IdxW-1:0] idx_t;
   typedef logic [VcWidth-1:0] vc_t;
   typedef logic [AgeWidth-1:0] age_t;
-
-  // Column channel of an output port: out_port / T
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the port field of the flit is looked at
-  function automatic idx_t chan_of(iflit_t flit);
-    return flit.out_port[IdxW+:IdxW];
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // --------------------------------------------------------------------------
   // Column buffer credits and VC ownership
@@ -100,13 +96,14 @@ module elh_sub_alloc #(
   // --------------------------------------------------------------------------
   // A chained proposal names the flit behind the one proposed a cycle before
   // on the same VC. It is live only if that one was granted, because the
-  // head data of the list then shows the chained flit.
+  // list head then is the chained flit.
   logic [T-1:0] prop_valid_q;
   logic [T-1:0] prop_chained_q;
   vc_t          prop_vc_q      [T];
   idx_t         prop_chan_q    [T];
   vc_t          prop_outvc_q   [T];
   logic [T-1:0] prop_head_q;
+  logic [T-1:0] prop_tail_q;
   age_t         prop_age_q     [T];
   logic [T-1:0] gnt_last_q;
   logic [T-1:0] prop_live;
@@ -118,45 +115,44 @@ module elh_sub_alloc #(
   // --------------------------------------------------------------------------
   // Stage 1: each row buffer proposes one VC head
   // --------------------------------------------------------------------------
-  logic [NumVcs-1:0] cand_req    [T];
-  logic [NumVcs-1:0] cand_chained[T];
-  logic [NumVcs-1:0] cand_head   [T];
-  age_t              cand_age    [T] [NumVcs];
+  // Behind a live proposal the candidate is the second flit of the list, so a
+  // list moves a flit every cycle, also across a packet boundary. Its checks
+  // assume the pending flit is granted, and stage 2 repeats them exactly.
+  logic  [NumVcs-1:0] cand_req    [T];
+  logic  [NumVcs-1:0] cand_chained[T];
+  meta_t              cand_meta   [T] [NumVcs];
+  age_t               cand_age    [T] [NumVcs];
   /* verilator lint_off UNUSEDSIGNAL */
   // The index output is used, the one-hot grant is not
-  logic [NumVcs-1:0] pick        [T];
+  logic  [NumVcs-1:0] pick        [T];
   /* verilator lint_on UNUSEDSIGNAL */
-  vc_t               pick_vc     [T];
+  vc_t                pick_vc     [T];
 
   always_comb begin
     for (int i = 0; i < T; i++) begin
       for (int v = 0; v < NumVcs; v++) begin
-        idx_t   chan;
-        vc_t    outvc;
-        logic   exists;
-        logic   own_ok;
-        iflit_t flit;
+        meta_t meta;
+        logic  exists;
+        logic  own_ok;
+        logic  owner;
 
-        flit               = head_flit_i[i][v];
-        chan               = chan_of(flit);
-        outvc              = flit.flit.vc;
-        cand_age[i][v]     = flit.age;
         cand_chained[i][v] = prop_live[i] && (prop_vc_q[i] == vc_t'(v));
-        cand_head[i][v]    = !cand_chained[i][v] && flit.flit.head;
+        meta = cand_chained[i][v] ? next_meta_i[i][v] : head_meta_i[i][v];
+        exists = cand_chained[i][v] ? head_more_i[i][v] : head_valid_i[i][v];
+        owner              = owner_row_q[meta.chan][meta.out_vc] == idx_t'(i) &&
+            owner_vc_q[meta.chan][meta.out_vc] == vc_t'(v);
 
-        // Behind a pending flit only the rest of the same packet qualifies
-        if (cand_chained[i][v]) begin
-          exists = head_more_i[i][v] && !flit.flit.tail;
-          own_ok = 1'b1;
+        // A chained head may follow the tail that frees its VC, a chained
+        // body flit follows the head that takes it
+        if (meta.head) begin
+          own_ok = !held_q[meta.chan][meta.out_vc] || (cand_chained[i][v] && owner);
         end else begin
-          exists = head_valid_i[i][v];
-          own_ok = flit.flit.head ? !held_q[chan][outvc]
-                                  : held_q[chan][outvc] &&
-                                    owner_row_q[chan][outvc] == idx_t'(i) &&
-                                    owner_vc_q[chan][outvc] == vc_t'(v);
+          own_ok = cand_chained[i][v] || (held_q[meta.chan][meta.out_vc] && owner);
         end
 
-        cand_req[i][v] = exists && own_ok && crd_ok[chan][outvc];
+        cand_meta[i][v] = meta;
+        cand_age[i][v]  = meta.age;
+        cand_req[i][v]  = exists && own_ok && crd_ok[meta.chan][meta.out_vc];
       end
     end
   end
@@ -194,10 +190,11 @@ module elh_sub_alloc #(
     for (int i = 0; i < T; i++) begin
       if (|cand_req[i]) begin
         prop_vc_q[i]    <= pick_vc[i];
-        prop_chan_q[i]  <= chan_of(head_flit_i[i][pick_vc[i]]);
-        prop_outvc_q[i] <= head_flit_i[i][pick_vc[i]].flit.vc;
-        prop_head_q[i]  <= cand_head[i][pick_vc[i]];
-        prop_age_q[i]   <= cand_age[i][pick_vc[i]];
+        prop_chan_q[i]  <= cand_meta[i][pick_vc[i]].chan;
+        prop_outvc_q[i] <= cand_meta[i][pick_vc[i]].out_vc;
+        prop_head_q[i]  <= cand_meta[i][pick_vc[i]].head;
+        prop_tail_q[i]  <= cand_meta[i][pick_vc[i]].tail;
+        prop_age_q[i]   <= cand_meta[i][pick_vc[i]].age;
       end
     end
   end
@@ -207,10 +204,9 @@ module elh_sub_alloc #(
   // --------------------------------------------------------------------------
   // Credits and ownership are rechecked here against state that already holds
   // every earlier grant, so nothing is granted twice.
-  logic   [T-1:0] prop_ok;
-  logic   [T-1:0] chan_req [T];
-  logic   [T-1:0] chan_gnt [T];
-  iflit_t         prop_flit[T];
+  logic [T-1:0] prop_ok;
+  logic [T-1:0] chan_req[T];
+  logic [T-1:0] chan_gnt[T];
 
   always_comb begin
     for (int i = 0; i < T; i++) begin
@@ -220,7 +216,6 @@ module elh_sub_alloc #(
 
       chan = prop_chan_q[i];
       outvc = prop_outvc_q[i];
-      prop_flit[i] = head_flit_i[i][prop_vc_q[i]];
       own_ok = prop_head_q[i] ? !held_q[chan][outvc]
                               : held_q[chan][outvc] &&
                                 owner_row_q[chan][outvc] == idx_t'(i) &&
@@ -252,7 +247,7 @@ module elh_sub_alloc #(
     assign gnt_any[j]   = |chan_req[j];
     assign gnt_outvc[j] = prop_outvc_q[gnt_idx[j]];
     assign gnt_head[j]  = prop_head_q[gnt_idx[j]];
-    assign gnt_tail[j]  = prop_flit[gnt_idx[j]].flit.tail;
+    assign gnt_tail[j]  = prop_tail_q[gnt_idx[j]];
   end
 
   always_comb begin
@@ -268,6 +263,8 @@ module elh_sub_alloc #(
   // --------------------------------------------------------------------------
   // Column channel outputs
   // --------------------------------------------------------------------------
+  // The flit is rebuilt from the proposal registers and the payload that the
+  // row buffer reads for the proposed VC.
   logic [T-1:0] ch_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -281,7 +278,14 @@ module elh_sub_alloc #(
   always_ff @(posedge clk) begin
     for (int j = 0; j < T; j++) begin
       if (gnt_any[j]) begin
-        ch_flit_o[j] <= prop_flit[gnt_idx[j]];
+        ch_flit_o[j].age         <= prop_age_q[gnt_idx[j]];
+        ch_flit_o[j].out_port    <= PortWidth'({idx_t'(j), idx_t'(Col)});
+        ch_flit_o[j].in_vc       <= prop_vc_q[gnt_idx[j]];
+        ch_flit_o[j].flit.vc     <= prop_outvc_q[gnt_idx[j]];
+        ch_flit_o[j].flit.head   <= prop_head_q[gnt_idx[j]];
+        ch_flit_o[j].flit.tail   <= prop_tail_q[gnt_idx[j]];
+        ch_flit_o[j].flit.poison <= rd_data_i[gnt_idx[j]].poison;
+        ch_flit_o[j].flit.data   <= rd_data_i[gnt_idx[j]].data;
       end
     end
   end
@@ -304,28 +308,26 @@ module elh_sub_alloc #(
   end
 
   for (genvar i = 0; i < T; i++) begin : g_assert_row
+    meta_t prop_meta;
+
+    assign prop_meta = head_meta_i[i][prop_vc_q[i]];
+
     // The live proposal describes the flit at the head of its list
     a_prop_head_valid :
     assert property (@(posedge clk) disable iff (!rst_n)
         prop_live[i] |-> head_valid_i[i][prop_vc_q[i]]);
-    a_prop_chan :
-    assert property (@(posedge clk) disable iff (!rst_n) prop_live[i] |-> chan_of(
-        prop_flit[i]
-    ) == prop_chan_q[i]);
-    a_prop_outvc :
+    a_prop_meta :
     assert property (@(posedge clk) disable iff (!rst_n)
-        prop_live[i] |-> prop_flit[i].flit.vc == prop_outvc_q[i]);
-    a_prop_head :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        prop_live[i] |-> prop_flit[i].flit.head == prop_head_q[i]);
-    a_prop_age :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        prop_live[i] |-> prop_flit[i].age == prop_age_q[i]);
-    a_prop_column :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        prop_live[i] |-> T == 1 || 32'(prop_flit[i].out_port) % T == Col);
+        prop_live[i] |-> prop_meta.chan == prop_chan_q[i] &&
+                         prop_meta.out_vc == prop_outvc_q[i] &&
+                         prop_meta.head == prop_head_q[i] &&
+                         prop_meta.tail == prop_tail_q[i] &&
+                         prop_meta.age == prop_age_q[i]);
     a_read_live :
     assert property (@(posedge clk) disable iff (!rst_n) rd_valid_o[i] |-> prop_live[i]);
+    a_chained_more :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        prop_valid_q[i] && prop_chained_q[i] && gnt_last_q[i] |-> head_valid_i[i][prop_vc_q[i]]);
   end
 
   for (genvar j = 0; j < T; j++) begin : g_assert_chan

@@ -5,6 +5,7 @@
 module elh_vc_buf #(
     parameter  int unsigned Depth  = 16,
     parameter  int unsigned NumVcs = 8,
+    parameter  type         meta_t = logic,
     parameter  type         data_t = logic,
     localparam int unsigned CntW   = $clog2(Depth + 1)
 ) (
@@ -14,11 +15,15 @@ module elh_vc_buf #(
     input  logic                         early_i,
     input  logic                         wr_valid_i,
     input  logic  [elh_pkg::VcWidth-1:0] wr_vc_i,
+    input  meta_t                        wr_meta_i,
     input  data_t                        wr_data_i,
     input  logic                         rd_valid_i,
     input  logic  [elh_pkg::VcWidth-1:0] rd_vc_i,
+    input  logic  [elh_pkg::VcWidth-1:0] rd_data_vc_i,
+    output data_t                        rd_data_o,
     output logic  [          NumVcs-1:0] head_valid_o,
-    output data_t                        head_data_o [NumVcs],
+    output meta_t                        head_meta_o [NumVcs],
+    output meta_t                        next_meta_o [NumVcs],
     output logic  [            CntW-1:0] count_o     [NumVcs],
     output logic                         empty_o,
     output logic                         clk_on_o
@@ -31,14 +36,16 @@ module elh_vc_buf #(
   // --------------------------------------------------------------------------
   // Clock gate
   // --------------------------------------------------------------------------
+  // A read needs a held flit, so occupied_q already covers it and the late
+  // grant stays off the gate enable.
   logic gclk;
   logic occupied_q;
 
-  assign clk_on_o = !gate_en_i || early_i || wr_valid_i || rd_valid_i || occupied_q;
+  assign clk_on_o = early_i || wr_valid_i || occupied_q;
 
   elh_clk_gate u_clk_gate (
       .clk      (clk),
-      .en_i     (clk_on_o),
+      .en_i     (clk_on_o || !gate_en_i),
       .test_en_i(1'b0),
       .gclk_o   (gclk)
   );
@@ -47,6 +54,7 @@ module elh_vc_buf #(
   // List state
   // --------------------------------------------------------------------------
   data_t              data_q        [ Depth];
+  meta_t              meta_q        [ Depth];
   ptr_t               next_q        [ Depth];
   ptr_t               head_q        [NumVcs];
   ptr_t               tail_q        [NumVcs];
@@ -86,6 +94,7 @@ module elh_vc_buf #(
   always_ff @(posedge gclk) begin
     if (wr_valid_i) begin
       data_q[alloc] <= wr_data_i;
+      meta_q[alloc] <= wr_meta_i;
     end
   end
 
@@ -173,10 +182,13 @@ module elh_vc_buf #(
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
+  // Metadata of the first two entries of every list, flit data of one head
   for (genvar v = 0; v < NumVcs; v++) begin : g_head
-    assign head_data_o[v] = data_q[head_q[v]];
+    assign head_meta_o[v] = meta_q[head_q[v]];
+    assign next_meta_o[v] = meta_q[next_q[head_q[v]]];
   end
 
+  assign rd_data_o    = data_q[head_q[rd_data_vc_i]];
   assign head_valid_o = valid_q;
   assign count_o      = count_q;
   assign empty_o      = !occupied_q;
@@ -260,8 +272,14 @@ module elh_vc_buf #(
   assert property (@(posedge clk) disable iff (!rst_n) lists_sound);
   a_occupied :
   assert property (@(posedge clk) disable iff (!rst_n) occupied_q == (total_q != '0));
-  a_clock_on :
-  assert property (@(posedge clk) disable iff (!rst_n) (wr_valid_i || rd_valid_i) |-> clk_on_o);
+
+  // A gated buffer holds nothing and sees no write or read in that cycle
+  a_clock_write :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid_i |-> clk_on_o);
+  a_clock_read :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid_i |-> clk_on_o);
+  a_gated_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) !clk_on_o |-> total_q == '0);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -22,6 +22,18 @@ module vc_buf_bench #(
     logic [63:0] payload;
   } word_t;
 
+  // The serial number is kept in both halves, so a read of the wrong entry
+  // shows in either
+  typedef struct packed {
+    logic [2:0]  vc;
+    logic [31:0] serial;
+  } meta_t;
+
+  typedef struct packed {
+    logic [31:0] serial;
+    logic [63:0] payload;
+  } data_t;
+
   // --------------------------------------------------------------------------
   // DUT and credit mirror
   // --------------------------------------------------------------------------
@@ -32,8 +44,11 @@ module vc_buf_bench #(
   word_t              wr_data = '0;
   logic               rd_valid = 1'b0;
   logic  [       2:0] rd_vc = '0;
+  logic  [       2:0] rd_data_vc = '0;
+  data_t              rd_data;
   logic  [NumVcs-1:0] head_valid;
-  word_t              head_data       [NumVcs];
+  meta_t              head_meta       [NumVcs];
+  meta_t              next_meta       [NumVcs];
   logic  [  CntW-1:0] count           [NumVcs];
   logic               empty;
   logic               clk_on;
@@ -45,7 +60,8 @@ module vc_buf_bench #(
   elh_vc_buf #(
       .Depth (Depth),
       .NumVcs(NumVcs),
-      .data_t(word_t)
+      .meta_t(meta_t),
+      .data_t(data_t)
   ) u_dut (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -53,11 +69,15 @@ module vc_buf_bench #(
       .early_i     (early),
       .wr_valid_i  (wr_valid),
       .wr_vc_i     (wr_vc),
-      .wr_data_i   (wr_data),
+      .wr_meta_i   ('{vc: wr_data.vc, serial: wr_data.serial}),
+      .wr_data_i   ('{serial: wr_data.serial, payload: wr_data.payload}),
       .rd_valid_i  (rd_valid),
       .rd_vc_i     (rd_vc),
+      .rd_data_vc_i(rd_data_vc),
+      .rd_data_o   (rd_data),
       .head_valid_o(head_valid),
-      .head_data_o (head_data),
+      .head_meta_o (head_meta),
+      .next_meta_o (next_meta),
       .count_o     (count),
       .empty_o     (empty),
       .clk_on_o    (clk_on)
@@ -108,20 +128,41 @@ module vc_buf_bench #(
     $fatal(1);
   endtask
 
-  // Compares the registered state with the model, after the falling edge
+  // Compares the registered state with the model, after the falling edge.
+  // The read port is pointed at one random list with flits.
+  int unsigned data_reads = 0;
+
   task automatic check_state();
     int unsigned sum = model_total();
+    int          listed              [$];
     for (int v = 0; v < NumVcs; v++) begin
       if (head_valid[v] !== (queue[v].size() != 0))
         fail($sformatf("head_valid[%0d]=%0b", v, head_valid[v]));
-      if (queue[v].size() != 0 && head_data[v] !== queue[v][0]) begin
+      if (queue[v].size() != 0 && (head_meta[v].vc !== queue[v][0].vc ||
+                                   head_meta[v].serial !== queue[v][0].serial)) begin
         fail($sformatf(
-             "VC %0d head serial %0d, expected %0d", v, head_data[v].serial, queue[v][0].serial));
+             "VC %0d head serial %0d, expected %0d", v, head_meta[v].serial, queue[v][0].serial));
+      end
+      if (queue[v].size() > 1 && (next_meta[v].vc !== queue[v][1].vc ||
+                                  next_meta[v].serial !== queue[v][1].serial)) begin
+        fail($sformatf(
+             "VC %0d second serial %0d, expected %0d", v, next_meta[v].serial, queue[v][1].serial));
       end
       if (32'(count[v]) != queue[v].size()) fail($sformatf("count[%0d]=%0d", v, count[v]));
       if (32'(occupancy[v]) != queue[v].size())
         fail($sformatf("mirror occupancy[%0d]=%0d", v, occupancy[v]));
       if (ok[v] !== model_ok(v)) fail($sformatf("mirror ok[%0d]=%0b", v, ok[v]));
+      if (queue[v].size() != 0) listed.push_back(v);
+    end
+    if (listed.size() != 0) begin
+      int v = listed[$urandom_range(listed.size()-1)];
+      rd_data_vc = 3'(v);
+      #1;
+      if (rd_data.serial !== queue[v][0].serial || rd_data.payload !== queue[v][0].payload) begin
+        fail($sformatf("VC %0d read serial %0d, expected %0d", v, rd_data.serial, queue[v][0].serial
+             ));
+      end
+      data_reads++;
     end
     if (32'(total) != sum) fail($sformatf("mirror total %0d, model %0d", total, sum));
     if (empty !== (sum == 0)) fail("empty_o");
@@ -159,7 +200,7 @@ module vc_buf_bench #(
     if (wr_valid && rd_valid && wr_vc == rd_vc) same_vc_both++;
 
     #1;
-    if (clk_on !== (!gate_en || early || wr_valid || rd_valid || !empty)) fail("clk_on_o");
+    if (clk_on !== (early || wr_valid || !empty)) fail("clk_on_o");
   endtask
 
   // Applies the driven operation to the model at the rising edge
@@ -327,7 +368,21 @@ module vc_buf_bench #(
       early   = 1'b0;
       gate_en = 1'b0;
       #1;
-      if (!clk_on) fail("gate_en_i low did not force the clock on");
+      if (clk_on) fail("gate_en_i low raised clk_on_o, which reports activity only");
+      edges = 0;
+      fork
+        begin
+          repeat (3) @(posedge clk);
+        end
+        begin
+          forever begin
+            @(posedge u_dut.gclk);
+            edges++;
+          end
+        end
+      join_any
+      disable fork;
+      if (edges < 2) fail("gate_en_i low did not force the gated clock on");
       gate_en = 1'b1;
       @(negedge clk);
     end
@@ -353,6 +408,7 @@ module vc_buf_bench #(
     endcase
 
     if (writes == 0 || reads != writes) fail($sformatf("%0d writes, %0d reads", writes, reads));
+    if (data_reads == 0) fail("read port never checked");
     done_o = 1'b1;
   end
 
