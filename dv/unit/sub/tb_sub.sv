@@ -612,6 +612,59 @@ module tb_sub;
     drain_all();
   endtask
 
+  // Rate of back-to-back packets on one input VC, each input on its own
+  // channel, or one input alternating between two channels and output VCs
+  task automatic test_boundary();
+    localparam int unsigned Warmup = 60;
+    localparam int unsigned Window = 600;
+    localparam int unsigned MinRatePercent = 95;
+    int unsigned column;
+    column        = $urandom % T;
+    send_percent  = 100;
+    drain_percent = 100;
+    for (int length = 1; length <= 3; length++) begin
+      for (int mode = 0; mode < 2; mode++) begin
+        int unsigned active;
+        int unsigned in_vc  [T];
+        int unsigned start;
+        int unsigned count;
+        int unsigned rate;
+        active = mode == 0 ? tiles : 1;
+        for (int i = 0; i < active; i++) in_vc[i] = $urandom % NumVcs;
+        start = 0;
+        for (int n = 0; n < Warmup + Window && !failed; n++) begin
+          for (int i = 0; i < active; i++) begin
+            while (pending[i][in_vc[i]].size() < 4 * MaxPacketFlits) begin
+              int unsigned j;
+              int unsigned out_vc;
+              j      = mode == 0 ? i : (seq / length) % 2;
+              out_vc = mode == 0 ? i % NumVcs : (seq / length) % 2;
+              add_packet(i, in_vc[i], column + T * j, out_vc, length);
+            end
+          end
+          if (n == Warmup) start = delivered_flits;
+          run_cycle(1'b0);
+        end
+        count = delivered_flits - start;
+        rate  = 100 * count / (Window * active);
+        $display(
+            "tb_sub: boundary length %0d, %0d inputs, %0d flits in %0d cycles, %0d%% per input",
+            length, active, count, Window, rate);
+        if (rate < MinRatePercent) begin
+          fail($sformatf(
+               "boundary rate %0d%% with %0d-flit packets on %0d inputs, below %0d%%",
+               rate,
+               length,
+               active,
+               MinRatePercent
+               ));
+        end
+        foreach (pending[i, v]) pending[i][v].delete();
+        drain_all();
+      end
+    end
+  endtask
+
   task automatic test_random();
     int unsigned phase;
     for (int unsigned n = 0; n < traffic_cycles && !failed; n++) begin
@@ -655,6 +708,7 @@ module tb_sub;
           if (chan_of(p) < 2) port_mask[p] = 1'b1;
         end
       end
+      "boundary": ;
       "stream": begin
         gen_percent   = 100;
         send_percent  = 100;
@@ -694,9 +748,10 @@ module tb_sub;
     repeat (2) @(negedge clk);
 
     case (test_name)
-      "latency": test_latency();
-      "dr1":     test_dr1();
-      default:   test_random();
+      "latency":  test_latency();
+      "dr1":      test_dr1();
+      "boundary": test_boundary();
+      default:    test_random();
     endcase
     final_checks();
 
