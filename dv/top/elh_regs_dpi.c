@@ -5,9 +5,7 @@
 
 #include "../../sw/elh_regs.h"
 
-/* Identifiers follow reg_id_e and fld_id_e in elh_tb_pkg.sv. The adaptive and
- * power registers are guarded because the header gains them in a later
- * landing; a missing one reads as offset -1 and fails the register test. */
+/* Identifiers follow reg_id_e and fld_id_e in elh_tb_pkg.sv */
 
 #ifdef __cplusplus
 extern "C" {
@@ -27,21 +25,13 @@ int elh_regs_offset(int id)
     case 8:  return (int)ELH_PORT_CFG_OFFSET(0);
     case 9:  return (int)ELH_PORT_FAR_OFFSET(0);
     case 10: return (int)(ELH_PORT_CFG_OFFSET(1) - ELH_PORT_CFG_OFFSET(0));
-#ifdef ELH_ERR_BASE
     case 11: return (int)ELH_ERR_BASE;
-#else
-    case 11: return (int)ELH_ERR_PWR_BASE;
-#endif
     case 12: return (int)ELH_COUNTER_OFFSET(0, 0);
-#ifdef ELH_ADAPT_OFFSET
     case 13: return (int)ELH_ADAPT_OFFSET;
-#endif
-#ifdef ELH_PWR_IDLE_OFFSET
     case 14: return (int)ELH_PWR_IDLE_OFFSET;
     case 15: return (int)ELH_PWR_WINDOW_OFFSET;
     case 16: return (int)ELH_PWR_SHED_OFFSET;
     case 17: return (int)ELH_PWR_AWAKE_OFFSET;
-#endif
     default: return -1;
   }
 }
@@ -69,20 +59,16 @@ int elh_regs_field(int id)
     case 17: return (int)ELH_BUILD_NONMIN_SHIFT;
     case 18: return (int)ELH_BUILD_SLEEP_SHIFT;
     case 19: return (int)ELH_BUILD_COUNTERS_SHIFT;
-#ifdef ELH_ADAPT_OFFSET
     case 20: return (int)ELH_ADAPT_HINT_WEIGHT_SHIFT;
     case 21: return (int)ELH_ADAPT_DIVERT_SHIFT;
     case 22: return (int)ELH_ADAPT_RETURN_SHIFT;
     case 23: return (int)ELH_ADAPT_WAKE_COST_SHIFT;
-#endif
-#ifdef ELH_PWR_IDLE_OFFSET
     case 24: return (int)ELH_PWR_IDLE_TIME_SHIFT;
     case 25: return (int)ELH_PWR_WINDOW_CYCLES_SHIFT;
     case 26: return (int)ELH_PWR_SHED_BELOW_SHIFT;
     case 27: return (int)ELH_PWR_SHED_RESTORE_SHIFT;
     case 28: return (int)ELH_PWR_AWAKE_GLOBAL_MIN_SHIFT;
     case 29: return (int)ELH_PWR_AWAKE_BANK_MARGIN_SHIFT;
-#endif
     default: return -1;
   }
 }
@@ -110,20 +96,16 @@ int elh_regs_mask(int id)
     case 17: return (int)ELH_BUILD_NONMIN_MASK;
     case 18: return (int)ELH_BUILD_SLEEP_MASK;
     case 19: return (int)ELH_BUILD_COUNTERS_MASK;
-#ifdef ELH_ADAPT_OFFSET
     case 20: return (int)ELH_ADAPT_HINT_WEIGHT_MASK;
     case 21: return (int)ELH_ADAPT_DIVERT_MASK;
     case 22: return (int)ELH_ADAPT_RETURN_MASK;
     case 23: return (int)ELH_ADAPT_WAKE_COST_MASK;
-#endif
-#ifdef ELH_PWR_IDLE_OFFSET
     case 24: return (int)ELH_PWR_IDLE_TIME_MASK;
     case 25: return (int)ELH_PWR_WINDOW_CYCLES_MASK;
     case 26: return (int)ELH_PWR_SHED_BELOW_MASK;
     case 27: return (int)ELH_PWR_SHED_RESTORE_MASK;
     case 28: return (int)ELH_PWR_AWAKE_GLOBAL_MIN_MASK;
     case 29: return (int)ELH_PWR_AWAKE_BANK_MARGIN_MASK;
-#endif
     default: return 0;
   }
 }
@@ -137,15 +119,11 @@ int elh_regs_id_value(void)
 int elh_regs_reset(int id)
 {
   switch (id) {
-#ifdef ELH_ADAPT_OFFSET
     case 13: return (int)ELH_ADAPT_RESET;
-#endif
-#ifdef ELH_PWR_IDLE_OFFSET
     case 14: return (int)ELH_PWR_IDLE_RESET;
     case 15: return (int)ELH_PWR_WINDOW_RESET;
     case 16: return (int)ELH_PWR_SHED_RESET;
     case 17: return (int)ELH_PWR_AWAKE_RESET;
-#endif
     default: return 0;
   }
 }

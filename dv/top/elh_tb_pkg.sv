@@ -107,15 +107,6 @@ package elh_tb_pkg;
     NumFldIds
   } fld_id_e;
 
-  // Adaptive and power registers, and the reserved range they moved
-  function automatic bit reg_is_new(reg_id_e id);
-    return id == RegReservedErr || id >= RegAdapt;
-  endfunction
-
-  function automatic bit fld_is_new(fld_id_e id);
-    return id >= FldHintWeight;
-  endfunction
-
   import "DPI-C" function int elh_regs_offset(input int id);
   import "DPI-C" function int elh_regs_field(input int id);
   import "DPI-C" function int elh_regs_mask(input int id);

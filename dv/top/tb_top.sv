@@ -323,12 +323,8 @@ module tb_top;
   // --------------------------------------------------------------------------
   // Register map of the C header against the specification
   // --------------------------------------------------------------------------
-  // Every test checks the registers of the first release. The adaptive and
-  // power registers are checked by the register test alone, so the other
-  // tests still run on a header that predates them.
-  task automatic check_register_map(bit with_new);
+  task automatic check_register_map();
     for (int id = 0; id < int'(NumRegIds); id++) begin
-      if (reg_is_new(reg_id_e'(id)) && !with_new) continue;
       if (elh_regs_offset(id) != spec_offset(reg_id_e'(id))) begin
         env.fail($sformatf(
                  "register header offset %0d is %04h, specified %04h",
@@ -341,13 +337,7 @@ module tb_top;
                  )
                  ));
       end
-      if (reg_is_new(
-              reg_id_e'(id)
-          ) && id != int'(RegReservedErr) && 32'(elh_regs_reset(
-              id
-          )) != spec_reset(
-              reg_id_e'(id)
-          )) begin
+      if (id >= int'(RegAdapt) && 32'(elh_regs_reset(id)) != spec_reset(reg_id_e'(id))) begin
         env.fail($sformatf(
                  "register header reset value %0d is %08h, specified %08h",
                  id,
@@ -361,7 +351,6 @@ module tb_top;
       end
     end
     for (int id = 0; id < int'(NumFldIds); id++) begin
-      if (fld_is_new(fld_id_e'(id)) && !with_new) continue;
       if (elh_regs_field(
               id
           ) != spec_field(
@@ -660,6 +649,8 @@ module tb_top;
     reg_read('h001C, data, 1'b1);
     reg_read('h0028, data, 1'b1);
     reg_read('h0034, data, 1'b1);
+    reg_read('h0810, data, 1'b1);
+    reg_read('h09FC, data, 1'b1);
     reg_read(reg_addr(RegPortCfg, P), data, 1'b1);
     reg_write(reg_addr(RegPortFar, P), 32'h1, 1'b1);
     reg_write(reg_addr(RegId), 32'h0, 1'b1);
@@ -1816,7 +1807,7 @@ module tb_top;
     #1;
     rst_n   = 1'b0;
     presetn = 1'b0;
-    check_register_map(test_name == "regs");
+    check_register_map();
     case (test_name)
       "regs":             test_regs();
       "pairs":            test_pairs();
