@@ -402,7 +402,7 @@ package elh_tb_pkg;
     dest_t hot_dests[$];
     dest_t own_dests[$];
     int hot_sent;
-    int total_sent;
+    int source_sent;
 
     // Routing rules in force: non-minimal routes allowed, order owed to every packet
     bit nonmin_allowed;
@@ -832,11 +832,12 @@ package elh_tb_pkg;
       end else if (rand_range(0, 99) < hot_pct) begin
         dest = hot_dests[$urandom%hot_dests.size()];
         hot_sent++;
+        source_sent++;
       end else begin
         do dst = pick_output(); while (dst == hot_port);
         do dest = pick_dest(dst); while (dest.group == hot_group);
+        source_sent++;
       end
-      total_sent++;
       void'(make_packet(
           src,
           tclass * NumLevels + level,

@@ -1454,10 +1454,10 @@ module tb_top;
     env.drain_den[hot] = 1;
     offered = real'(env.active_count()) * real'(Window) * real'(ReadyNum) / real'(ReadyDen);
     accepted = 100.0 * real'(env.flits_out_window) / offered;
-    hot_share = 100.0 * real'(env.hot_sent) / real'(env.total_sent);
+    hot_share = 100.0 * real'(env.hot_sent) / real'(env.source_sent);
     $display("MEASURE congestion_percent %0.2f", accepted);
-    $display("hot share %0.1f%%, routes: %0d minimal, %0d diverted", hot_share, env.minimal_count,
-             env.diverted_count);
+    $display("hot share of source packets %0.1f%%, routes: %0d minimal, %0d diverted", hot_share,
+             env.minimal_count, env.diverted_count);
     wait_quiet(60000);
 
     ordered_hot = 0;
@@ -1466,8 +1466,8 @@ module tb_top;
           int'(env.pkts[id].taken[0].data[HdrGroupLsb+:GroupWidth]) == env.hot_group)
         ordered_hot++;
     end
-    if (hot_share < 45.0 || hot_share > 55.0)
-      env.fail($sformatf("hot share of the mix is %0.1f%%", hot_share));
+    if (hot_share < 62.0 || hot_share > 72.0)
+      env.fail($sformatf("hot share of the source ports' packets is %0.1f%%", hot_share));
     if (ordered_hot == 0) env.fail("no ordered packet to the hot group was delivered");
     if (accepted * 10.0 < real'(target_permille)) begin
       env.fail($sformatf(
