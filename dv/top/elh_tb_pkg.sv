@@ -621,10 +621,11 @@ package elh_tb_pkg;
     // Port leads to group inter by its group-table entry, or as a global port facing it
     function bit leads_to(int version, int port, int inter);
       logic [7:0] entry;
-      if (inter == own_group || inter >= NumGroups) return 1'b0;
+      if (inter >= NumGroups) return 1'b0;
+      if (role[port] == RoleGlobal && far_group[port] == inter) return 1'b1;
+      if (inter == own_group) return 1'b0;
       entry = versions[version].group_entry[group_index(inter)];
-      if (entry[7] && int'(entry[5:0]) == port && role[port] != RoleUnused) return 1'b1;
-      return role[port] == RoleGlobal && far_group[port] == inter;
+      return entry[7] && int'(entry[5:0]) == port && role[port] != RoleUnused;
     endfunction
 
     function int diverted_vc(int src, int in_vc, int port);
