@@ -10,29 +10,33 @@ module elh_in_port #(
     localparam int unsigned   P       = Cfg.num_ports,
     localparam int unsigned   T       = Cfg.tiles_per_side
 ) (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  logic                                         in_valid_i,
-    output logic                                         in_ready_o,
-    input  flit_t                                        in_flit_i,
-    output elh_pkg::crd_t                                crd_o,
-    input  elh_pkg::own_cfg_t                            own_i,
-    input  elh_pkg::port_cfg_t                           port_cfg_i  [P],
-    input  elh_pkg::tbl_wr_t                             tbl_wr_i,
-    input  logic                                         tbl_swap_i,
-    input  elh_pkg::tbl_rd_req_t                         tbl_rd_req_i,
-    output elh_pkg::tbl_rd_rsp_t                         tbl_rd_rsp_o,
-    output logic                                         copy_busy_o,
-    output logic                                         sweep_busy_o,
-    input  logic                 [elh_pkg::NumBanks-1:0] bank_awake_i,
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic                                            in_valid_i,
+    output logic                                            in_ready_o,
+    input  flit_t                                           in_flit_i,
+    output elh_pkg::crd_t                                   crd_o,
+    input  elh_pkg::own_cfg_t                               own_i,
+    input  elh_pkg::port_cfg_t                              port_cfg_i   [P],
+    input  elh_pkg::tbl_wr_t                                tbl_wr_i,
+    input  logic                                            tbl_swap_i,
+    input  elh_pkg::tbl_rd_req_t                            tbl_rd_req_i,
+    output elh_pkg::tbl_rd_rsp_t                            tbl_rd_rsp_o,
+    output logic                                            copy_busy_o,
+    output logic                                            sweep_busy_o,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Read only by the adaptive stage, which minimal routing does not have.
-    input  elh_pkg::status_t                             status_i    [P],
+    // The route and adaptive stages that read these are not wired in yet.
+    input  elh_pkg::status_t                                status_i     [P],
+    input  elh_pkg::adapt_cfg_t                             adapt_cfg_i,
+    input  elh_pkg::pwr_cfg_t                               pwr_cfg_i,
+    input  logic                 [elh_pkg::GlobalSlots-1:0] class_awake_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                         row_valid_o,
-    output iflit_t                                       row_flit_o,
-    input  elh_pkg::crd_t                                row_crd_i   [T],
-    output elh_pkg::in_event_t                           event_o
+    output logic                 [   elh_pkg::NumBanks-1:0] bank_awake_o,
+    output elh_pkg::sel_t                                   sel_o,
+    output logic                                            row_valid_o,
+    output iflit_t                                          row_flit_o,
+    input  elh_pkg::crd_t                                   row_crd_i    [T],
+    output elh_pkg::in_event_t                              event_o
 );
 
   import elh_pkg::*;
@@ -336,6 +340,13 @@ module elh_in_port #(
     chosen.endpoint    = link_hdr_q.endpoint;
   end
 
+  // Output port of a routable head, for the port wake
+  always_comb begin
+    sel_o       = '0;
+    sel_o.valid = link_valid_q && link_head_q && !chosen.miss && !chosen.level_err;
+    sel_o.port  = chosen.port;
+  end
+
   // --------------------------------------------------------------------------
   // Per-entry state beside the banks
   // --------------------------------------------------------------------------
@@ -496,12 +507,15 @@ module elh_in_port #(
   logic [NumBanks-1:0] bank_write;
   logic [NumBanks-1:0] bank_read;
 
+  // Every bank stays awake until the bank power slice is in.
+  assign bank_awake_o = '1;
+
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     logic awake;
 
     assign bank_write[b]  = write_valid_q && write_ptr_q.bank == BankW'(b);
     assign bank_read[b]   = pop_read && pop_ptr.bank == BankW'(b);
-    assign bank_usable[b] = bank_awake_i[b] && awake;
+    assign bank_usable[b] = bank_awake_o[b] && awake;
 
     elh_ram_1p #(
         .Depth(BankDepth),
@@ -509,7 +523,7 @@ module elh_in_port #(
     ) u_ram (
         .clk       (clk),
         .rst_n     (rst_n),
-        .shutdown_i(!bank_awake_i[b]),
+        .shutdown_i(!bank_awake_o[b]),
         .awake_o   (awake),
         .req_i     (bank_write[b] || bank_read[b]),
         .we_i      (bank_write[b]),

@@ -32,27 +32,31 @@ module tb_in_port;
   // --------------------------------------------------------------------------
   // Clock, reset, DUT
   // --------------------------------------------------------------------------
-  logic                       clk;
-  logic                       rst_n;
+  logic                          clk;
+  logic                          rst_n;
 
-  logic                       in_valid;
-  logic                       in_ready;
-  flit_t                      in_flit;
-  crd_t                       crd;
-  own_cfg_t                   own;
-  port_cfg_t                  port_cfg   [P];
-  tbl_wr_t                    tbl_wr;
-  logic                       tbl_swap;
-  tbl_rd_req_t                tbl_rd_req;
-  tbl_rd_rsp_t                tbl_rd_rsp;
-  logic                       copy_busy;
-  logic                       sweep_busy;
-  logic        [NumBanks-1:0] bank_awake;
-  status_t                    status     [P];
-  logic                       row_valid;
-  iflit_t                     row_flit;
-  crd_t                       row_crd    [T];
-  in_event_t                  event_bits;
+  logic                          in_valid;
+  logic                          in_ready;
+  flit_t                         in_flit;
+  crd_t                          crd;
+  own_cfg_t                      own;
+  port_cfg_t                     port_cfg    [P];
+  tbl_wr_t                       tbl_wr;
+  logic                          tbl_swap;
+  tbl_rd_req_t                   tbl_rd_req;
+  tbl_rd_rsp_t                   tbl_rd_rsp;
+  logic                          copy_busy;
+  logic                          sweep_busy;
+  logic        [   NumBanks-1:0] bank_awake;
+  status_t                       status      [P];
+  adapt_cfg_t                    adapt_cfg;
+  pwr_cfg_t                      pwr_cfg;
+  logic        [GlobalSlots-1:0] class_awake;
+  sel_t                          sel;
+  logic                          row_valid;
+  iflit_t                        row_flit;
+  crd_t                          row_crd     [T];
+  in_event_t                     event_bits;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -63,26 +67,30 @@ module tb_in_port;
       .iflit_t(iflit_t),
       .Port   (Port)
   ) dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .in_valid_i  (in_valid),
-      .in_ready_o  (in_ready),
-      .in_flit_i   (in_flit),
-      .crd_o       (crd),
-      .own_i       (own),
-      .port_cfg_i  (port_cfg),
-      .tbl_wr_i    (tbl_wr),
-      .tbl_swap_i  (tbl_swap),
-      .tbl_rd_req_i(tbl_rd_req),
-      .tbl_rd_rsp_o(tbl_rd_rsp),
-      .copy_busy_o (copy_busy),
-      .sweep_busy_o(sweep_busy),
-      .bank_awake_i(bank_awake),
-      .status_i    (status),
-      .row_valid_o (row_valid),
-      .row_flit_o  (row_flit),
-      .row_crd_i   (row_crd),
-      .event_o     (event_bits)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid_i   (in_valid),
+      .in_ready_o   (in_ready),
+      .in_flit_i    (in_flit),
+      .crd_o        (crd),
+      .own_i        (own),
+      .port_cfg_i   (port_cfg),
+      .tbl_wr_i     (tbl_wr),
+      .tbl_swap_i   (tbl_swap),
+      .tbl_rd_req_i (tbl_rd_req),
+      .tbl_rd_rsp_o (tbl_rd_rsp),
+      .copy_busy_o  (copy_busy),
+      .sweep_busy_o (sweep_busy),
+      .status_i     (status),
+      .adapt_cfg_i  (adapt_cfg),
+      .pwr_cfg_i    (pwr_cfg),
+      .class_awake_i(class_awake),
+      .bank_awake_o (bank_awake),
+      .sel_o        (sel),
+      .row_valid_o  (row_valid),
+      .row_flit_o   (row_flit),
+      .row_crd_i    (row_crd),
+      .event_o      (event_bits)
   );
 
   // --------------------------------------------------------------------------
@@ -1462,9 +1470,7 @@ module tb_in_port;
     random_cap    = (BankDepth > 32) ? int'(BankDepth) - 16 : int'(BankDepth) - 2;
     row_delay_min = 1;
     row_delay_max = 3;
-    wait_cycles(300);
-    bank_awake = '1;
-    wait_cycles(40);
+    wait_cycles(340);
     random_cap = 0;
     wait_random_done();
   endtask
@@ -1721,7 +1727,9 @@ module tb_in_port;
     tbl_swap   = 1'b0;
     tbl_rd_req = '0;
     for (int c = 0; c < T; c++) row_crd[c] = '0;
-    bank_awake = (test_name == "onebank" || test_name == "bankwake") ? NumBanks'(1) : '1;
+    adapt_cfg   = AdaptCfgReset;
+    pwr_cfg     = PwrCfgReset;
+    class_awake = '1;
 
     setup_config(test_name == "errors");
     repeat (4) @(negedge clk);
