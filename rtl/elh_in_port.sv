@@ -59,15 +59,12 @@ module elh_in_port #(
     logic [AddrW-1:0] addr;
   } ptr_t;
 
-  // Route result and the header fields needed to rebuild the header
+  // Route result and the header fields needed to rebuild the header, kept in
+  // the route RAM beside each bank
   typedef struct packed {
     logic [PortWidth-1:0]     port;
     logic [VcWidth-1:0]       vc;
-    logic [ColW-1:0]          col;
-    logic                     miss;
-    logic                     level_err;
     logic                     nonmin;
-    logic [AgeWidth-1:0]      age;
     logic [GroupWidth-1:0]    inter_group;
     logic                     ordered;
     logic [GroupWidth-1:0]    group;
@@ -75,7 +72,7 @@ module elh_in_port #(
     logic [EndpointWidth-1:0] endpoint;
   } route_t;
 
-  // Queue head as the scheduler sees it
+  // Queue head as the scheduler sees it, also kept in flops for every entry
   typedef struct packed {
     logic                first;
     logic                last;
@@ -328,11 +325,7 @@ module elh_in_port #(
     chosen             = '0;
     chosen.port        = route_port;
     chosen.vc          = route_vc;
-    chosen.col         = route_port[ColW-1:0];
-    chosen.miss        = route_miss;
-    chosen.level_err   = route_level_err;
     chosen.nonmin      = route_nonmin;
-    chosen.age         = link_age_q;
     chosen.inter_group = link_hdr_q.inter_group;
     chosen.ordered     = link_hdr_q.ordered;
     chosen.group       = link_hdr_q.group;
@@ -340,37 +333,42 @@ module elh_in_port #(
     chosen.endpoint    = link_hdr_q.endpoint;
   end
 
+  front_t link_front;
+
+  always_comb begin
+    link_front.first = link_head_q;
+    link_front.last  = link_tail_q;
+    link_front.miss  = route_miss;
+    link_front.bad   = route_miss || route_level_err;
+    link_front.col   = route_port[ColW-1:0];
+    link_front.age   = link_age_q;
+  end
+
   // Output port of a routable head, for the port wake
   always_comb begin
     sel_o       = '0;
-    sel_o.valid = link_valid_q && link_head_q && !chosen.miss && !chosen.level_err;
+    sel_o.valid = link_valid_q && link_head_q && !link_front.bad;
     sel_o.port  = chosen.port;
   end
 
   // --------------------------------------------------------------------------
   // Per-entry state beside the banks
   // --------------------------------------------------------------------------
-  ptr_t                next_mem     [NumBanks] [BankDepth];
-  logic                head_mark_mem[NumBanks] [BankDepth];
-  logic                tail_mark_mem[NumBanks] [BankDepth];
-  route_t              route_mem    [NumBanks] [BankDepth];
+  // The scheduler needs the next entry's front in the cycle of the pop, so
+  // only that part is in flops. The rest of the route sits in the route RAMs.
+  ptr_t                next_mem [NumBanks] [BankDepth];
+  front_t              front_mem[NumBanks] [BankDepth];
 
-  // front_q holds what the scheduler needs of each queue head, so the wide
-  // per-entry arrays are read once per pop rather than once per VC.
-  ptr_t                head_q       [  NumVcs];
-  ptr_t                tail_q       [  NumVcs];
-  logic   [CountW-1:0] count_q      [  NumVcs];
-  front_t              front_q      [  NumVcs];
+  ptr_t                head_q   [  NumVcs];
+  ptr_t                tail_q   [  NumVcs];
+  logic   [CountW-1:0] count_q  [  NumVcs];
+  front_t              front_q  [  NumVcs];
 
   always_ff @(posedge clk) begin
     if (link_valid_q) begin
-      head_mark_mem[link_ptr_q.bank][link_ptr_q.addr] <= link_head_q;
-      tail_mark_mem[link_ptr_q.bank][link_ptr_q.addr] <= link_tail_q;
+      front_mem[link_ptr_q.bank][link_ptr_q.addr] <= link_front;
       if (count_q[link_vc_q] != '0) begin
         next_mem[tail_q[link_vc_q].bank][tail_q[link_vc_q].addr] <= link_ptr_q;
-      end
-      if (link_head_q) begin
-        route_mem[link_ptr_q.bank][link_ptr_q.addr] <= chosen;
       end
     end
   end
@@ -380,32 +378,9 @@ module elh_in_port #(
   // --------------------------------------------------------------------------
   ptr_t   pop_next;
   front_t next_front;
-  front_t link_front;
 
-  assign pop_next = next_mem[pop_ptr.bank][pop_ptr.addr];
-
-  always_comb begin
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the fields of the scheduler are taken from the entry.
-    route_t next_route;
-    /* verilator lint_on UNUSEDSIGNAL */
-    next_route       = route_mem[pop_next.bank][pop_next.addr];
-    next_front.first = head_mark_mem[pop_next.bank][pop_next.addr];
-    next_front.last  = tail_mark_mem[pop_next.bank][pop_next.addr];
-    next_front.miss  = next_route.miss;
-    next_front.bad   = next_route.miss || next_route.level_err;
-    next_front.col   = next_route.col;
-    next_front.age   = next_route.age;
-  end
-
-  always_comb begin
-    link_front.first = link_head_q;
-    link_front.last  = link_tail_q;
-    link_front.miss  = chosen.miss;
-    link_front.bad   = chosen.miss || chosen.level_err;
-    link_front.col   = chosen.col;
-    link_front.age   = link_age_q;
-  end
+  assign pop_next   = next_mem[pop_ptr.bank][pop_ptr.addr];
+  assign next_front = front_mem[pop_next.bank][pop_next.addr];
 
   for (genvar v = 0; v < NumVcs; v++) begin : g_queue
     logic append;
@@ -449,20 +424,25 @@ module elh_in_port #(
   logic [AgeWidth-1:0] want_age    [NumVcs];
   logic [  NumVcs-1:0] want;
   logic [  NumVcs-1:0] grant;
+  logic                route_write;
+
+  assign route_write = link_valid_q && link_head_q;
 
   for (genvar v = 0; v < NumVcs; v++) begin : g_head
     logic occupied;
     logic clash;
 
-    assign occupied    = count_q[v] != '0;
-    assign discard[v]  = front_q[v].first ? front_q[v].bad : drop_q[v];
+    assign occupied = count_q[v] != '0;
+    assign discard[v] = front_q[v].first ? front_q[v].bad : drop_q[v];
     assign want_col[v] = front_q[v].first ? front_q[v].col : follow_col_q[v];
     assign want_age[v] = front_q[v].first ? front_q[v].age : follow_age_q[v];
 
     // The bank written in this cycle was fixed a cycle ago, so the read goes
-    // elsewhere and never collides with the write.
-    assign clash       = write_valid_q && write_ptr_q.bank == head_q[v].bank;
-    assign want[v]     = occupied && (discard[v] || (!clash && row_ok[want_col[v]][v]));
+    // elsewhere and never collides with the write. A header read also stays
+    // away from the route RAM that the link stage writes.
+    assign clash = (write_valid_q && write_ptr_q.bank == head_q[v].bank) ||
+        (front_q[v].first && route_write && link_ptr_q.bank == head_q[v].bank);
+    assign want[v] = occupied && (discard[v] || (!clash && row_ok[want_col[v]][v]));
   end
 
   elh_arb_age #(
@@ -503,19 +483,25 @@ module elh_in_port #(
   // --------------------------------------------------------------------------
   // Banks
   // --------------------------------------------------------------------------
-  logic [WordW-1:0] bank_rdata[NumBanks];
-  logic [NumBanks-1:0] bank_write;
-  logic [NumBanks-1:0] bank_read;
+  logic   [   WordW-1:0] bank_rdata       [NumBanks];
+  logic   [NumBanks-1:0] bank_write;
+  logic   [NumBanks-1:0] bank_read;
+  route_t                route_rdata      [NumBanks];
+  logic   [NumBanks-1:0] route_bank_write;
+  logic   [NumBanks-1:0] route_bank_read;
 
   // Every bank stays awake until the bank power slice is in.
   assign bank_awake_o = '1;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     logic awake;
+    logic route_awake;
 
-    assign bank_write[b]  = write_valid_q && write_ptr_q.bank == BankW'(b);
-    assign bank_read[b]   = pop_read && pop_ptr.bank == BankW'(b);
-    assign bank_usable[b] = bank_awake_o[b] && awake;
+    assign bank_write[b]       = write_valid_q && write_ptr_q.bank == BankW'(b);
+    assign bank_read[b]        = pop_read && pop_ptr.bank == BankW'(b);
+    assign route_bank_write[b] = route_write && link_ptr_q.bank == BankW'(b);
+    assign route_bank_read[b]  = bank_read[b] && pop_first;
+    assign bank_usable[b]      = bank_awake_o[b] && awake && route_awake;
 
     elh_ram_1p #(
         .Depth(BankDepth),
@@ -531,18 +517,35 @@ module elh_in_port #(
         .wdata_i   (write_word_q),
         .rdata_o   (bank_rdata[b])
     );
+
+    elh_ram_1p #(
+        .Depth(BankDepth),
+        .Width($bits(route_t))
+    ) u_route_ram (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .shutdown_i(!bank_awake_o[b]),
+        .awake_o   (route_awake),
+        .req_i     (route_bank_write[b] || route_bank_read[b]),
+        .we_i      (route_bank_write[b]),
+        .addr_i    (route_bank_write[b] ? link_ptr_q.addr : pop_ptr.addr),
+        .wdata_i   (chosen),
+        .rdata_o   (route_rdata[b])
+    );
   end
 
   // --------------------------------------------------------------------------
   // SECDED check and header rewrite stage
   // --------------------------------------------------------------------------
-  logic                 check_valid_q;
-  ptr_t                 check_ptr_q;
-  logic   [VcWidth-1:0] check_vc_q;
-  logic                 check_first_q;
-  logic                 check_last_q;
-  route_t               current_q     [NumVcs];
-  route_t               check_route;
+  logic                  check_valid_q;
+  ptr_t                  check_ptr_q;
+  logic   [ VcWidth-1:0] check_vc_q;
+  logic                  check_first_q;
+  logic                  check_last_q;
+  logic   [    ColW-1:0] check_col_q;
+  logic   [AgeWidth-1:0] check_age_q;
+  route_t                current_q     [NumVcs];
+  route_t                check_route;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -558,6 +561,8 @@ module elh_in_port #(
       check_vc_q    <= pop_vc;
       check_first_q <= pop_first;
       check_last_q  <= pop_last;
+      check_col_q   <= pop_col;
+      check_age_q   <= want_age[pop_vc];
     end
   end
 
@@ -595,7 +600,7 @@ module elh_in_port #(
 
   always_comb begin
     row_flit             = '0;
-    row_flit.age         = check_route.age;
+    row_flit.age         = check_age_q;
     row_flit.out_port    = check_route.port;
     row_flit.in_vc       = check_vc_q;
     row_flit.flit.vc     = check_route.vc;
@@ -650,10 +655,7 @@ module elh_in_port #(
     end
   end
 
-  // The header entry is read here, a cycle after its pop. It cannot be
-  // reused before then, because a freed entry is written three cycles later.
-  assign check_route = check_first_q ? route_mem[check_ptr_q.bank][check_ptr_q.addr] :
-                                       current_q[check_vc_q];
+  assign check_route = check_first_q ? route_rdata[check_ptr_q.bank] : current_q[check_vc_q];
 
   always_ff @(posedge clk) begin
     if (check_valid_q && check_first_q) begin
@@ -673,7 +675,7 @@ module elh_in_port #(
       .take_col_i   (pop_col),
       .take_vc_i    (pop_vc),
       .restore_i    (squash),
-      .restore_col_i(check_route.col),
+      .restore_col_i(check_col_q),
       .restore_vc_i (check_vc_q),
       .row_crd_i    (row_crd_i),
       .ok_o         (row_ok)
@@ -747,6 +749,8 @@ module elh_in_port #(
   assert property (@(posedge clk) disable iff (!rst_n) in_ready_o |-> !sweep_busy_o);
   a_bank_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) (bank_write & bank_read) == '0);
+  a_route_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) (route_bank_write & route_bank_read) == '0);
   a_arrival_placed :
   assert property (@(posedge clk) disable iff (!rst_n)
       ingress_valid_q && link_ok[ingress_vc] && (store || drop_no_credit) |-> place_ok);
@@ -775,11 +779,10 @@ module elh_in_port #(
       pop && pop_first |-> pop_discard == pop_front.bad);
   a_front_marks :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pop |-> pop_first == head_mark_mem[pop_ptr.bank][pop_ptr.addr] &&
-              pop_last == tail_mark_mem[pop_ptr.bank][pop_ptr.addr]);
-  a_check_routed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      check_valid_q |-> !check_route.miss && !check_route.level_err);
+      pop |-> pop_first == front_mem[pop_ptr.bank][pop_ptr.addr].first &&
+              pop_last == front_mem[pop_ptr.bank][pop_ptr.addr].last);
+  a_read_routed :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_read && pop_first |-> !pop_front.bad);
   a_row_port :
   assert property (@(posedge clk) disable iff (!rst_n)
       row_valid_o |-> 32'(row_flit_o.out_port) < P);
