@@ -6,45 +6,53 @@ module elh_in_free #(
     parameter  int unsigned BankDepth = 96,
     localparam int unsigned NumBanks  = elh_pkg::NumBanks,
     localparam int unsigned BankW     = $clog2(NumBanks),
-    localparam int unsigned AddrW     = BankDepth > 1 ? $clog2(BankDepth) : 1
+    localparam int unsigned AddrW     = BankDepth > 1 ? $clog2(BankDepth) : 1,
+    localparam int unsigned CountW    = $clog2(BankDepth + 1)
 ) (
     input  logic                clk,
     input  logic                rst_n,
     input  logic [NumBanks-1:0] usable_i,
+    input  logic [NumBanks-1:0] avoid_i,
     input  logic                alloc_i,
     output logic                place_ok_o,
     output logic [   BankW-1:0] alloc_bank_o,
     output logic [   AddrW-1:0] alloc_addr_o,
     input  logic                free_i,
     input  logic [   BankW-1:0] free_bank_i,
-    input  logic [   AddrW-1:0] free_addr_i
+    input  logic [   AddrW-1:0] free_addr_i,
+    output logic [  CountW-1:0] free_count_o[NumBanks]
 );
-
-  localparam int unsigned CountW = $clog2(BankDepth + 1);
 
   // --------------------------------------------------------------------------
   // Bank choice
   // --------------------------------------------------------------------------
-  logic [  CountW-1:0] count_q  [NumBanks];
+  logic [CountW-1:0] count_q[NumBanks];
   logic [NumBanks-1:0] eligible;
+  logic [NumBanks-1:0] preferred;
+  logic [NumBanks-1:0] request;
   logic [NumBanks-1:0] grant;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_eligible
     assign eligible[b] = usable_i[b] && count_q[b] != '0;
   end
 
+  // Steer away from the banks to avoid when another bank has room
+  assign preferred = eligible & ~avoid_i;
+  assign request   = preferred != '0 ? preferred : eligible;
+
   elh_arb_rr #(
       .N(NumBanks)
   ) u_bank_arb (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req_i    (eligible),
+      .req_i    (request),
       .advance_i(alloc_i),
       .gnt_o    (grant),
       .gnt_idx_o(alloc_bank_o)
   );
 
-  assign place_ok_o = |eligible;
+  assign place_ok_o   = |eligible;
+  assign free_count_o = count_q;
 
   // --------------------------------------------------------------------------
   // Free address rings
@@ -100,6 +108,9 @@ module elh_in_free #(
   /* verilator lint_off SYNCASYNCNET */
   a_alloc_place :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_i |-> place_ok_o);
+  a_alloc_steered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_i && preferred != '0 |-> (grant & avoid_i) == '0);
   a_free_addr :
   assert property (@(posedge clk) disable iff (!rst_n)
       free_i |-> 32'(free_addr_i) < BankDepth && 32'(free_bank_i) < NumBanks);

@@ -25,7 +25,8 @@ module elh_in_port #(
     output logic                                            copy_busy_o,
     output logic                                            sweep_busy_o,
     /* verilator lint_off UNUSEDSIGNAL */
-    // The route and adaptive stages that read these are not wired in yet.
+    // The route and adaptive stages that read these are not wired in yet,
+    // and of the power settings only the bank margin is used here.
     input  elh_pkg::status_t                                status_i     [P],
     input  elh_pkg::adapt_cfg_t                             adapt_cfg_i,
     input  elh_pkg::pwr_cfg_t                               pwr_cfg_i,
@@ -53,6 +54,8 @@ module elh_in_port #(
   localparam int unsigned ColW = T > 1 ? $clog2(T) : 1;
   localparam int unsigned CountW = $clog2(BufDepth + 1);
   localparam int unsigned EccAddrW = $bits(event_o.ecc_addr);
+  localparam int unsigned FreeW = $clog2(BankDepth + 1);
+  localparam int unsigned BankWakeCycles = 16;
 
   typedef struct packed {
     logic [BankW-1:0] bank;
@@ -131,6 +134,11 @@ module elh_in_port #(
   logic [   AddrW-1:0] alloc_addr;
   logic [   WordW-1:0] store_word;
   logic [NumBanks-1:0] bank_usable;
+  logic [NumBanks-1:0] bank_avoid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read only by the bank power slice, which a build without sleep leaves out.
+  logic [   FreeW-1:0] bank_free      [NumBanks];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign ingress_hdr = hdr_t'(ingress_flit_q.data[HdrWidth-1:0]);
   assign ingress_vc  = ingress_flit_q.vc;
@@ -178,13 +186,15 @@ module elh_in_port #(
       .clk         (clk),
       .rst_n       (rst_n),
       .usable_i    (bank_usable),
+      .avoid_i     (bank_avoid),
       .alloc_i     (store),
       .place_ok_o  (place_ok),
       .alloc_bank_o(alloc_bank),
       .alloc_addr_o(alloc_addr),
       .free_i      (pop),
       .free_bank_i (pop_ptr.bank),
-      .free_addr_i (pop_ptr.addr)
+      .free_addr_i (pop_ptr.addr),
+      .free_count_o(bank_free)
   );
 
   // Link credit mirror: stored flits until their entry is freed
@@ -423,6 +433,10 @@ module elh_in_port #(
   logic [    ColW-1:0] want_col    [NumVcs];
   logic [AgeWidth-1:0] want_age    [NumVcs];
   logic [  NumVcs-1:0] want;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read only by the bank power slice, which a build without sleep leaves out.
+  logic [  NumVcs-1:0] blocked;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [  NumVcs-1:0] grant;
   logic                route_write;
 
@@ -443,6 +457,7 @@ module elh_in_port #(
     assign clash = (write_valid_q && write_ptr_q.bank == head_q[v].bank) ||
         (front_q[v].first && route_write && link_ptr_q.bank == head_q[v].bank);
     assign want[v] = occupied && (discard[v] || (!clash && row_ok[want_col[v]][v]));
+    assign blocked[v] = occupied && !discard[v] && clash && row_ok[want_col[v]][v];
   end
 
   elh_arb_age #(
@@ -490,22 +505,28 @@ module elh_in_port #(
   logic   [NumBanks-1:0] route_bank_write;
   logic   [NumBanks-1:0] route_bank_read;
 
-  // Every bank stays awake until the bank power slice is in.
-  assign bank_awake_o = '1;
+  logic   [NumBanks-1:0] bank_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read only by the bank power slice, which a build without sleep leaves out.
+  logic   [NumBanks-1:0] bank_access;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     logic awake;
     logic route_awake;
 
-    assign bank_write[b]       = write_valid_q && write_ptr_q.bank == BankW'(b);
-    assign bank_read[b]        = pop_read && pop_ptr.bank == BankW'(b);
+    assign bank_write[b] = write_valid_q && write_ptr_q.bank == BankW'(b);
+    assign bank_read[b] = pop_read && pop_ptr.bank == BankW'(b);
     assign route_bank_write[b] = route_write && link_ptr_q.bank == BankW'(b);
-    assign route_bank_read[b]  = bank_read[b] && pop_first;
-    assign bank_usable[b]      = bank_awake_o[b] && awake && route_awake;
+    assign route_bank_read[b] = bank_read[b] && pop_first;
+    assign bank_ready[b] = awake && route_awake;
+    assign bank_usable[b] = bank_awake_o[b] && bank_ready[b];
+    assign bank_access[b] = bank_write[b] || bank_read[b] || (store && alloc_bank == BankW'(b));
 
     elh_ram_1p #(
-        .Depth(BankDepth),
-        .Width(WordW)
+        .Depth     (BankDepth),
+        .Width     (WordW),
+        .WakeCycles(BankWakeCycles)
     ) u_ram (
         .clk       (clk),
         .rst_n     (rst_n),
@@ -519,8 +540,9 @@ module elh_in_port #(
     );
 
     elh_ram_1p #(
-        .Depth(BankDepth),
-        .Width($bits(route_t))
+        .Depth     (BankDepth),
+        .Width     ($bits(route_t)),
+        .WakeCycles(BankWakeCycles)
     ) u_route_ram (
         .clk       (clk),
         .rst_n     (rst_n),
@@ -532,6 +554,32 @@ module elh_in_port #(
         .wdata_i   (chosen),
         .rdata_o   (route_rdata[b])
     );
+  end
+
+  // --------------------------------------------------------------------------
+  // Bank power
+  // --------------------------------------------------------------------------
+  if (Cfg.en_sleep) begin : g_bank_power
+    logic read_blocked;
+
+    assign read_blocked = (|blocked) && !pop;
+
+    elh_pwr_bank #(
+        .BankDepth (BankDepth),
+        .WakeCycles(BankWakeCycles)
+    ) u_pwr_bank (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .margin_i      (pwr_cfg_i.bank_margin),
+        .free_i        (bank_free),
+        .ready_i       (bank_ready),
+        .access_i      (bank_access),
+        .read_blocked_i(read_blocked),
+        .queued_i      (link_total),
+        .awake_o       (bank_awake_o)
+    );
+  end else begin : g_bank_always
+    assign bank_awake_o = '1;
   end
 
   // --------------------------------------------------------------------------
@@ -563,6 +611,25 @@ module elh_in_port #(
       check_last_q  <= pop_last;
       check_col_q   <= pop_col;
       check_age_q   <= want_age[pop_vc];
+    end
+  end
+
+  // Bank steering. The write fixed now lands in the next cycle, when the
+  // queue read in the last cycle reads the entry behind its present head and
+  // a flit in the link stage can be read at zero load. Both banks are avoided.
+  ptr_t stream_head;
+  logic stream_follows;
+
+  assign stream_head    = head_q[check_vc_q];
+  assign stream_follows = check_valid_q && count_q[check_vc_q] > CountW'(1);
+
+  always_comb begin
+    bank_avoid = '0;
+    if (link_valid_q) begin
+      bank_avoid[link_ptr_q.bank] = 1'b1;
+    end
+    if (stream_follows) begin
+      bank_avoid[next_mem[stream_head.bank][stream_head.addr].bank] = 1'b1;
     end
   end
 
