@@ -19,6 +19,11 @@ module tb_in_port;
   localparam longint ReadLimit = 20000;
   localparam longint DrainLimit = 40000;
   localparam int unsigned TableSize = 1 << TableIdxWidth;
+
+  // Line rate is ten flits in seventeen cycles
+  localparam int LineNum = 10;
+  localparam int LineDen = 17;
+  localparam real ShutdownTarget = 0.60;
   localparam int GroupEntries = int'(G) - 1;
 
   // Fixed group-table entries, one route per tile column, then an invalid
@@ -242,60 +247,71 @@ module tb_in_port;
     OpSwapping
   } op_state_e;
 
-  longint                   cycle;
-  int                       link_occ           [ NumVcs];
-  int                       row_occ            [      T] [NumVcs];
-  bit                       row_hold           [      T];
-  int                       row_delay_min;
-  int                       row_delay_max;
-  row_return_t              row_pending        [      T] [     $];
-  int                       column_flits       [      T];
+  longint                     cycle;
+  int                         link_occ           [  NumVcs];
+  int                         row_occ            [       T] [NumVcs];
+  bit                         row_hold           [       T];
+  int                         row_delay_min;
+  int                         row_delay_max;
+  row_return_t                row_pending        [       T] [     $];
+  int                         column_flits       [       T];
 
-  item_t                    script_q           [      $];
-  bit                       present_ok;
+  item_t                      script_q           [       $];
+  bit                         present_ok;
 
-  bit                       random_on;
-  int                       random_rate;
-  int                       random_packets;
-  int                       random_len_min;
-  int                       random_len_max;
-  int                       random_cap;
-  bit                       random_both;
-  logic        [NumVcs-1:0] random_vc_mask;
-  logic        [     T-1:0] random_column_mask;
-  flit_t                    random_pending     [ NumVcs] [     $];
+  bit                         random_on;
+  int                         random_rate;
+  int                         random_packets;
+  int                         random_len_min;
+  int                         random_len_max;
+  int                         random_cap;
+  bit                         random_paced;
+  int                         random_start_pm;
+  int                         paced_vc;
+  int                         pace;
+  bit                         random_both;
+  logic        [  NumVcs-1:0] random_vc_mask;
+  logic        [       T-1:0] random_column_mask;
+  flit_t                      random_pending     [  NumVcs] [     $];
 
-  op_t                      op_q               [      $];
-  op_state_e                op_state;
-  longint                   op_start;
-  entry_t                   read_expect;
-  bit                       read_port_known;
-  bit                       copy_seen;
+  op_t                        op_q               [       $];
+  op_state_e                  op_state;
+  longint                     op_start;
+  entry_t                     read_expect;
+  bit                         read_port_known;
+  bit                         copy_seen;
 
-  bit                       in_reset;
-  bit                       ready_seen;
-  bit                       sweep_seen;
-  longint                   release_cycle;
-  int                       sweep_cycles;
+  bit                         in_reset;
+  bit                         ready_seen;
+  bit                         sweep_seen;
+  longint                     release_cycle;
+  int                         sweep_cycles;
 
   // --------------------------------------------------------------------------
   // Expectation state
   // --------------------------------------------------------------------------
-  vc_state_t                vc_state           [ NumVcs];
-  expect_t                  expect_q           [ NumVcs] [     $];
-  int                       next_packet;
-  int                       serial;
-  int                       events_expected    [EvCount];
-  int                       events_seen        [EvCount];
-  int                       ecc_bank_q         [      $];
-  int                       ecc_addr_q         [      $];
-  bit                       age_known;
-  int                       age_offset;
-  int                       packet_choice      [int];
-  int                       last_latency;
-  int                       port_flits         [      P];
-  int                       flits_in;
-  int                       flits_out;
+  vc_state_t                  vc_state           [  NumVcs];
+  expect_t                    expect_q           [  NumVcs] [     $];
+  int                         next_packet;
+  int                         serial;
+  int                         events_expected    [ EvCount];
+  int                         events_seen        [ EvCount];
+  int                         ecc_bank_q         [       $];
+  int                         ecc_addr_q         [       $];
+  bit                         age_known;
+  int                         age_offset;
+  int                         packet_choice      [int];
+  int                         last_latency;
+  int                         worst_latency;
+  int                         max_queue;
+  longint                     shut_bank_cycles;
+  longint                     shut_window_cycles;
+  bit                         shut_counting;
+  logic        [NumBanks-1:0] awake_prev;
+  int                         free_prev          [NumBanks];
+  int                         port_flits         [       P];
+  int                         flits_in;
+  int                         flits_out;
 
   // --------------------------------------------------------------------------
   // Data and packet construction
@@ -619,7 +635,10 @@ module tb_in_port;
            ));
     end
 
-    if (item.head) last_latency = int'(cycle - item.taken);
+    if (item.head) begin
+      last_latency = int'(cycle - item.taken);
+      if (last_latency > worst_latency) worst_latency = last_latency;
+    end
     port_flits[port]++;
     flits_out++;
   endfunction
@@ -722,6 +741,9 @@ module tb_in_port;
     ecc_addr_q.delete();
     packet_choice.delete();
     random_on  = 1'b0;
+    paced_vc   = -1;
+    awake_prev = bank_awake;
+    for (int b = 0; b < NumBanks; b++) free_prev[b] = int'(BankDepth);
     op_state   = OpIdle;
     age_known  = 1'b0;
     present_ok = 1'b1;
@@ -824,7 +846,12 @@ module tb_in_port;
       end
       return;
     end
-    if (!random_on || !chance(random_rate)) return;
+    if (!random_on) return;
+    if (random_paced) begin
+      drive_paced();
+      return;
+    end
+    if (!chance(random_rate)) return;
     if (random_cap > 0 && link_total() >= random_cap) return;
     for (int v = 0; v < NumVcs; v++) begin
       if (random_vc_mask[v] && (random_pending[v].size() > 0 || random_packets > 0) && credit_ok(
@@ -840,6 +867,67 @@ module tb_in_port;
       random_packets--;
     end
     present(random_pending[vc].pop_front(), 1'b1);
+  endfunction
+
+  // Packets one at a time, each at line rate, started at random
+  function automatic void drive_paced();
+    int candidates[$];
+    if (paced_vc < 0) begin
+      if (random_packets <= 0 || rand_below(1000) >= random_start_pm) return;
+      for (int v = 0; v < NumVcs; v++) begin
+        if (random_vc_mask[v] && credit_ok(link_occ, int'(InDepth), v)) candidates.push_back(v);
+      end
+      if (candidates.size() == 0) return;
+      paced_vc = candidates[rand_below(candidates.size())];
+      if (random_pending[paced_vc].size() == 0) begin
+        generate_packet(paced_vc);
+        random_packets--;
+      end
+      pace = LineDen - LineNum;
+    end
+    if (pace < LineDen) pace += LineNum;
+    if (pace < LineDen || !credit_ok(link_occ, int'(InDepth), paced_vc)) return;
+    pace -= LineDen;
+    present(random_pending[paced_vc].pop_front(), 1'b1);
+    if (random_pending[paced_vc].size() == 0) paced_vc = -1;
+  endfunction
+
+  // Bank power: a bank is shut down only when it is empty and the awake
+  // banks left behind keep more than the margin plus one packet
+  function automatic void watch_banks();
+    int remaining;
+    for (int b = 0; b < NumBanks; b++) begin
+      if (bank_awake[b] === 1'bx) fail("bank_awake_o unknown");
+    end
+    if (bank_awake == '0) fail($sformatf("cycle %0d: every bank shut down", cycle));
+    for (int b = 0; b < NumBanks; b++) begin
+      if (awake_prev[b] && !bank_awake[b]) begin
+        remaining = 0;
+        for (int o = 0; o < NumBanks; o++) if (o != b && awake_prev[o]) remaining += free_prev[o];
+        if (free_prev[b] != int'(BankDepth))
+          fail($sformatf(
+               "cycle %0d: bank %0d shut down holding %0d flits",
+               cycle,
+               b,
+               int'(BankDepth) - free_prev[b]
+               ));
+        if (remaining <= int'(pwr_cfg.bank_margin) + int'(MaxPacketFlits))
+          fail($sformatf(
+               "cycle %0d: bank %0d shut down with %0d free in the others, margin %0d",
+               cycle,
+               b,
+               remaining,
+               pwr_cfg.bank_margin
+               ));
+      end
+    end
+    awake_prev = bank_awake;
+    for (int b = 0; b < NumBanks; b++) free_prev[b] = int'(dut.bank_free[b]);
+    if (shut_counting) begin
+      shut_window_cycles++;
+      for (int b = 0; b < NumBanks; b++) if (!bank_awake[b]) shut_bank_cycles++;
+    end
+    if (link_total() > max_queue) max_queue = link_total();
   endfunction
 
   always @(posedge clk) begin
@@ -931,6 +1019,7 @@ module tb_in_port;
         op_state = OpIdle;
       end
 
+      watch_banks();
       drive_row_credits();
       drive_table_ops();
       drive_ingress();
@@ -1078,6 +1167,8 @@ module tb_in_port;
     random_both        = 1'b0;
     random_vc_mask     = '1;
     random_column_mask = '1;
+    random_paced       = 1'b0;
+    paced_vc           = -1;
     random_on          = 1'b1;
   endtask
 
@@ -1463,8 +1554,8 @@ module tb_in_port;
     wait_random_done();
   endtask
 
-  // One bank awake, then the other three woken under traffic. The cap keeps
-  // room in the first bank until the others have finished waking.
+  // One bank awake after reset, the others woken by the power slice under
+  // traffic, then the cap lifted
   task automatic test_bankwake();
     start_random(800, 100, 2, 9);
     random_cap    = (BankDepth > 32) ? int'(BankDepth) - 16 : int'(BankDepth) - 2;
@@ -1473,6 +1564,191 @@ module tb_in_port;
     wait_cycles(340);
     random_cap = 0;
     wait_random_done();
+  endtask
+
+  task automatic wait_one_bank(int limit);
+    longint start;
+    start = cycle;
+    while ($countones(
+        bank_awake
+    ) != 1) begin
+      @(posedge clk);
+      if (cycle - start > longint'(limit))
+        fail($sformatf("banks %b still awake %0d cycles after traffic stopped", bank_awake, limit));
+    end
+  endtask
+
+  // Review case R1: one bank backed up, a second woken, a pause, then a burst
+  task automatic test_bank_margin();
+    longint start;
+    int     first;
+    int     second;
+    if (!Cfg.en_sleep) fail("bank power is not built");
+    wait_one_bank(200);
+    first = 0;
+    for (int b = 0; b < NumBanks; b++) if (bank_awake[b]) first = b;
+    for (int c = 0; c < T; c++) row_hold[c] = 1'b1;
+
+    // One VC toward one held column. Its row credits are used up at a slow
+    // rate first, so that no read is left waiting and only the free space in
+    // the first bank can wake the second.
+    start_random(1000, 20, MaxPacketFlits, MaxPacketFlits);
+    random_vc_mask     = NumVcs'(1);
+    random_column_mask = T'(1);
+    start              = cycle;
+    while (credit_ok(
+        row_occ[0], int'(RowDepth), 0
+    )) begin
+      @(posedge clk);
+      if (cycle - start > 2000) fail("row credits of the held column never used up");
+    end
+    random_paced    = 1'b1;
+    random_start_pm = 1000;
+    start           = cycle;
+    while ($countones(
+        bank_awake
+    ) == 1) begin
+      @(posedge clk);
+      if (cycle - start > 2000) fail("second bank never woken with the first backed up");
+    end
+    random_on = 1'b0;
+    second    = 0;
+    for (int b = 0; b < NumBanks; b++) if (bank_awake[b] && b != first) second = b;
+    wait_cycles(4);
+    $display("cycle %0d: bank %0d woken with %0d flits stored, %0d free in bank %0d", cycle,
+             second, link_total(), dut.bank_free[first], first);
+    if (int'(dut.bank_free[second]) != int'(BankDepth))
+      fail("second bank written before the pause");
+    if (int'(dut.bank_free[first]) >= int'(pwr_cfg.bank_margin))
+      fail("second bank woken before the first bank fell below the margin");
+
+    // The empty second bank must stay awake through the pause
+    start = cycle;
+    while (cycle - start < 400) begin
+      @(posedge clk);
+      if (!bank_awake[second])
+        fail($sformatf("cycle %0d: empty bank shut down during the pause", cycle));
+    end
+
+    // Burst at line rate on every VC against every credit, rows released later
+    random_vc_mask     = '1;
+    random_column_mask = '1;
+    random_on          = 1'b1;
+    wait_cycles(300);
+    $display("cycle %0d: %0d flits stored, banks %b", cycle, link_total(), bank_awake);
+    for (int c = 0; c < T; c++) row_hold[c] = 1'b0;
+    random_packets = 40;
+    wait_random_done();
+    drain();
+    if (events_seen[EvNoCredit] != 0) fail("credited flit dropped");
+  endtask
+
+  // Review case R5: line rate after a quiet period with one bank awake. The
+  // zero-load figure is that of one packet sent at line rate to the idle port.
+  task automatic test_bank_return();
+    int zero_load;
+    if (!Cfg.en_sleep) fail("bank power is not built");
+    row_delay_min = 1;
+    row_delay_max = 2;
+    wait_one_bank(200);
+    start_random(1, 100, MaxPacketFlits, MaxPacketFlits);
+    random_paced    = 1'b1;
+    random_start_pm = 1000;
+    wait_random_done();
+    drain();
+    zero_load = last_latency;
+    wait_one_bank(200);
+    wait_cycles(200);
+    if ($countones(bank_awake) != 1) fail("more than one bank awake after the quiet period");
+    worst_latency = 0;
+    max_queue     = 0;
+    start_random(80, 100, MaxPacketFlits, MaxPacketFlits);
+    random_paced    = 1'b1;
+    random_start_pm = 1000;
+    wait_random_done();
+    drain();
+    $display("MEASURE bank_return: queue at most %0d flits, header latency at most %0d cycles, %s",
+             max_queue, worst_latency, $sformatf("zero-load figure %0d", zero_load));
+    if (max_queue >= int'(MaxPacketFlits))
+      fail($sformatf("queue reached %0d flits, one packet is %0d", max_queue, MaxPacketFlits));
+    if (worst_latency > zero_load)
+      fail($sformatf("header latency %0d cycles, zero-load figure %0d", worst_latency, zero_load));
+  endtask
+
+  // Bank-cycles in shutdown at 10 % of line rate, packets sent at line rate
+  task automatic test_bank_power();
+    int  offered;
+    real load;
+    real shut;
+    if (!Cfg.en_sleep) fail("bank power is not built");
+    row_delay_min = 1;
+    row_delay_max = 4;
+    // A packet of five flits on average lasts 8.5 cycles at line rate, so a
+    // start chance of 13 per mille gives about a tenth of line rate.
+    start_random(100000, 100, 1, MaxPacketFlits);
+    random_paced    = 1'b1;
+    random_start_pm = 13;
+    wait_cycles(3000);
+    offered            = flits_in;
+    shut_bank_cycles   = 0;
+    shut_window_cycles = 0;
+    shut_counting      = 1'b1;
+    wait_cycles(40000);
+    shut_counting  = 1'b0;
+    offered        = flits_in - offered;
+    random_packets = 0;
+    drain();
+    load = real'(offered) * real'(LineDen) / (real'(LineNum) * real'(shut_window_cycles));
+    shut = real'(shut_bank_cycles) / (real'(NumBanks) * real'(shut_window_cycles));
+    $display("MEASURE bank_power: load %.3f of line rate, %.1f%% of bank-cycles in shutdown", load,
+             100.0 * shut);
+    if (load < 0.09 || load > 0.11)
+      fail($sformatf("offered load %.3f, not 10%% of line rate", load));
+    if (shut < ShutdownTarget)
+      fail($sformatf(
+           "%.1f%% of bank-cycles in shutdown, target %.0f%%", 100.0 * shut, 100.0 * ShutdownTarget
+           ));
+  endtask
+
+  // Read rate of a backed-up port while writes go on at line rate
+  task automatic read_rate_case(string name, logic [NumVcs-1:0] vcs, int delay, real target);
+    longint start;
+    int     out_start;
+    int     left;
+    real    rate;
+    for (int c = 0; c < T; c++) row_hold[c] = 1'b1;
+    start_random(100000, 100, MaxPacketFlits, MaxPacketFlits);
+    random_paced    = 1'b1;
+    random_start_pm = 1000;
+    random_vc_mask  = vcs;
+    start           = cycle;
+    while (link_total() < 200) begin
+      @(posedge clk);
+      if (cycle - start > 4000) fail($sformatf("%s: backlog never built", name));
+    end
+    row_delay_min = delay;
+    row_delay_max = delay;
+    for (int c = 0; c < T; c++) row_hold[c] = 1'b0;
+    wait_cycles(40);
+    out_start = flits_out;
+    wait_cycles(300);
+    rate = real'(flits_out - out_start) / 300.0;
+    left = link_total();
+    random_packets = 0;
+    drain();
+    $display("MEASURE read_rate %s: %.3f flits per cycle, target %.2f", name, rate, target);
+    if (left < 40) fail($sformatf("%s: backlog ran out during the window", name));
+    if (rate < target) fail($sformatf("%s: read rate %.3f, target %.2f", name, rate, target));
+  endtask
+
+  // One pop per cycle is the ceiling. A single VC with a row credit loop of
+  // about ten cycles is held to the 0.9 flit per cycle of its nine credits.
+  task automatic test_read_rate();
+    read_rate_case("one VC, short row loop", NumVcs'(1), 1, 0.95);
+    read_rate_case("one VC, row loop of ten", NumVcs'(1), 7, 0.90);
+    read_rate_case("two VCs, row loop of ten", NumVcs'(8'b0001_0001), 7, 0.95);
+    read_rate_case("every VC, short row loop", '1, 1, 0.95);
+    read_rate_case("every VC, row loop of ten", '1, 7, 0.95);
   endtask
 
   task automatic test_edge();
@@ -1698,6 +1974,14 @@ module tb_in_port;
     flits_in           = 0;
     flits_out          = 0;
     last_latency       = 0;
+    worst_latency      = 0;
+    max_queue          = 0;
+    shut_bank_cycles   = 0;
+    shut_window_cycles = 0;
+    shut_counting      = 1'b0;
+    random_paced       = 1'b0;
+    random_start_pm    = 0;
+    pace               = 0;
     sweep_cycles       = 0;
     ready_seen         = 1'b0;
     sweep_seen         = 1'b0;
@@ -1738,18 +2022,22 @@ module tb_in_port;
     fill_tables();
 
     case (test_name)
-      "latency":  test_latency();
-      "random":   test_random();
-      "errors":   test_errors();
-      "nocredit": test_nocredit();
-      "onebank":  test_onebank();
-      "bankwake": test_bankwake();
-      "edge":     test_edge();
-      "ecc":      test_ecc();
-      "swap":     test_swap();
-      "sweep":    test_sweep();
-      "reset":    test_reset();
-      default:    fail($sformatf("unknown test %s", test_name));
+      "latency":     test_latency();
+      "random":      test_random();
+      "errors":      test_errors();
+      "nocredit":    test_nocredit();
+      "onebank":     test_onebank();
+      "bankwake":    test_bankwake();
+      "bank_margin": test_bank_margin();
+      "bank_return": test_bank_return();
+      "bank_power":  test_bank_power();
+      "read_rate":   test_read_rate();
+      "edge":        test_edge();
+      "ecc":         test_ecc();
+      "swap":        test_swap();
+      "sweep":       test_sweep();
+      "reset":       test_reset();
+      default:       fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
   end
