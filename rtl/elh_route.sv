@@ -1,40 +1,46 @@
 // ============================================================================
-// elh_route.sv : route tables and minimal lookup
+// elh_route.sv : route tables, minimal and non-minimal candidates
 // ============================================================================
 
 module elh_route #(
     parameter  elh_pkg::cfg_t Cfg       = elh_pkg::CfgDefault,
     /* verilator lint_off UNUSEDPARAM */
-    // Part of the unit interface; the minimal lookup does not depend on it.
+    // Only the non-minimal candidates depend on it, and they can be left out.
     parameter  int unsigned   Port      = 0,
     /* verilator lint_on UNUSEDPARAM */
     localparam int unsigned   P         = Cfg.num_ports,
     localparam int unsigned   GroupRows = Cfg.num_groups - 1,
     localparam int unsigned   GroupIdxW = GroupRows > 1 ? $clog2(GroupRows) : 1
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  elh_pkg::own_cfg_t                             own_i,
-    input  elh_pkg::port_cfg_t                            port_cfg_i     [P],
-    input  elh_pkg::tbl_wr_t                              tbl_wr_i,
-    input  logic                                          tbl_swap_i,
-    input  elh_pkg::tbl_rd_req_t                          tbl_rd_req_i,
-    output elh_pkg::tbl_rd_rsp_t                          tbl_rd_rsp_o,
-    output logic                                          copy_busy_o,
-    output logic                                          sweep_busy_o,
-    input  logic                                          lookup_valid_i,
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  elh_pkg::own_cfg_t                               own_i,
+    input  elh_pkg::port_cfg_t                              port_cfg_i     [P],
+    input  elh_pkg::tbl_wr_t                                tbl_wr_i,
+    input  logic                                            tbl_swap_i,
+    input  elh_pkg::tbl_rd_req_t                            tbl_rd_req_i,
+    output elh_pkg::tbl_rd_rsp_t                            tbl_rd_rsp_o,
+    output logic                                            copy_busy_o,
+    output logic                                            sweep_busy_o,
+    input  logic                                            lookup_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    // The ordered and reserved bits do not steer a minimal route, and the
-    // class is taken from the header.
-    input  elh_pkg::hdr_t                                 lookup_hdr_i,
-    input  logic                 [  elh_pkg::VcWidth-1:0] lookup_vc_i,
+    // The reserved bit steers no route, the ordered bit only the non-minimal
+    // candidates, and the class is taken from the header.
+    input  elh_pkg::hdr_t                                   lookup_hdr_i,
+    input  logic                 [    elh_pkg::VcWidth-1:0] lookup_vc_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                          min_valid_o,
-    output logic                 [elh_pkg::PortWidth-1:0] min_port_o,
-    output logic                 [  elh_pkg::VcWidth-1:0] min_vc_o,
-    output logic                                          min_miss_o,
-    output logic                                          min_level_err_o,
-    output logic                                          min_nonmin_o
+    output logic                                            min_valid_o,
+    output logic                 [  elh_pkg::PortWidth-1:0] min_port_o,
+    output logic                 [    elh_pkg::VcWidth-1:0] min_vc_o,
+    output logic                                            min_miss_o,
+    output logic                                            min_level_err_o,
+    output logic                                            min_nonmin_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Read only by the non-minimal candidates, which a build can leave out.
+    input  elh_pkg::status_t                                status_i       [P],
+    input  logic                 [elh_pkg::GlobalSlots-1:0] class_awake_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output elh_pkg::cand_t                                  cand_o         [2]
 );
 
   import elh_pkg::*;
@@ -200,7 +206,7 @@ module elh_route #(
   // Group table copies
   // --------------------------------------------------------------------------
   // Port users in order of priority: sweep, lookup read, table write (shadow),
-  // copy write (shadow), table read, copy read (active).
+  // copy write (shadow), table read, copy read (active), prefetch (active).
   logic                   lookup_read;
   logic   [          1:0] lookup_uses;
   logic   [          1:0] ram_req;
@@ -255,6 +261,8 @@ module elh_route #(
   logic                        group_read;
   logic                        group_read_copy;
   logic                        group_read_free;
+  logic                        prefetch_read;
+  logic        [GroupIdxW-1:0] prefetch_idx;
 
   assign shadow_copy = !active_q;
   assign group_write = tbl_wr_i.valid && !sweep_q && tbl_wr_i.tbl == TableGroup &&
@@ -295,6 +303,9 @@ module elh_route #(
       end else if (copy_read && active_q == 1'(c)) begin
         ram_req[c]  = 1'b1;
         ram_addr[c] = copy_idx_q;
+      end else if (prefetch_read && active_q == 1'(c)) begin
+        ram_req[c]  = 1'b1;
+        ram_addr[c] = prefetch_idx;
       end
     end
   end
@@ -408,6 +419,245 @@ module elh_route #(
   assign min_nonmin_o = result_nonmin_q;
 
   // --------------------------------------------------------------------------
+  // Non-minimal candidates
+  // --------------------------------------------------------------------------
+  if (Cfg.en_nonminimal) begin : g_nonmin
+
+    localparam int unsigned PortIdxW = P > 1 ? $clog2(P) : 1;
+    localparam int unsigned LfsrW = 16;
+    localparam logic [LfsrW-1:0] LfsrTaps = 16'hB400;
+    // Each port starts its sequence at a different nonzero state.
+    localparam logic [LfsrW-1:0] LfsrMix = 16'hACE1 ^ LfsrW'(Port * 32'h9E37);
+    localparam logic [LfsrW-1:0] LfsrSeed = LfsrMix == '0 ? 16'h0001 : LfsrMix;
+    localparam int unsigned ClassW = $clog2(GlobalSlots);
+
+    // Intermediate group of a group-table index, (own + 1 + index) mod groups
+    function automatic logic [GroupWidth-1:0] index_group(logic [GroupWidth-1:0] own,
+                                                          logic [GroupIdxW-1:0] index);
+      logic [SumW-1:0] sum;
+      sum = SumW'(own) + SumW'(index) + SumW'(1);
+      if (sum >= SumW'(Groups)) begin
+        sum = sum - SumW'(Groups);
+      end
+      return GroupWidth'(sum);
+    endfunction
+
+    // Offset class of the onward global hop, ((dest - inter - 1) mod groups) mod slots
+    function automatic logic [ClassW-1:0] offset_class(logic [GroupWidth-1:0] dest,
+                                                       logic [GroupWidth-1:0] inter);
+      logic [SumW-1:0] offset;
+      offset = SumW'(dest) - SumW'(inter) - SumW'(1);
+      if (offset[SumW-1]) begin
+        offset = offset + SumW'(Groups);
+      end
+      return ClassW'(offset);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Random source
+    // ------------------------------------------------------------------------
+    logic [LfsrW-1:0] lfsr_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lfsr_q <= LfsrSeed;
+      end else begin
+        lfsr_q <= (lfsr_q >> 1) ^ (lfsr_q[0] ? LfsrTaps : '0);
+      end
+    end
+
+    // ------------------------------------------------------------------------
+    // Eligibility
+    // ------------------------------------------------------------------------
+    role_e arrival_role;
+    logic  eligible;
+    logic  take;
+
+    assign arrival_role = port_cfg_i[Port].role;
+    assign eligible = lookup_vc_i[LevelWidth-1:0] == '0 && !lookup_hdr_i.nonmin &&
+                      !lookup_hdr_i.ordered && lookup_hdr_i.group != own_i.own_group &&
+                      (arrival_role == RoleEndpoint || arrival_role == RoleLocal);
+    assign take = lookup_valid_i && eligible;
+
+    // ------------------------------------------------------------------------
+    // Candidate 1, prefetched group-table entry
+    // ------------------------------------------------------------------------
+    logic                 fetch_q;
+    logic                 fetch_copy_q;
+    logic [GroupIdxW-1:0] fetch_idx_q;
+    logic                 slot_q;
+    logic                 slot_copy_q;
+    logic [GroupIdxW-1:0] slot_idx_q;
+    logic                 slot_hit_q;
+    logic [PortWidth-1:0] slot_port_q;
+    logic                 slot_usable;
+    logic                 active_free;
+    logic                 slot_fill;
+    logic                 swap;
+
+    assign swap = tbl_swap_i && !sweep_q;
+    assign active_free = !sweep_q && !lookup_uses[active_q] &&
+                         !(group_read && group_read_copy == active_q) && !copy_read;
+    assign prefetch_idx = lfsr_q[GroupIdxW-1:0];
+    assign prefetch_read = !slot_q && !fetch_q && active_free && 32'(prefetch_idx) < GroupRows;
+    assign slot_fill = fetch_q && fetch_copy_q == active_q && !swap;
+    assign slot_usable = slot_q && slot_copy_q == active_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fetch_q <= 1'b0;
+        slot_q  <= 1'b0;
+      end else begin
+        fetch_q <= prefetch_read;
+        if (swap || (take && slot_usable)) begin
+          slot_q <= 1'b0;
+        end else if (slot_fill) begin
+          slot_q <= 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (prefetch_read) begin
+        fetch_copy_q <= active_q;
+        fetch_idx_q  <= prefetch_idx;
+      end
+      if (slot_fill) begin
+        slot_copy_q <= fetch_copy_q;
+        slot_idx_q  <= fetch_idx_q;
+        slot_hit_q  <= ram_rdata[fetch_copy_q].valid;
+        slot_port_q <= ram_rdata[fetch_copy_q].port;
+      end
+    end
+
+    // ------------------------------------------------------------------------
+    // Candidate 2, awake global port
+    // ------------------------------------------------------------------------
+    // A fresh draw replaces the slot whenever it passes, so the slot holds a
+    // uniform choice among the passing ports.
+    logic                glob_q;
+    logic [PortIdxW-1:0] glob_port_q;
+    logic [PortIdxW-1:0] glob_draw;
+    logic                glob_draw_awake;
+    logic                glob_draw_ok;
+
+    assign glob_draw = lfsr_q[LfsrW-1-:PortIdxW];
+    assign glob_draw_awake = status_i[glob_draw].sleep == SleepAwake && !status_i[glob_draw].shed;
+    assign glob_draw_ok = 32'(glob_draw) < P && port_cfg_i[glob_draw].role == RoleGlobal &&
+                          glob_draw_awake;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        glob_q      <= 1'b0;
+        glob_port_q <= '0;
+      end else if (glob_draw_ok) begin
+        glob_q      <= 1'b1;
+        glob_port_q <= glob_draw;
+      end
+    end
+
+    // ------------------------------------------------------------------------
+    // Read stage
+    // ------------------------------------------------------------------------
+    logic                  cand_read_eligible_q;
+    logic                  cand_read_local_q;
+    logic [GroupWidth-1:0] cand_read_dest_q;
+    logic                  cand_read_draw_q;
+    logic [ GroupIdxW-1:0] cand_read_draw_idx_q;
+    logic [ PortWidth-1:0] cand_read_draw_port_q;
+    logic                  cand_read_glob_q;
+    logic [  PortIdxW-1:0] cand_read_glob_port_q;
+
+    always_ff @(posedge clk) begin
+      if (lookup_valid_i) begin
+        cand_read_eligible_q  <= eligible;
+        cand_read_local_q     <= arrival_role == RoleLocal;
+        cand_read_dest_q      <= lookup_hdr_i.group;
+        cand_read_draw_q      <= slot_usable && slot_hit_q;
+        cand_read_draw_idx_q  <= slot_idx_q;
+        cand_read_draw_port_q <= slot_port_q;
+        cand_read_glob_q      <= glob_q;
+        cand_read_glob_port_q <= glob_port_q;
+      end
+    end
+
+    // ------------------------------------------------------------------------
+    // Candidate checks
+    // ------------------------------------------------------------------------
+    logic                   glob_awake;
+    role_e                  glob_role;
+    logic  [GroupWidth-1:0] glob_far;
+    logic                   cand_found  [2];
+    logic  [ PortWidth-1:0] cand_port   [2];
+    logic  [GroupWidth-1:0] cand_inter  [2];
+    role_e                  cand_role   [2];
+    logic  [  LevelWidth:0] cand_level  [2];
+    logic  [    ClassW-1:0] cand_class  [2];
+    logic                   cand_ok     [2];
+    logic                   cand_valid_q[2];
+    logic  [ PortWidth-1:0] cand_port_q [2];
+    logic  [   VcWidth-1:0] cand_vc_q   [2];
+    logic  [GroupWidth-1:0] cand_inter_q[2];
+
+    assign glob_awake = status_i[cand_read_glob_port_q].sleep == SleepAwake &&
+                        !status_i[cand_read_glob_port_q].shed;
+    assign glob_role = port_cfg_i[cand_read_glob_port_q].role;
+    assign glob_far = port_cfg_i[cand_read_glob_port_q].far_group;
+
+    assign cand_found[0] = cand_read_draw_q;
+    assign cand_port[0] = cand_read_draw_port_q;
+    assign cand_inter[0] = index_group(own_i.own_group, cand_read_draw_idx_q);
+
+    assign cand_found[1] = cand_read_glob_q && glob_awake && glob_role == RoleGlobal &&
+                           32'(glob_far) < Groups;
+    assign cand_port[1] = PortWidth'(cand_read_glob_port_q);
+    assign cand_inter[1] = glob_far;
+
+    for (genvar k = 0; k < 2; k++) begin : g_check
+      assign cand_role[k] = 32'(cand_port[k]) >= P ? RoleUnused :
+                            port_cfg_i[cand_port[k][PortIdxW-1:0]].role;
+      assign cand_level[k] = (LevelWidth + 1)'(read_vc_q[LevelWidth-1:0]) +
+                             (LevelWidth + 1)'(cand_role[k] == RoleGlobal) +
+                             (LevelWidth + 1)'(cand_read_local_q && cand_role[k] == RoleLocal);
+      assign cand_class[k] = offset_class(cand_read_dest_q, cand_inter[k]);
+      assign cand_ok[k] = cand_read_eligible_q && cand_found[k] && cand_role[k] != RoleUnused &&
+                          cand_inter[k] != cand_read_dest_q && !cand_level[k][LevelWidth] &&
+                          class_awake_i[cand_class[k]];
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cand_valid_q[k] <= 1'b0;
+        end else if (read_valid_q) begin
+          cand_valid_q[k] <= cand_ok[k];
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (read_valid_q) begin
+          cand_port_q[k]  <= cand_port[k];
+          cand_vc_q[k]    <= {read_vc_q[VcWidth-1], cand_level[k][LevelWidth-1:0]};
+          cand_inter_q[k] <= cand_inter[k];
+        end
+      end
+
+      always_comb begin
+        cand_o[k].valid       = cand_valid_q[k] && result_valid_q;
+        cand_o[k].port        = cand_port_q[k];
+        cand_o[k].vc          = cand_vc_q[k];
+        cand_o[k].inter_group = cand_inter_q[k];
+      end
+    end
+
+  end else begin : g_minimal_only
+
+    assign prefetch_read = 1'b0;
+    assign prefetch_idx  = '0;
+    assign cand_o[0]     = '0;
+    assign cand_o[1]     = '0;
+
+  end
+
+  // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
@@ -418,6 +668,8 @@ module elh_route #(
     else $fatal(1, "elh_route: group count out of range");
     assert (Routers <= (1 << RouterWidth) && Endpoints <= (1 << EndpointWidth))
     else $fatal(1, "elh_route: table size above the header field");
+    assert (GlobalSlots == (1 << $clog2(GlobalSlots)))
+    else $fatal(1, "elh_route: offset classes must be a power of two");
   end
 
   a_awake :
@@ -441,6 +693,31 @@ module elh_route #(
       copy_write_q |-> copy_q && !lookup_uses[shadow_copy]);
   a_response_once :
   assert property (@(posedge clk) disable iff (!rst_n) !(table_read_q && flop_read_q));
+
+  if (Cfg.en_nonminimal) begin : g_nonmin_assert
+    // A prefetch never takes the port from another user.
+    a_prefetch_lowest :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        prefetch_read |-> !sweep_q && !lookup_uses[active_q] && !copy_read &&
+                          !(group_read && group_read_copy == active_q));
+    a_slot_current :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_nonmin.slot_q |-> g_nonmin.slot_copy_q == active_q);
+    a_glob_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_nonmin.glob_q |-> 32'(g_nonmin.glob_port_q) < P);
+    for (genvar k = 0; k < 2; k++) begin : g_cand
+      a_cand_with_result :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cand_o[k].valid |-> min_valid_o && 32'(cand_o[k].port) < P);
+      a_cand_class_kept :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cand_o[k].valid |-> cand_o[k].vc[VcWidth-1] == result_vc_q[VcWidth-1]);
+    end
+  end else begin : g_minimal_only_assert
+    a_no_cand :
+    assert property (@(posedge clk) disable iff (!rst_n) !cand_o[0].valid && !cand_o[1].valid);
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
