@@ -1,0 +1,4 @@
+-f rtl/common/common.f
+rtl/elh_route.sv
+rtl/elh_adapt.sv
+dv/unit/adapt/tb_adapt.sv
