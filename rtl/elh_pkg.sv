@@ -322,7 +322,7 @@ package elh_pkg;
 
   localparam adapt_cfg_t AdaptCfgReset = '{
       hint_weight: 4'd1,
-      divert_threshold: 8'd2,
+      divert_threshold: 8'd1,
       return_threshold: 8'd1,
       wake_cost: 8'd24
   };
