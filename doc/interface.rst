@@ -277,15 +277,40 @@ word, so an idle link never leaves a stale value.
 7. Congestion Status
 ====================
 
-Every output port keeps a status word that the adaptive stage of every input
-port reads two cycles later. Its backlog field is
+7.1 Status word
+---------------
 
-    backlog = min(15, (max(0, C - A) + B) / 32)
+Every output port keeps a status word, and the adaptive stage of every input
+port reads it two cycles later. Its fields are listed below.
 
-where C is the number of far-buffer credits in use, A the port's cable credit
+.. table:: Table 6a. Status word
+
+   =========  =====  ==========================================================
+   Field      Bits   Meaning
+   =========  =====  ==========================================================
+   backlog    4      min(15, (max(0, C - A) + B) / 32), the division truncated
+   hint       3      last ``out_hint`` value of the port
+   sleep      2      egress lane state: 0 awake, 1 entering sleep, 2 asleep,
+                     3 waking
+   shed       1      the port is shed by consolidation (Section 11.3)
+   =========  =====  ==========================================================
+
+C is the number of far-buffer credits in use, A the port's cable credit
 allowance (PORT_CFG) and B the number of flits held in the port's column
-buffers. The status word also holds the last ``out_hint`` value and the sleep
-state of the egress lane.
+buffers. With A set to the flits in flight on the cable, one backlog step is
+32 flits of real queue. One hint step is two backlog steps of the neighbour
+(Section 6.4).
+
+7.2 Port cost
+-------------
+
+The adaptive stage gives every port a cost from its status word:
+
+    cost = backlog + hint_weight x hint
+
+A port whose sleep field is not 0, or whose shed bit is set, costs
+wake_cost instead. Both settings are fields of ADAPT (Section 8.8). An awake
+port costs at most 15 + 15 x 7 = 120, so costs never saturate.
 
 8. Routing
 ==========
@@ -335,26 +360,86 @@ below the number of ports, or that port's role is unused.
 8.3 Non-minimal candidates
 --------------------------
 
-This section applies to builds with non-minimal routing enabled, once the
-adaptive stage is present; in this release every packet takes its minimal
-port. A packet is eligible for a non-minimal route when its level is 0, its
-nonmin bit is clear, it is unordered and its destination is in another group,
-and it did not arrive on a global port. Two candidates are drawn: an
-intermediate group drawn uniformly among the other groups, routed by the
-group table, and an awake global port of this router, whose intermediate
-group is the far-end group of that port (PORT_FAR). A candidate whose
-intermediate group equals the destination group is discarded. A diverted
-packet leaves with nonmin set and inter_group set to its intermediate group.
-Only intermediate groups whose onward port from the intermediate group is not
-shed are drawn (Section 11.3).
+A packet is eligible for a non-minimal route when
+
+* non-minimal routing is built (BUILD bit 0),
+* its input VC level is 0, and its nonmin and ordered bits are clear,
+* its destination group differs from the own group, and
+* it arrived on a port whose role is endpoint or local.
+
+A packet that arrived on a global port is never diverted. An ineligible
+packet is offered no candidate and takes its minimal port.
+
+Each input port offers an eligible packet up to two candidates. A candidate
+is an output port together with an intermediate group I.
+
+Candidate 1 comes from the group table. The port draws a row index uniformly
+among the groups - 1 rows and reads that entry of its active copy ahead of
+time, in a cycle in which no other user needs the copy's read port (lookups,
+table reads and the background copy go first). The entry is held in a
+one-entry slot together with the copy it was read from. Its intermediate
+group is (own_group + 1 + index) mod groups and its port is the entry's
+port. An eligible packet takes the slot and leaves it empty. The refill read
+is made in the first idle cycle of the active copy from the second cycle
+after the taking packet's lookup, and the new entry is offered to packets
+looked up two or more cycles after that read. A packet that finds the slot
+empty is offered no candidate 1 and is not delayed. A swap empties the slot
+and discards a read still in flight, so every packet is routed by one table
+version. The background copy after a swap keeps the read port busy, so no
+candidate 1 is offered until STATUS bit 1 clears.
+
+Candidate 2 is one of this router's global ports. Every cycle the port draws
+a port number at random, and a draw that names a port of role global whose
+status word shows it awake and not shed replaces the held port. An eligible
+packet is offered the held port, with the far-end group of that port
+(PORT_FAR) as its intermediate group. Over time every passing port is
+offered equally often.
+
+A candidate is offered only when it passes every check below. The checks
+are made in the cycle after the packet's lookup, with the status words,
+port roles and offset classes of that cycle.
+
+* I differs from the destination group.
+* Candidate 1: the table entry is valid.
+* Candidate 2: the port still has role global and its status word still
+  shows it awake and not shed, and PORT_FAR is below the number of groups.
+* The port number is below the number of ports and its role is not unused.
+* The output level (Section 8.4) is at most 3.
+* The offset class of the onward hop is awake.
+
+The offset class of a candidate is
+
+    k = ((d - I - 1) mod groups) mod 16
+
+where d is the destination group. It is the class of the global link that
+leaves group I toward d. Every router sheds global ports in the same order
+of offset class (Section 11.3), and the power controller reports which of the
+16 classes are awake, so a packet is never sent through an intermediate group
+whose onward link is shed. The level check never discards an eligible
+packet, because such a packet arrives at level 0 and leaves at level 2 or
+below.
 
 8.4 Output VC
 -------------
 
-The output VC keeps the class. Its level is the input level plus one when the
-output port is global, plus one more when a packet that arrived on a local
-port is diverted onto a local port. A packet that would leave above level 3
-is a level error and is dropped (Section 9).
+The output VC keeps the class of the packet, and its level is set from the
+input level as follows.
+
+.. table:: Table 8a. Output level
+
+   ============================================  ============  ==============
+   Route                                         Output role   Output level
+   ============================================  ============  ==============
+   minimal or diverted                           global        input + 1
+   diverted, arrived on a local port             local         input + 1
+   minimal, or diverted after an endpoint port   local         input
+   minimal or diverted                           endpoint      input
+   ============================================  ============  ==============
+
+A minimal route that would leave above level 3 is a level error and is
+dropped (Section 9). A path is thus at level 0 in the source group, 1 after a
+diverting local hop, and one level higher after each global hop. The longest
+path (local, diverting local, global, local, global, local) ends at level 3.
 
 The level allowed on arrival depends on the role of the ingress port.
 
@@ -373,8 +458,11 @@ The level allowed on arrival depends on the role of the ingress port.
 ------------------
 
 The router rewrites only the nonmin bit, the inter_group field and the VC of a
-head flit. Every other header and payload bit leaves as it arrived. The VC of
-every flit of a packet is set to the packet's output VC.
+head flit. A diverted packet leaves with nonmin set and inter_group set to its
+intermediate group. A packet on its minimal route keeps both fields, except
+that the router of the intermediate group clears nonmin (Section 8.2). Every
+other header and payload bit leaves as it arrived. The VC of every flit of a
+packet is set to the packet's output VC.
 
 8.6 Ordering
 ------------
@@ -384,6 +472,75 @@ leave in the order in which they entered. Flits of one packet leave in order
 and contiguously on their output VC: no other packet's flit is sent on that
 output VC between the head and the tail of a packet. Packets on different
 VCs, or from different input ports, may be interleaved in any order.
+
+8.7 Adaptive choice
+-------------------
+
+For each packet the input port chooses between its minimal port and the
+cheaper of the offered candidates. Let m be the cost of the minimal port and
+c the cost of the cheaper candidate (candidate 1 when both cost the same),
+both as in Section 7.2 and with the status words seen in the choice cycle.
+The packet is diverted to that candidate when
+
+* at least one candidate is offered,
+* the packet is not ordered,
+* its minimal route is neither a route miss nor a level error, and
+* m > 2c + divert_threshold, or the hold bit of its minimal port is set and
+  m >= return_threshold.
+
+Otherwise the packet takes its minimal port. Each input port keeps one hold
+bit per output port, cleared by a core reset. After every packet whose
+minimal route is neither a route miss nor a level error, the bit of its
+minimal port is set when the packet is diverted, and otherwise cleared when
+m < return_threshold. Ordered packets and packets without a candidate clear
+the bit in the same way. An input port therefore keeps diverting away from a
+congested port until that port's cost falls below the return threshold.
+
+A diverted packet leaves on the candidate's port and output VC, with its
+header rewritten as in Section 8.5.
+
+8.8 Adaptive settings
+---------------------
+
+The adaptive stage is set by the ADAPT register (0x0030, Section 12). Its
+fields and reset values are listed below.
+
+.. table:: Table 8b. ADAPT fields
+
+   =================  ========  =====  =========================================
+   Field              Bits      Reset  Use
+   =================  ========  =====  =========================================
+   hint_weight        [3:0]     1      weight of the hint in the port cost
+   divert_threshold   [15:8]    1      margin of the minimal cost over 2c
+   return_threshold   [23:16]   1      cost below which a hold bit clears
+   wake_cost          [31:24]   24     cost of a port not awake or shed
+   =================  ========  =====  =========================================
+
+The reset values are set for the congestion case of Section 14, in which
+half of the traffic goes to one remote group whose minimal global port drains
+at a quarter of line rate, with cables of up to 170 cycles. An uncongested
+port shows backlog 0 or 1. Above a cable allowance of about 206 flits, the
+far buffer of 384 flits holds about 178 flits, or 5 backlog steps, before the
+slow port's column buffers fill and block the input queues behind it.
+
+* A divert threshold of 1 diverts once the minimal port shows 2 backlog steps
+  (64 flits) against an idle candidate. This leaves about 114 flits of
+  headroom for packets already routed to the slow port, which the status
+  words show only after several cycles.
+* A return threshold of 1 returns traffic to a port only when it shows no
+  queue beyond its allowance. The up to 31 flits that remain keep a port
+  draining at a quarter of line rate busy for about 200 cycles, longer than
+  the returning packets take to reach it.
+* A hint weight of 1 counts one hint step, worth 64 flits of the neighbour's
+  largest global backlog, as 32 flits. Most diverted packets use only one of
+  the neighbour's global ports, so the largest one overstates their queue.
+* A wake cost of 24 is above the largest cost of an awake port at weight 1
+  (15 + 7 = 22). A sleeping or shed port is never preferred to an awake one,
+  and a packet whose minimal port sleeps is diverted when a candidate costs
+  11 or less.
+
+These values are reasoned from the quantization above. The congestion case
+has not been measured yet (Table 12).
 
 9. Errors
 =========
