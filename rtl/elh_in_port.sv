@@ -24,14 +24,15 @@ module elh_in_port #(
     output elh_pkg::tbl_rd_rsp_t                            tbl_rd_rsp_o,
     output logic                                            copy_busy_o,
     output logic                                            sweep_busy_o,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The route and adaptive stages that read these are not wired in yet,
-    // and of the power settings only the bank margin is used here.
     input  elh_pkg::status_t                                status_i     [P],
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Read only by the adaptive stage, which a build without non-minimal
+    // routing leaves out, and of the power settings only the bank margin is
+    // used here.
     input  elh_pkg::adapt_cfg_t                             adapt_cfg_i,
     input  elh_pkg::pwr_cfg_t                               pwr_cfg_i,
-    input  logic                 [elh_pkg::GlobalSlots-1:0] class_awake_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                 [elh_pkg::GlobalSlots-1:0] class_awake_i,
     output logic                 [   elh_pkg::NumBanks-1:0] bank_awake_o,
     output elh_pkg::sel_t                                   sel_o,
     output logic                                            row_valid_o,
@@ -231,12 +232,16 @@ module elh_in_port #(
   // --------------------------------------------------------------------------
   // Route lookup
   // --------------------------------------------------------------------------
-  logic                 route_valid;
-  logic [PortWidth-1:0] route_port;
-  logic [  VcWidth-1:0] route_vc;
-  logic                 route_miss;
-  logic                 route_level_err;
-  logic                 route_nonmin;
+  logic                  route_valid;
+  logic  [PortWidth-1:0] route_port;
+  logic  [  VcWidth-1:0] route_vc;
+  logic                  route_miss;
+  logic                  route_level_err;
+  logic                  route_nonmin;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Left unread in a build without non-minimal routing.
+  cand_t                 route_cand      [2];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   elh_route #(
       .Cfg (Cfg),
@@ -260,7 +265,10 @@ module elh_in_port #(
       .min_vc_o       (route_vc),
       .min_miss_o     (route_miss),
       .min_level_err_o(route_level_err),
-      .min_nonmin_o   (route_nonmin)
+      .min_nonmin_o   (route_nonmin),
+      .status_i       (status_i),
+      .class_awake_i  (class_awake_i),
+      .cand_o         (route_cand)
   );
 
   // --------------------------------------------------------------------------
@@ -298,7 +306,6 @@ module elh_in_port #(
   // --------------------------------------------------------------------------
   // Candidate choice stage
   // --------------------------------------------------------------------------
-  // Only the minimal candidate exists so far; the adaptive choice joins here.
   logic                  link_valid_q;
   ptr_t                  link_ptr_q;
   logic   [ VcWidth-1:0] link_vc_q;
@@ -331,6 +338,31 @@ module elh_in_port #(
     end
   end
 
+  logic divert;
+  logic pick;
+
+  if (Cfg.en_nonminimal) begin : g_adapt
+    elh_adapt #(
+        .Cfg (Cfg),
+        .Port(Port)
+    ) u_adapt (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .valid_i   (route_valid),
+        .ordered_i (link_hdr_q.ordered),
+        .min_port_i(route_port),
+        .min_bad_i (route_miss || route_level_err),
+        .cand_i    (route_cand),
+        .status_i  (status_i),
+        .cfg_i     (adapt_cfg_i),
+        .divert_o  (divert),
+        .pick_o    (pick)
+    );
+  end else begin : g_minimal
+    assign divert = 1'b0;
+    assign pick   = 1'b0;
+  end
+
   always_comb begin
     chosen             = '0;
     chosen.port        = route_port;
@@ -341,6 +373,12 @@ module elh_in_port #(
     chosen.group       = link_hdr_q.group;
     chosen.router      = link_hdr_q.router;
     chosen.endpoint    = link_hdr_q.endpoint;
+    if (divert) begin
+      chosen.port        = route_cand[pick].port;
+      chosen.vc          = route_cand[pick].vc;
+      chosen.nonmin      = 1'b1;
+      chosen.inter_group = route_cand[pick].inter_group;
+    end
   end
 
   front_t link_front;
@@ -350,7 +388,7 @@ module elh_in_port #(
     link_front.last  = link_tail_q;
     link_front.miss  = route_miss;
     link_front.bad   = route_miss || route_level_err;
-    link_front.col   = route_port[ColW-1:0];
+    link_front.col   = chosen.port[ColW-1:0];
     link_front.age   = link_age_q;
   end
 
@@ -679,7 +717,8 @@ module elh_in_port #(
       if (double_error) begin
         row_flit.flit.data = DataW'(rebuilt);
       end else begin
-        row_flit.flit.data[HdrNonminBit] = check_route.nonmin;
+        row_flit.flit.data[HdrNonminBit]            = check_route.nonmin;
+        row_flit.flit.data[HdrInterLsb+:GroupWidth] = check_route.inter_group;
       end
     end
   end
@@ -848,6 +887,9 @@ module elh_in_port #(
   assert property (@(posedge clk) disable iff (!rst_n)
       pop |-> pop_first == front_mem[pop_ptr.bank][pop_ptr.addr].first &&
               pop_last == front_mem[pop_ptr.bank][pop_ptr.addr].last);
+  a_divert_routed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      divert |-> route_valid && !route_miss && !route_level_err);
   a_read_routed :
   assert property (@(posedge clk) disable iff (!rst_n) pop_read && pop_first |-> !pop_front.bad);
   a_row_port :
