@@ -134,6 +134,7 @@ module tb_in_port;
   // Configuration seen by the port
   // --------------------------------------------------------------------------
   role_e port_role [P];
+  int    status_backlog[P];
   int    own_group;
   int    own_router;
 
@@ -145,6 +146,7 @@ module tb_in_port;
       port_cfg[p].far_group = GroupWidth'(p);
       port_cfg[p].allowance = '0;
       status[p]             = '0;
+      status[p].backlog     = BacklogWidth'(status_backlog[p]);
     end
   end
 
@@ -302,6 +304,11 @@ module tb_in_port;
   int                         age_offset;
   int                         packet_choice      [int];
   int                         last_latency;
+  int                         divert_port        [int];
+  logic        [ VcWidth-1:0] divert_vc          [int];
+  int                         diverted;
+  int                         eligible_seen;
+  int                         sel_count          [int];
   int                         worst_latency;
   int                         max_queue;
   longint                     shut_bank_cycles;
@@ -467,6 +474,8 @@ module tb_in_port;
     item.data_any   = 1'b0;
     item.data       = data;
     item.taken      = vc_state[vc].taken;
+    item.eligible   = vc_state[vc].eligible && head;
+    item.rebuilt    = 1'b0;
     expect_q[vc].push_back(item);
   endfunction
 
@@ -504,6 +513,7 @@ module tb_in_port;
     vc_state[vc].alt_port = other.port;
     vc_state[vc].alt_vc   = other.vc;
     vc_state[vc].taken    = cycle;
+    vc_state[vc].eligible = route.kind == OutDeliver && divert_eligible(flit.data, flit.vc);
     vc_state[vc].discard  = route.kind != OutDeliver;
     next_packet++;
     case (route.kind)
@@ -578,6 +588,67 @@ module tb_in_port;
     );
   endfunction
 
+  // Eligibility for a non-minimal route, from the header as it arrived
+  function automatic bit divert_eligible(data_t data, logic [VcWidth-1:0] vc);
+    hdr_t header;
+    header = header_of(data);
+    return Cfg.en_nonminimal && vc[LevelWidth-1:0] == '0 && !header.nonmin && !header.ordered &&
+        int'(header.group) != own_group &&
+        (port_role[Port] == RoleEndpoint || port_role[Port] == RoleLocal);
+  endfunction
+
+  // A diverted head must name a legal candidate and differ from the header
+  // that arrived only in the nonmin bit and inter_group
+  function automatic void accept_divert(expect_t item, iflit_t seen);
+    hdr_t  arrived;
+    hdr_t  left;
+    data_t expected;
+    int    inter;
+    int    port;
+    int    level;
+    bit    by_table;
+    bit    by_global;
+    role_e role;
+    arrived = header_of(item.data);
+    left    = header_of(seen.flit.data);
+    inter   = int'(left.inter_group);
+    port    = int'(seen.out_port);
+    role    = port_role[port];
+    if (!left.nonmin) fail($sformatf("cycle %0d: diverted head without nonmin", cycle));
+    if (inter == int'(arrived.group) || inter == own_group || inter >= int'(G))
+      fail($sformatf(
+           "cycle %0d: diverted through group %0d, destination %0d, own %0d",
+           cycle,
+           inter,
+           arrived.group,
+           own_group
+           ));
+    by_table = 1'b0;
+    for (int copy = 0; copy < 2; copy++) begin
+      if (model_table[copy][TableGroup][group_index(
+              inter, own_group
+          )].valid && int'(model_table[copy][TableGroup][group_index(
+              inter, own_group
+          )].port) == port)
+        by_table = 1'b1;
+    end
+    by_global = role == RoleGlobal && int'(port_cfg[port].far_group) == inter;
+    if (!by_table && !by_global)
+      fail($sformatf(
+           "cycle %0d: port %0d is no candidate for intermediate group %0d", cycle, port, inter));
+    level = (role == RoleGlobal ? 1 : 0) +
+        ((port_role[Port] == RoleLocal && role == RoleLocal) ? 1 : 0);
+    if (seen.flit.vc !== {item.vc[VcWidth-1], LevelWidth'(level)})
+      fail($sformatf(
+           "cycle %0d: diverted head on VC %0d to a %s port", cycle, seen.flit.vc, role.name()));
+    expected = item.rebuilt ? rebuild_head(item.data) : item.data;
+    expected[HdrNonminBit] = 1'b1;
+    expected[HdrInterLsb+:GroupWidth] = GroupWidth'(inter);
+    if (seen.flit.data !== expected)
+      fail($sformatf(
+           "cycle %0d: diverted head data %h, expected %h", cycle, seen.flit.data, expected));
+  endfunction
+
   function automatic void check_row_flit(iflit_t seen);
     expect_t               item;
     int                    vc;
@@ -598,6 +669,25 @@ module tb_in_port;
     packet_choice[item.pkt] = choice;
     port = (choice != 0) ? item.alt_port : item.port;
     out_vc = (choice != 0) ? item.alt_vc : item.vc;
+
+    // A diverted head sets the route of the rest of its packet
+    if (item.eligible && (int'(seen.out_port) != port || seen.flit.vc !== out_vc ||
+                          seen.flit.data !== item.data)) begin
+      accept_divert(item, seen);
+      divert_port[item.pkt] = int'(seen.out_port);
+      divert_vc[item.pkt]   = seen.flit.vc;
+      diverted++;
+    end
+    if (item.eligible) eligible_seen++;
+    if (divert_port.exists(item.pkt)) begin
+      port   = divert_port[item.pkt];
+      out_vc = divert_vc[item.pkt];
+      if (item.head) item.data = seen.flit.data;
+    end
+    if (item.head) begin
+      if (!sel_count.exists(port)) sel_count[port] = 0;
+      sel_count[port]--;
+    end
 
     if (int'(seen.out_port) != port || seen.flit.vc !== out_vc || seen.flit.head !== item.head ||
         seen.flit.tail !== item.tail || (!item.poison_any && seen.flit.poison !== item.poison) ||
@@ -740,6 +830,9 @@ module tb_in_port;
     ecc_bank_q.delete();
     ecc_addr_q.delete();
     packet_choice.delete();
+    divert_port.delete();
+    divert_vc.delete();
+    sel_count.delete();
     random_on  = 1'b0;
     paced_vc   = -1;
     awake_prev = bank_awake;
@@ -1020,6 +1113,11 @@ module tb_in_port;
       end
 
       watch_banks();
+      if (sel.valid === 1'bx) fail("sel_o unknown");
+      if (sel.valid) begin
+        if (!sel_count.exists(int'(sel.port))) sel_count[int'(sel.port)] = 0;
+        sel_count[int'(sel.port)]++;
+      end
       drive_row_credits();
       drive_table_ops();
       drive_ingress();
@@ -1205,6 +1303,11 @@ module tb_in_port;
     drain();
     check_events();
     if (ecc_bank_q.size() > 0) fail("injected single-bit error never reported");
+    foreach (sel_count[port]) begin
+      if (sel_count[port] != 0)
+        fail($sformatf(
+             "port %0d selected %0d times more than heads were sent to it", port, sel_count[port]));
+    end
     for (int kind = 0; kind < EvCount; kind++) begin
       $display("%-16s %0d seen, %0d expected", event_name(kind), events_seen[kind],
                events_expected[kind]);
@@ -1289,8 +1392,10 @@ module tb_in_port;
     expect_q[vc][index].tail       = 1'b1;
     expect_q[vc][index].poison     = 1'b1;
     expect_q[vc][index].poison_any = 1'b0;
-    if (expect_q[vc][index].head) expect_q[vc][index].data = rebuild_head(expect_q[vc][index].data);
-    else expect_q[vc][index].data_any = 1'b1;
+    if (expect_q[vc][index].head) begin
+      expect_q[vc][index].data    = rebuild_head(expect_q[vc][index].data);
+      expect_q[vc][index].rebuilt = 1'b1;
+    end else expect_q[vc][index].data_any = 1'b1;
     while (index + 1 < expect_q[vc].size() && expect_q[vc][index+1].pkt == pkt) begin
       expect_q[vc].delete(index + 1);
     end
@@ -1751,6 +1856,70 @@ module tb_in_port;
     read_rate_case("every VC, row loop of ten", '1, 7, 0.95);
   endtask
 
+  // Every port but the global ones looks congested, so eligible packets are
+  // diverted onto global ports, then the congestion clears.
+  task automatic test_divert();
+    int    previous;
+    int    vc;
+    data_t head;
+    flit_t packet[$];
+    if (!Cfg.en_nonminimal) fail("non-minimal routing is not built");
+    row_delay_min = 1;
+    row_delay_max = 6;
+    for (int p = 0; p < P; p++) status_backlog[p] = (port_role[p] == RoleGlobal) ? 0 : 15;
+    wait_cycles(8);
+    diverted      = 0;
+    eligible_seen = 0;
+    start_random(800, 60, 1, MaxPacketFlits);
+    random_vc_mask = NumVcs'(8'b0001_0001);
+    wait_random_done();
+    random_vc_mask = '1;
+    start_random(400, 60, 1, MaxPacketFlits);
+    wait_random_done();
+    drain();
+    $display("MEASURE divert: %0d of %0d eligible packets diverted", diverted, eligible_seen);
+    if (diverted * 2 < eligible_seen)
+      fail($sformatf("%0d of %0d eligible packets diverted", diverted, eligible_seen));
+
+    // Double-bit error in a diverted header: the rebuilt header keeps the
+    // rewritten nonmin bit and inter_group. The row credits of its VC are
+    // used up first by minimal packets, so that the packet waits in the buffer.
+    for (int p = 0; p < P; p++) status_backlog[p] = 0;
+    for (int c = 0; c < T; c++) row_hold[c] = 1'b1;
+    vc = 4 * rand_below(2);
+    for (int c = 0; c < T; c++) queue_packet(vc, probe_head(c, vc), MaxPacketFlits);
+    wait_sent();
+    wait_cycles(30);
+    for (int p = 0; p < P; p++) status_backlog[p] = (port_role[p] == RoleGlobal) ? 0 : 15;
+    wait_cycles(8);
+    do
+      head = deliverable_head(vc);
+    while (!divert_eligible(
+        head, VcWidth'(vc)
+    ) || port_role[route_of(
+        head, VcWidth'(vc), active_copy
+    ).port] == RoleGlobal);
+    previous = diverted;
+    build_packet(vc, head, 4, packet);
+    foreach (packet[i]) queue_flit(packet[i]);
+    wait_sent();
+    wait_cycles(30);
+    flip_bits(packet[0].data, HdrWidth + 3, HdrWidth + 6);
+    expect_cut(vc, packet[0].data);
+    drain();
+    if (diverted != previous + 1) fail("header with a double-bit error was not diverted");
+
+    // With the congestion gone every packet takes its minimal route again
+    for (int p = 0; p < P; p++) status_backlog[p] = 0;
+    wait_cycles(8);
+    previous = diverted;
+    start_random(300, 60, 1, MaxPacketFlits);
+    wait_random_done();
+    drain();
+    if (diverted != previous)
+      fail($sformatf("%0d packets diverted without congestion", diverted - previous));
+  endtask
+
   task automatic test_edge();
     int shared;
     for (int c = 0; c < T; c++) row_hold[c] = 1'b1;
@@ -1974,6 +2143,8 @@ module tb_in_port;
     flits_in           = 0;
     flits_out          = 0;
     last_latency       = 0;
+    diverted           = 0;
+    eligible_seen      = 0;
     worst_latency      = 0;
     max_queue          = 0;
     shut_bank_cycles   = 0;
@@ -2000,7 +2171,8 @@ module tb_in_port;
     own_group          = 0;
     own_router         = 0;
     for (int p = 0; p < P; p++) begin
-      port_role[p]  = RoleLocal;
+      port_role[p] = RoleLocal;
+      status_backlog[p] = 0;
       port_flits[p] = 0;
     end
     clear_state();
@@ -2032,6 +2204,7 @@ module tb_in_port;
       "bank_return": test_bank_return();
       "bank_power":  test_bank_power();
       "read_rate":   test_read_rate();
+      "divert":      test_divert();
       "edge":        test_edge();
       "ecc":         test_ecc();
       "swap":        test_swap();

@@ -64,6 +64,8 @@ package tb_in_port_pkg;
     bit                 data_any;
     data_t              data;
     longint             taken;
+    bit                 eligible;
+    bit                 rebuilt;
   } expect_t;
 
   // Open-packet state of one link VC
@@ -81,6 +83,7 @@ package tb_in_port_pkg;
     int                 alt_port;
     logic [VcWidth-1:0] alt_vc;
     longint             taken;
+    bit                 eligible;
   } vc_state_t;
 
   typedef enum int {
