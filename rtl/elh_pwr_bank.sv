@@ -122,9 +122,12 @@ module elh_pwr_bank #(
   // --------------------------------------------------------------------------
   // Bank state
   // --------------------------------------------------------------------------
+  // Every bank leaves reset awake and the idle ones shut down during the
+  // table sweep. A preset whose banks are smaller than the margin keeps them
+  // all awake, which it needs from the first flit on.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      awake_q <= NumBanks'(1);
+      awake_q <= '1;
     end else if (wake) begin
       awake_q[wake_bank] <= 1'b1;
     end else if (shut) begin
