@@ -29,7 +29,7 @@ defines_no_counters := ELH_NO_COUNTERS
 # preset, so it is refused.
 check_build = $(if $(filter $(1),$(BUILDS)),,$(error unknown build '$(1)'))
 
-.PHONY: all lint lint-format elab test measure mutants clean
+.PHONY: all lint lint-format elab test measure mutants model clean
 
 all: lint elab test
 
@@ -96,6 +96,21 @@ measure:
 
 mutants:
 	dv/mutants/run.sh --build $(BUILD)/mutants
+
+# ----------------------------------------------------------------------------
+# Protocol models
+# ----------------------------------------------------------------------------
+
+# Each Murphi model under dv/model is checked with a five-minute limit.
+model:
+	mkdir -p $(BUILD)/model
+	for file in dv/model/*.m; do \
+	  name=$$(basename $$file .m); \
+	  echo "model $$name"; \
+	  rumur --threads 2 --output $(BUILD)/model/$$name.c $$file; \
+	  cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
+	  timeout 300 $(BUILD)/model/$$name | tee $(BUILD)/model/$$name.log | sed -n '/^Status/,$$p'; \
+	done
 
 clean:
 	rm -rf $(BUILD)
