@@ -643,3 +643,30 @@ bits on top (10 check bits for 256 data bits, 8 for 64). The head and tail
 marks and the VC are kept outside the word. A flit can be located by its data
 bits, and flipping one or two bits of a word gives a single-bit or double-bit
 error on its next read.
+
+
+Power state is read through the signals below, all declared in the scope of
+``elh_top`` and valid in every cycle. Each one shows the value that takes
+effect in the cycle it is read. The names stay the same in every build; in a
+build without port sleep the sleep state reads ``SleepAwake``, the shed bits
+0 and the bank bits 1.
+
+.. table:: Table 14. Power state signals in ``elh_top``
+
+   ==========================  ====================  ================================================
+   Signal                      Type                  Meaning
+   ==========================  ====================  ================================================
+   bank_awake[p]               logic [3:0]           bit b set while bank b of input port p is
+                                                     awake, clear while it is shut down
+   rowbuf_clk_en[r][c][i]      logic                 clock enable of the row buffer of input i
+                                                     (port r x T + i) in the tile of row r, column c
+   colbuf_clk_en[p][r]         logic                 clock enable of the column buffer of output
+                                                     port p that is fed from tile row r
+   port_sleep[p]               elh_pkg::sleep_e      sleep state of the egress lane of port p
+                                                     (Section 11.1)
+   port_shed[p]                logic                 port p is a global port shed by consolidation
+   class_awake[k]              logic                 offset class k is not shed (Section 11.3)
+   ==========================  ====================  ================================================
+
+A clock enable is the enable input of the buffer's clock gate, so a cycle
+in which it is low is a cycle in which that buffer receives no clock edge.
