@@ -1,3 +1,4 @@
 rtl/elh_apb_bridge.sv
 rtl/elh_csr.sv
+rtl/elh_pwr.sv
 rtl/elh_top.sv

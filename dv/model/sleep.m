@@ -36,6 +36,7 @@ var
   sel_q      : boolean;    -- select of an input port registered
   inc_q      : boolean;    -- select count stage
   pending    : packets_t;  -- packets selected and not yet sent
+  tail_q     : boolean;    -- a tail sent last cycle
 
   -- data path
   upstream   : packets_t;  -- counted packets whose head is not in the column buffer
@@ -152,7 +153,8 @@ ruleset sel : boolean; ready : boolean; restore : boolean;
     if sel then
       injected := injected + 1;
     endif;
-    pending := pending + (inc_q ? 1 : 0) - (tail_sent ? 1 : 0);
+    pending := pending + (inc_q ? 1 : 0) - (tail_q ? 1 : 0);
+    tail_q  := tail_sent;
     if arrive then
       if arr_tail then
         arr_tail := false;
@@ -200,6 +202,7 @@ begin
   sel_q     := false;
   inc_q     := false;
   pending   := 0;
+  tail_q    := false;
   upstream  := 0;
   arr_tail  := false;
   col       := 0;
@@ -223,7 +226,7 @@ invariant "request only when drained"
   req & !req_d -> fifo = 0 & col = 0 & !vc_held & !send_tail;
 
 invariant "every selected packet accounted for"
-  injected = delivered + pending + (sel_q ? 1 : 0) + (inc_q ? 1 : 0);
+  injected + (tail_q ? 1 : 0) = delivered + pending + (sel_q ? 1 : 0) + (inc_q ? 1 : 0);
 
 invariant "no flit lost"
   2 * (injected - delivered) =
