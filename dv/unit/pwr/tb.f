@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+rtl/elh_pwr.sv
+dv/unit/pwr/tb_pwr.sv
