@@ -437,66 +437,244 @@ visible at the pins.
 ===================
 
 Sleep is controlled per egress lane by ``out_sleep_req`` and
-``out_sleep_ack``. The rules below bind the link layer and the router.
+``out_sleep_ack``. The router raises the request when the lane has been idle
+and is drained, and the link layer answers with the acknowledge once the lane
+is asleep. A header bound for the port lowers the request again, also before
+the acknowledge has come.
+
+10.1 Rules
+----------
+
+The rules below bind the link layer and the router.
 
 1. The router raises ``out_sleep_req`` only when the lane is drained: its
-   egress FIFO is empty, no output VC is held and no flit for the port waits
-   in any column buffer.
+   egress FIFO is empty, no output VC is held, no flit for the port waits in
+   any column buffer or column channel, and every packet whose route result
+   has selected the port has left (Section 11.1).
 2. The router may lower ``out_sleep_req`` at any time, also before the
    acknowledge.
 3. The link layer keeps taking flits until it raises ``out_sleep_ack``. It
-   raises ``out_sleep_ack`` only while ``out_sleep_req`` is high, and never
-   after the request has fallen.
+   raises ``out_sleep_ack`` only in a cycle that follows a cycle with
+   ``out_sleep_req`` high. It may therefore raise it in the cycle in which
+   the request falls, but never later.
 4. After ``out_sleep_req`` falls, the link layer lowers ``out_sleep_ack``
    within its wake time W, which includes finishing an entry already under
    way.
 5. The router drives ``out_valid`` high only while ``out_sleep_req`` and
    ``out_sleep_ack`` are both low.
-6. Credit returns and hints cross the link in both directions whether or not
+6. The router raises ``out_sleep_req`` only after ``out_sleep_ack`` has been
+   low for a full cycle, so a lane that is still waking never sees a new
+   request.
+7. Credit returns and hints cross the link in both directions whether or not
    the data lane sleeps.
 
-A packet bound for a sleeping port waits no longer than W plus 64 cycles
-(Section 13). In this release the power controller is not built and
-``out_sleep_req`` stays low; a link layer that raises ``out_sleep_ack``
-without a request breaks rule 3.
+10.2 Router timing
+------------------
+
+``out_sleep_req`` and ``out_valid`` are driven from flops. The output
+arbiter of a port grants nothing in a cycle in which any of the following
+held: the request is high, the request was high in the previous cycle, or
+the acknowledge was high in the previous cycle. Because the egress FIFO is
+empty when the request rises and nothing is granted until the acknowledge
+has been low for a cycle, the FIFO holds no flit while the request or the
+acknowledge is high, which gives rule 5 without a gate on ``out_valid``.
+
+The request falls in the third cycle after a route result selects the port,
+counted with the cycle of the selection as the first. Grants resume in the
+second cycle in which the request and the acknowledge are both low. With W
+counted from the first cycle with the request low to the first cycle with
+the acknowledge low, a selected packet finds the arbiter blocked for at most
+W plus 3 cycles, counting the cycle of the selection. The wake therefore adds at most W plus
+3 cycles to the packet's latency, within the W plus 64 cycles of Section 14.
+
+10.3 Sleep states
+-----------------
+
+Each port reports the state of its lane in the status word (Section 7) and
+to the error block. The states are defined by the request, the request of
+the previous cycle and the acknowledge of the previous cycle.
+
+.. table:: Table 10.1. Sleep states
+
+   ==============  =====================================================  ========
+   State           Condition                                              Grants
+   ==============  =====================================================  ========
+   SleepAwake      request low, and both the request and the              allowed
+                   acknowledge were low in the previous cycle
+   SleepEntering   request high, acknowledge low in the previous cycle    blocked
+   SleepAsleep     request high, acknowledge high in the previous cycle   blocked
+   SleepWaking     request low, and the request or the acknowledge was    blocked
+                   high in the previous cycle
+   ==============  =====================================================  ========
+
+10.4 Protocol model
+-------------------
+
+The handshake was model-checked in Murphi before the power controller was
+written (``make model``, model ``dv/model/sleep.m``). It holds one egress
+slice and its link layer, stepped one core cycle per rule, at the smallest
+size at which requests meet: one VC, packets of a head and a tail, three
+packets in a run, an egress FIFO and a column buffer of two flits each, an
+idle time of two cycles, and an acknowledge that stays up at most five cycles
+after the request falls. Each cycle the model chooses freely whether a route
+result selects the port, whether the link takes a flit, whether the link
+acknowledges, whether it ends a wake early and whether consolidation
+restores the port. The select pipeline, the packet count, the arbiter gate,
+the egress FIFO and ``out_valid`` are modelled stage by stage as built, with
+no other stall or bypass.
+
+The model checks that no flit is offered while the request or the
+acknowledge is high, that the request rises only on a drained lane, that no
+flit is lost and every packet is counted, that the link never sees a flit
+while asleep or a request while waking, that a selected packet finds the
+arbiter blocked for at most seven cycles, and, from every reachable state,
+that every packet can still leave and the lane can sleep again. Cover
+points show that a header selected in the cycle the request rises, an
+acknowledge rising in the cycle the request falls, a withdrawal before the
+acknowledge, a wake of a sleeping lane and a wake by a restore are all
+reached. The run explores 506 states in well under a second and finds no
+error.
+
+Three choices of this design come from counterexamples that the model gave
+for simpler designs. The power verification turns each into a directed test.
+
+.. table:: Table 10.2. Counterexamples of the protocol model
+
+   ======================================  =====================================================
+   Simpler design                          Counterexample
+   ======================================  =====================================================
+   The request is held until the           A header is selected in the cycle the request rises
+   acknowledge, with no withdrawal.        and the link delays its acknowledge. The packet
+                                           waits for the whole entry and then the wake, past
+                                           the bound.
+   Grants are blocked only by the request  A header is selected while the request is high, the
+   and the request of the previous cycle.  request falls and the link raises the acknowledge
+                                           in that same cycle. Grants resume while the
+                                           acknowledge is still high and a flit is offered to
+                                           a lane that is asleep.
+   The request waits only for empty        A packet has been selected but has not reached the
+   column buffers, FIFO and output VCs.    column buffer yet. The request rises, and the head
+                                           arrives in the column buffer in the same cycle.
+   ======================================  =====================================================
+
+The request of the previous cycle is kept in the arbiter gate even though
+the model passes without it, because the path from the route result to the
+column buffer is longer than the select count pipeline. With it, rule 5
+does not depend on that margin.
+
+The model leaves out several VCs, the other ports and their shared column,
+the input ports and their banks, consolidation apart from the restore of
+the port itself, a core reset during the handshake, and wake times longer
+than five cycles. The full router's path from the route result to the
+column buffer is at least ten cycles, while the model lets a counted packet
+arrive one cycle after it is counted.
 
 11. Power Management
 ====================
 
-This section states the rules that the power controller must keep. The
-controller is not built in this release: every bank is awake and every clock
-gate enable is driven by buffer activity only.
+The power controller (``elh_pwr``) holds one sleep slice per port and the
+consolidation logic of the global ports. Its settings come from the PWR
+registers (Section 12). In a build without port sleep (``ELH_NO_SLEEP``)
+the controller is left out: ``out_sleep_req`` stays low, every port reports
+``SleepAwake`` and is never shed, every offset class is awake and the banks
+of the input ports stay awake.
 
 11.1 Port sleep
 ---------------
 
-A port whose egress has sent nothing for the programmed idle time (4,000
-cycles by default), with nothing queued for it, raises ``out_sleep_req``. A
-port's wake starts when a route result at any input port selects the port
-while it is entering sleep, asleep or waking, and the port is held awake until
-that packet has left. Wakes of different ports therefore overlap, and a packet
-never waits for a wake that starts behind another port's wake.
+A port is quiet in a cycle when its egress FIFO is empty, it holds no output
+VC, no flit for it is in a column channel or column buffer, no packet
+selected for it is still on its way, and no select or restore for it is in
+the controller's pipeline. A port that is awake raises ``out_sleep_req``
+after ``idle_time`` consecutive quiet cycles (4,000 at reset), so the
+request is high from the cycle after the last of them. The count starts
+again from zero whenever the port is not quiet or not awake.
+
+Every input port reports the output port chosen for each routable head
+(``sel``). The controller registers the selects of all inputs, adds up the
+selects of each port in the next stage (every input may select the same
+port in one cycle) and keeps per port the number of packets selected and
+not yet sent. A packet leaves the count two cycles after its tail is
+taken at egress. A select for a port that is entering sleep or asleep lowers the
+request as described in Section 10.2, and the port cannot raise it again
+until its count is zero. Because the wake starts at the route result and
+not at the column buffer, ports on one path wake in parallel, and a packet
+never waits for the wake of another port that blocks its column.
+
+A flit in a column buffer of a port that is asleep also lowers the request.
+It does not happen while every packet is selected before it is buffered,
+and it keeps the lane safe if that ever fails.
 
 11.2 Input-buffer banks
 -----------------------
 
 At least one bank of every input port stays awake. A further bank is woken
-when the free space in the awake banks falls below a margin that covers the
-bank wake time at one write per cycle, and also when writes block reads while
-more than one packet is queued; writes are then steered away from the bank
-being read. An empty bank is shut down only when the free space of the
-remaining awake banks stays above the margin plus a hysteresis of one
-packet. A flit taken at ingress is never lost to a bank shutdown.
+when the free space in the awake banks falls below the bank wake margin,
+which covers the bank wake time at one write per cycle, and also when writes
+block reads while more than one packet is queued; writes are then steered
+away from the bank being read. An empty bank is shut down only when the
+free space of the remaining awake banks stays above the margin plus a
+hysteresis of one packet. A flit taken at ingress is never lost to a bank
+shutdown.
 
 11.3 Consolidation
 ------------------
 
-At low load the controller sheds global ports down to a programmed number
-that stay awake. Every router sheds the same group offsets, in one fixed
-order, so the onward global port of a diverted packet in its intermediate
-group is awake. A shed port is costed at its wake cost by the adaptive stage.
-Traffic that must use it (ordered, above level 0 or minimal only) still wakes
-it.
+Consolidation counts the flits sent on ports whose role is global over a
+window of ``window`` cycles (at least four). At the end of each window the
+controller compares the count with two thresholds.
+
+* Below ``shed_below`` it sheds one more offset class, unless the number of
+  global ports not shed would fall below ``awake_global_min``.
+* Above ``restore_above`` it restores the last class shed and wakes its
+  ports, whatever their state. Their requests are low two cycles after the
+  last cycle of the window.
+* Otherwise nothing changes, so thresholds set apart give hysteresis.
+
+The offset class of a global port is ((far group - own group - 1) mod
+groups) mod 16, from PORT_FAR and OWN. Every router sheds classes in the
+same order, from class 15 down to class 0, so a router that sheds k classes
+keeps the onward port of every intermediate group in classes 0 to 15 - k
+awake. Each class shed or restored takes one window, also when no global
+port of the router falls in it. A shed port is marked in its status word,
+so the adaptive stage costs it at the wake cost and moves adaptive traffic
+off it, and it sleeps once idle. Traffic that must use it (ordered, above
+level 0 or minimal only) still selects it and wakes it. The input ports
+receive ``class_awake``, one bit per class, and draw intermediate groups
+only where the onward class is awake.
+
+11.4 Clock gates
+----------------
+
+Each row buffer and column buffer gates its own clock. Its enable is high
+while it holds flits, while a flit for it is one stage away or is written,
+and while a credit return is pending. The controller never forces a buffer
+clock on, in every build.
+
+11.5 Reset values
+-----------------
+
+The reset values of the PWR registers are chosen for the 10 % load case of
+the full router. At 10 % of line rate the 16 global ports send about 960
+flits in a window of 1,024 cycles. The values are listed below.
+
+.. table:: Table 11.1. Power settings at reset
+
+   ==================  =========  ==============================================================
+   Setting             Reset      Reason
+   ==================  =========  ==============================================================
+   idle_time           4,000      the idle time of the requirements
+   window              1,024      shedding eight classes takes about 8,200 cycles, well inside
+                                  a 200,000-cycle measurement
+   shed_below          1,536      about 1.6 times the 10 % figure, so random variation of the
+                                  load does not stop shedding
+   restore_above       2,560      about 27 % of line rate. Eight awake global ports can carry
+                                  at most about 4,800 flits a window, so the threshold must lie
+                                  well below that for a load step to restore ports
+   awake_global_min    8          at most 8 of the 16 global ports stay awake at 10 % load
+   bank_margin         24         the input ports' margin for one write per cycle during a bank
+                                  wake (Section 11.2)
+   ==================  =========  ==============================================================
 
 12. Registers
 =============

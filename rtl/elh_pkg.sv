@@ -348,8 +348,8 @@ package elh_pkg;
   localparam pwr_cfg_t PwrCfgReset = '{
       idle_time: 16'd4000,
       window: 16'd1024,
-      shed_below: 16'd2048,
-      restore_above: 16'd6144,
+      shed_below: 16'd1536,
+      restore_above: 16'd2560,
       awake_global_min: 6'd8,
       bank_margin: 8'd24
   };
