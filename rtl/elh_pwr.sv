@@ -88,23 +88,19 @@ module elh_pwr #(
     logic [    IncW-1:0] inc_q    [P];
     logic [PendingW-1:0] pending_q[P];
 
-    always_comb begin
-      for (int p = 0; p < P; p++) begin
-        for (int i = 0; i < P; i++) begin
-          hit[p][i] = sel_q[i].valid && 32'(sel_q[i].port) == p;
-        end
-        sel_hit[p] = |hit[p];
+    // One block per port keeps every procedural loop short for elaboration
+    for (genvar p = 0; p < P; p++) begin : g_count
+      for (genvar i = 0; i < P; i++) begin : g_hit
+        assign hit[p][i] = sel_q[i].valid && 32'(sel_q[i].port) == p;
       end
-    end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        for (int p = 0; p < P; p++) begin
+      assign sel_hit[p] = |hit[p];
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
           inc_q[p]     <= '0;
           pending_q[p] <= '0;
-        end
-      end else begin
-        for (int p = 0; p < P; p++) begin
+        end else begin
           inc_q[p]     <= popcount(hit[p]);
           pending_q[p] <= pending_q[p] + PendingW'(inc_q[p]) - PendingW'(tail_q[p]);
         end
