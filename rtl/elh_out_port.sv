@@ -26,8 +26,11 @@ module elh_out_port #(
     input  logic                                       out_crd_valid_i,
     input  logic             [   elh_pkg::VcWidth-1:0] out_crd_vc_i,
     input  logic             [ elh_pkg::HintWidth-1:0] out_hint_i,
-    input  logic                                       out_sleep_req_i,
-    input  logic                                       out_sleep_ack_i,
+    output logic                                       sent_o,
+    output logic                                       sent_tail_o,
+    input  logic                                       block_i,
+    input  elh_pkg::sleep_e                            sleep_i,
+    input  logic                                       shed_i,
     input  elh_pkg::crd_t                              in_crd_i,
     input  logic             [ elh_pkg::HintWidth-1:0] hint_i,
     output logic                                       in_crd_valid_o,
@@ -111,7 +114,6 @@ module elh_out_port #(
   logic  [ PtrW-1:0] wr_ptr_q;
   logic  [FillW-1:0] spare_count_q;
   logic  [FillW-1:0] fill;
-  logic              link_asleep;
   logic              sending;
   logic              head_free;
   logic              spare_empty;
@@ -119,8 +121,7 @@ module elh_out_port #(
   logic              load_grant;
   logic              spare_push;
 
-  assign link_asleep = out_sleep_req_i || out_sleep_ack_i;
-  assign sending     = head_valid_q && !link_asleep && out_ready_i;
+  assign sending     = head_valid_q && out_ready_i;
   assign head_free   = !head_valid_q || sending;
   assign spare_empty = spare_count_q == '0;
   assign load_spare  = head_free && !spare_empty;
@@ -162,11 +163,14 @@ module elh_out_port #(
     end
   end
 
-  // out_valid_o is gated by the sleep pins without a register, since no flit
-  // may be offered in the cycle a request or acknowledge rises.
+  // The power controller blocks grants from the cycle a sleep request rises
+  // until the acknowledge has fallen, and the FIFO is empty when the request
+  // rises, so out_valid_o needs no gate.
   assign fill           = spare_count_q + FillW'(head_valid_q);
-  assign egress_ready_o = 32'(fill) < FifoDepth;
-  assign out_valid_o    = head_valid_q && !link_asleep;
+  assign egress_ready_o = 32'(fill) < FifoDepth && !block_i;
+  assign out_valid_o    = head_valid_q;
+  assign sent_o         = sending;
+  assign sent_tail_o    = sending && head_q.tail;
   assign out_flit_o     = head_q;
   assign drained_o      = !head_valid_q && spare_empty && (vc_held_q == '0);
 
@@ -218,9 +222,8 @@ module elh_out_port #(
       status_next.backlog = BacklogWidth'(backlog_level);
     end
     status_next.hint  = out_hint_i;
-    // No power controller yet, so the port reports awake and never shed
-    status_next.sleep = SleepAwake;
-    status_next.shed  = 1'b0;
+    status_next.sleep = sleep_i;
+    status_next.shed  = shed_i;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -259,6 +262,9 @@ module elh_out_port #(
   a_grant_room :
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid_i |-> egress_ready_o);
 
+  a_grant_blocked :
+  assert property (@(posedge clk) disable iff (!rst_n) block_i |-> !grant_valid_i);
+
   a_credit_free_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     out_crd_valid_i |-> far_occupancy[out_crd_vc_i] != '0);
@@ -290,14 +296,9 @@ module elh_out_port #(
 
   a_egress_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid_o && !out_ready_i |=>
-      (out_valid_o || out_sleep_req_i || out_sleep_ack_i) && $stable(
+    out_valid_o && !out_ready_i |=> out_valid_o && $stable(
       out_flit_o
   ));
-
-  a_egress_sleep :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_sleep_req_i || out_sleep_ack_i |-> !out_valid_o);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

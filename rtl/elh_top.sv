@@ -71,6 +71,8 @@ module elh_top #(
   apb_rsp_t    apb_rsp;
   own_cfg_t    own_cfg;
   port_cfg_t   port_cfg  [P];
+  adapt_cfg_t  adapt_cfg;
+  pwr_cfg_t    pwr_cfg;
   tbl_wr_t     tbl_wr;
   logic        tbl_swap;
   tbl_rd_req_t tbl_rd_req[P];
@@ -103,6 +105,8 @@ module elh_top #(
       .apb_rsp_o   (apb_rsp),
       .own_o       (own_cfg),
       .port_cfg_o  (port_cfg),
+      .adapt_cfg_o (adapt_cfg),
+      .pwr_cfg_o   (pwr_cfg),
       .tbl_wr_o    (tbl_wr),
       .tbl_swap_o  (tbl_swap),
       .tbl_rd_req_o(tbl_rd_req),
@@ -170,6 +174,48 @@ module elh_top #(
   end
 
   // --------------------------------------------------------------------------
+  // Power controller
+  // --------------------------------------------------------------------------
+  // The sleep state, shed bits, bank bits and buffer clock enables below are
+  // also read by the testbenches, so their names stay fixed.
+  sel_t                     sel          [P];
+  logic                     sent         [P];
+  logic                     sent_tail    [P];
+  logic                     drained      [P];
+  logic                     col_busy     [P];
+  logic                     sleep_block  [P];
+  sleep_e                   port_sleep   [P];
+  logic                     port_shed    [P];
+  logic   [GlobalSlots-1:0] class_awake;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the testbenches only
+  logic   [   NumBanks-1:0] bank_awake   [P];
+  logic                     rowbuf_clk_en[T] [T] [T];
+  logic                     colbuf_clk_en[P] [T];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  elh_pwr #(
+      .Cfg(Cfg)
+  ) u_pwr (
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .pwr_cfg_i      (pwr_cfg),
+      .own_i          (own_cfg),
+      .port_cfg_i     (port_cfg),
+      .sel_i          (sel),
+      .sent_i         (sent),
+      .sent_tail_i    (sent_tail),
+      .drained_i      (drained),
+      .col_busy_i     (col_busy),
+      .out_sleep_ack_i(out_sleep_ack),
+      .out_sleep_req_o(out_sleep_req),
+      .block_o        (sleep_block),
+      .sleep_o        (port_sleep),
+      .shed_o         (port_shed),
+      .class_awake_o  (class_awake)
+  );
+
+  // --------------------------------------------------------------------------
   // Fabric wiring
   // --------------------------------------------------------------------------
   // Arrays are indexed by tile row first. Row buses carry [row][input],
@@ -196,28 +242,20 @@ module elh_top #(
     localparam int unsigned Row = tile_row(T, p);
     localparam int unsigned Col = tile_col(T, p);
 
-    crd_t                     in_crd;
-    logic                     grant_valid;
-    flit_t                    grant_flit;
-    logic      [    SrcW-1:0] grant_src;
-    logic      [  NumVcs-1:0] vc_held;
-    logic      [    SrcW-1:0] vc_owner      [NumVcs];
-    logic      [  NumVcs-1:0] vc_credit_ok;
-    logic                     egress_ready;
-    logic      [         7:0] col_occupancy;
+    crd_t                   in_crd;
+    logic                   grant_valid;
+    flit_t                  grant_flit;
+    logic      [  SrcW-1:0] grant_src;
+    logic      [NumVcs-1:0] vc_held;
+    logic      [  SrcW-1:0] vc_owner      [NumVcs];
+    logic      [NumVcs-1:0] vc_credit_ok;
+    logic                   egress_ready;
+    logic      [       7:0] col_occupancy;
 
     /* verilator lint_off UNUSEDSIGNAL */
-    // Reporting outputs for the power controller and error block, which are
-    // not part of this release.
-    in_event_t                in_event;
-    logic                     col_busy;
-    logic                     colbuf_clk_on [     T];
-    logic                     drained;
+    // Input port events are for the error block, which is not built yet
+    in_event_t              in_event;
     /* verilator lint_on UNUSEDSIGNAL */
-
-    // banks stay awake without a power controller
-    logic      [NumBanks-1:0] bank_awake;
-    assign bank_awake = '1;
 
     elh_in_port #(
         .Cfg    (Cfg),
@@ -225,26 +263,30 @@ module elh_top #(
         .iflit_t(iflit_t),
         .Port   (p)
     ) u_in_port (
-        .clk         (clk),
-        .rst_n       (core_rst_n),
-        .in_valid_i  (in_valid[p]),
-        .in_ready_o  (in_ready[p]),
-        .in_flit_i   (in_flit[p]),
-        .crd_o       (in_crd),
-        .own_i       (own_cfg),
-        .port_cfg_i  (port_cfg),
-        .tbl_wr_i    (tbl_wr),
-        .tbl_swap_i  (tbl_swap),
-        .tbl_rd_req_i(tbl_rd_req[p]),
-        .tbl_rd_rsp_o(tbl_rd_rsp[p]),
-        .copy_busy_o (copy_busy[p]),
-        .sweep_busy_o(sweep_busy[p]),
-        .bank_awake_i(bank_awake),
-        .status_i    (status_stage2_q),
-        .row_valid_o (row_valid[Row][Col]),
-        .row_flit_o  (row_flit[Row][Col]),
-        .row_crd_i   (row_crd[Row][Col]),
-        .event_o     (in_event)
+        .clk          (clk),
+        .rst_n        (core_rst_n),
+        .in_valid_i   (in_valid[p]),
+        .in_ready_o   (in_ready[p]),
+        .in_flit_i    (in_flit[p]),
+        .crd_o        (in_crd),
+        .own_i        (own_cfg),
+        .port_cfg_i   (port_cfg),
+        .tbl_wr_i     (tbl_wr),
+        .tbl_swap_i   (tbl_swap),
+        .tbl_rd_req_i (tbl_rd_req[p]),
+        .tbl_rd_rsp_o (tbl_rd_rsp[p]),
+        .copy_busy_o  (copy_busy[p]),
+        .sweep_busy_o (sweep_busy[p]),
+        .status_i     (status_stage2_q),
+        .adapt_cfg_i  (adapt_cfg),
+        .pwr_cfg_i    (pwr_cfg),
+        .class_awake_i(class_awake),
+        .bank_awake_o (bank_awake[p]),
+        .sel_o        (sel[p]),
+        .row_valid_o  (row_valid[Row][Col]),
+        .row_flit_o   (row_flit[Row][Col]),
+        .row_crd_i    (row_crd[Row][Col]),
+        .event_o      (in_event)
     );
 
     // column channels gathered from the tiles of this column
@@ -254,7 +296,8 @@ module elh_top #(
       assign sub_ch_crd[r][Col][Row] = col_ch_crd[p][r];
     end
 
-    // column buffers always clocked without a power controller
+    // Each column buffer gates its own clock from its activity report, and
+    // gating is never overridden
     elh_col #(
         .Cfg    (Cfg),
         .flit_t (flit_t),
@@ -275,12 +318,9 @@ module elh_top #(
         .vc_credit_ok_i (vc_credit_ok),
         .egress_ready_i (egress_ready),
         .occupancy_o    (col_occupancy),
-        .busy_o         (col_busy),
-        .colbuf_clk_on_o(colbuf_clk_on)
+        .busy_o         (col_busy[p]),
+        .colbuf_clk_on_o(colbuf_clk_en[p])
     );
-
-    // no power controller, so lanes never sleep
-    assign out_sleep_req[p] = 1'b0;
 
     elh_out_port #(
         .Cfg   (Cfg),
@@ -304,15 +344,18 @@ module elh_top #(
         .out_crd_valid_i(out_crd_valid[p]),
         .out_crd_vc_i   (out_crd_vc[p]),
         .out_hint_i     (out_hint[p]),
-        .out_sleep_req_i(out_sleep_req[p]),
-        .out_sleep_ack_i(out_sleep_ack[p]),
+        .sent_o         (sent[p]),
+        .sent_tail_o    (sent_tail[p]),
+        .block_i        (sleep_block[p]),
+        .sleep_i        (port_sleep[p]),
+        .shed_i         (port_shed[p]),
         .in_crd_i       (in_crd),
         .hint_i         (global_hint_q),
         .in_crd_valid_o (in_crd_valid[p]),
         .in_crd_vc_o    (in_crd_vc[p]),
         .in_hint_o      (in_hint[p]),
         .status_o       (status[p]),
-        .drained_o      (drained)
+        .drained_o      (drained[p])
     );
   end
 
@@ -337,12 +380,8 @@ module elh_top #(
     );
 
     for (genvar c = 0; c < T; c++) begin : g_col
-      /* verilator lint_off UNUSEDSIGNAL */
-      // clock-enable report for the power controller, not part of this release
-      logic rowbuf_clk_on[T];
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      // row buffers always clocked without a power controller
+      // Each row buffer gates its own clock from its activity report, and
+      // gating is never overridden
       elh_sub #(
           .Cfg    (Cfg),
           .iflit_t(iflit_t),
@@ -359,7 +398,7 @@ module elh_top #(
           .ch_valid_o     (sub_ch_valid[r][c]),
           .ch_flit_o      (sub_ch_flit[r][c]),
           .ch_crd_i       (sub_ch_crd[r][c]),
-          .rowbuf_clk_on_o(rowbuf_clk_on)
+          .rowbuf_clk_on_o(rowbuf_clk_en[r][c])
       );
     end
   end

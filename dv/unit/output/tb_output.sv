@@ -50,8 +50,11 @@ module tb_output;
   logic                     out_crd_valid;
   logic    [   VcWidth-1:0] out_crd_vc;
   logic    [ HintWidth-1:0] out_hint;
-  logic                     out_sleep_req;
-  logic                     out_sleep_ack;
+  logic                     egress_sent;
+  logic                     sent_tail;
+  logic                     block;
+  sleep_e                   sleep_state;
+  logic                     shed;
   crd_t                     in_crd;
   logic    [ HintWidth-1:0] hint;
   logic                     in_crd_valid;
@@ -109,8 +112,11 @@ module tb_output;
       .out_crd_valid_i(out_crd_valid),
       .out_crd_vc_i   (out_crd_vc),
       .out_hint_i     (out_hint),
-      .out_sleep_req_i(out_sleep_req),
-      .out_sleep_ack_i(out_sleep_ack),
+      .sent_o         (egress_sent),
+      .sent_tail_o    (sent_tail),
+      .block_i        (block),
+      .sleep_i        (sleep_state),
+      .shed_i         (shed),
       .in_crd_i       (in_crd),
       .hint_i         (hint),
       .in_crd_valid_o (in_crd_valid),
@@ -247,7 +253,7 @@ module tb_output;
     if (visible[r][v] == 0) return 1'b0;
     f = expected_q[r][v][0];
     if (!far_allowed(far_taken, v)) return 1'b0;
-    if (fifo_fill >= FifoDepth) return 1'b0;
+    if (fifo_fill >= FifoDepth || block) return 1'b0;
     if (f.head) return !model_held[v];
     return model_held[v] && model_owner[v] == r;
   endfunction
@@ -319,8 +325,9 @@ module tb_output;
     out_crd_valid = 1'b0;
     out_crd_vc    = '0;
     out_hint      = '0;
-    out_sleep_req = 1'b0;
-    out_sleep_ack = 1'b0;
+    block         = 1'b0;
+    sleep_state   = SleepAwake;
+    shed          = 1'b0;
     in_crd        = '0;
     hint          = '0;
     for (int r = 0; r < T; r++) begin
@@ -424,8 +431,12 @@ module tb_output;
     if (busy !== (col_occ_model != 0 || any_sent(sent_vc_d1) || any_sent(sent_vc_d2))) begin
       fail("busy does not match flits in the column");
     end
-    if (egress_ready !== (fifo_fill < FifoDepth)) begin
-      fail($sformatf("egress_ready %0b with %0d flits in the egress FIFO", egress_ready, fifo_fill
+    if (egress_ready !== (fifo_fill < FifoDepth && !block)) begin
+      fail($sformatf(
+           "egress_ready %0b with %0d flits in the egress FIFO, block %0b",
+           egress_ready,
+           fifo_fill,
+           block
            ));
     end
     if (drained !== (fifo_fill == 0 && !any_held())) fail("drained does not match the model");
@@ -537,10 +548,12 @@ module tb_output;
     grant_d1_vc  = grant_valid ? int'(grant_flit.vc) : 0;
 
     // Egress
-    if ((out_sleep_req || out_sleep_ack) && out_valid) fail("flit offered while the lane sleeps");
-    if (pending_valid && !out_valid && !(out_sleep_req || out_sleep_ack)) begin
-      fail("out_valid dropped before out_ready");
+    if (out_valid !== (fifo_fill != 0)) fail("out_valid differs from the FIFO model");
+    if (egress_sent !== (out_valid && out_ready) || sent_tail !== (out_valid && out_ready && out_flit.tail))
+    begin
+      fail("sent or sent_tail differs from the egress handshake");
     end
+    if (pending_valid && !out_valid) fail("out_valid dropped before out_ready");
     if (pending_valid && out_valid && out_flit !== pending_flit)
       fail("out_flit changed before out_ready");
     if (out_valid && out_ready) begin
@@ -578,7 +591,7 @@ module tb_output;
       pending_valid = 1'b1;
       pending_flit  = out_flit;
     end
-    if (out_sleep_req || out_sleep_ack) sleep_block_cycles++;
+    if (block) sleep_block_cycles++;
 
     // Downstream credit returns take effect in the DUT from the next edge
     if (out_crd_valid) begin
@@ -603,8 +616,8 @@ module tb_output;
     status_expected         = '0;
     status_expected.backlog = BacklogWidth'(backlog > 15 ? 15 : backlog);
     status_expected.hint    = out_hint;
-    status_expected.sleep   = SleepAwake;
-    status_expected.shed    = 1'b0;
+    status_expected.sleep   = sleep_state;
+    status_expected.shed    = shed;
     status_check            = 1'b1;
     in_crd_d1               = in_crd;
     hint_d1                 = hint;
@@ -711,14 +724,14 @@ module tb_output;
       out_crd_valid <= 1'b0;
     end
 
-    // Sleep request and acknowledge follow the lane handshake loosely
-    if (!out_sleep_req) begin
-      if (!out_sleep_ack && (rand32() % 1000) < sleep_permille) out_sleep_req <= 1'b1;
+    // Sleep block in bursts, as the power controller raises it
+    if (!block) begin
+      if ((rand32() % 1000) < sleep_permille) block <= 1'b1;
     end else if (chance(6)) begin
-      out_sleep_req <= 1'b0;
+      block <= 1'b0;
     end
-    if (out_sleep_req && !out_sleep_ack && chance(30)) out_sleep_ack <= 1'b1;
-    if (!out_sleep_req && out_sleep_ack && chance(25)) out_sleep_ack <= 1'b0;
+    if (chance(5)) sleep_state <= sleep_e'(rand32() % 4);
+    if (chance(2)) shed <= !shed;
 
     // Status inputs
     if (chance(3)) out_hint <= HintWidth'(rand32());
