@@ -29,6 +29,10 @@ module elh_pwr_bank #(
   // allocation delay, so a low register value cannot starve a credited flit.
   localparam int unsigned MarginFloor = WakeCycles + 4;
   localparam int unsigned IdleCycles = 32;
+
+  // Reads starved by writes wake a bank once more than two flits wait, well
+  // short of one packet. The queue keeps growing through the wake, and a
+  // wake started at one packet would leave it above a packet at line rate.
   localparam int unsigned QueueWake = 2;
   localparam int unsigned SumW = TotalW + 2;
   localparam int unsigned IdleW = $clog2(IdleCycles + 1);
