@@ -45,8 +45,8 @@ module elh_adapt #(
   // --------------------------------------------------------------------------
   // Candidate side
   // --------------------------------------------------------------------------
-  // cand_i comes from registers in elh_route and status_i from the two status
-  // stages, so this side settles while the group table is still being read.
+  // cand_i and status_i come straight from registers, so this side runs
+  // beside the group-table read that produces the minimal port.
   status_t cand_status[2];
   cost_t cand_cost[2];
   logic cand_any;
