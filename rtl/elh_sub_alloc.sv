@@ -94,56 +94,71 @@ module elh_sub_alloc #(
   // --------------------------------------------------------------------------
   // Proposal registers
   // --------------------------------------------------------------------------
-  // A chained proposal names the flit behind the one proposed a cycle before
-  // on the same VC. It is live only if that one was granted, because the
-  // list head then is the chained flit.
   logic [T-1:0] prop_valid_q;
-  logic [T-1:0] prop_chained_q;
-  vc_t          prop_vc_q      [T];
-  idx_t         prop_chan_q    [T];
-  vc_t          prop_outvc_q   [T];
+  vc_t          prop_vc_q    [T];
+  idx_t         prop_chan_q  [T];
+  vc_t          prop_outvc_q [T];
   logic [T-1:0] prop_head_q;
   logic [T-1:0] prop_tail_q;
-  age_t         prop_age_q     [T];
-  logic [T-1:0] gnt_last_q;
+  age_t         prop_age_q   [T];
   logic [T-1:0] prop_live;
 
-  for (genvar i = 0; i < T; i++) begin : g_live
-    assign prop_live[i] = prop_valid_q[i] && (!prop_chained_q[i] || gnt_last_q[i]);
-  end
+  assign prop_live = prop_valid_q;
 
   // --------------------------------------------------------------------------
   // Stage 1: each row buffer proposes one VC head
   // --------------------------------------------------------------------------
-  // Behind a live proposal the candidate is the second flit of the list, so a
-  // list moves a flit every cycle, also across a packet boundary. Its checks
-  // assume the pending flit is granted, and stage 2 repeats them exactly.
+  // Two picks are made while the pending proposal is in stage 2, and its
+  // grant selects one. If it is granted, the candidate of its VC is the
+  // second flit of the list, so a list moves a flit every cycle, also across
+  // a packet boundary. Those checks assume the grant, and stage 2 repeats
+  // them exactly. If it loses, the other pick prefers a channel other than
+  // the one just lost, so the row buffer does not idle behind a busy channel.
+  logic  [NumVcs-1:0] base_req    [T];
   logic  [NumVcs-1:0] cand_req    [T];
   logic  [NumVcs-1:0] cand_chained[T];
   meta_t              cand_meta   [T] [NumVcs];
   age_t               cand_age    [T] [NumVcs];
+  logic  [NumVcs-1:0] other_req   [T];
+  logic  [NumVcs-1:0] retry_req   [T];
+  age_t               head_age    [T] [NumVcs];
   /* verilator lint_off UNUSEDSIGNAL */
-  // The index output is used, the one-hot grant is not
+  // The index outputs are used, the one-hot grants are not
   logic  [NumVcs-1:0] pick        [T];
+  logic  [NumVcs-1:0] retry_pick  [T];
   /* verilator lint_on UNUSEDSIGNAL */
   vc_t                pick_vc     [T];
+  vc_t                retry_vc    [T];
 
   always_comb begin
     for (int i = 0; i < T; i++) begin
       for (int v = 0; v < NumVcs; v++) begin
         meta_t meta;
+        meta_t head;
         logic  exists;
         logic  own_ok;
         logic  owner;
+        logic  head_owner;
+        logic  head_ok;
 
+        // Candidate of the list head
+        head = head_meta_i[i][v];
+        head_owner = owner_row_q[head.chan][head.out_vc] == idx_t'(i) &&
+            owner_vc_q[head.chan][head.out_vc] == vc_t'(v);
+        head_ok = head.head ? !held_q[head.chan][head.out_vc]
+                            : held_q[head.chan][head.out_vc] && head_owner;
+        base_req[i][v] = head_valid_i[i][v] && head_ok && crd_ok[head.chan][head.out_vc];
+        other_req[i][v] = base_req[i][v] && (!prop_live[i] || head.chan != prop_chan_q[i]);
+        head_age[i][v] = head.age;
+
+        // Candidate if the pending proposal is granted. A chained head may
+        // follow the tail that frees its VC, a chained body flit follows the
+        // head that takes it.
         cand_chained[i][v] = prop_live[i] && (prop_vc_q[i] == vc_t'(v));
-        meta = cand_chained[i][v] ? next_meta_i[i][v] : head_meta_i[i][v];
+        meta = cand_chained[i][v] ? next_meta_i[i][v] : head;
         exists = cand_chained[i][v] ? head_more_i[i][v] : head_valid_i[i][v];
         owner              = owner_row_q[meta.chan][meta.out_vc] == idx_t'(i) &&
             owner_vc_q[meta.chan][meta.out_vc] == vc_t'(v);
-
-        // A chained head may follow the tail that frees its VC, a chained
-        // body flit follows the head that takes it
         if (meta.head) begin
           own_ok = !held_q[meta.chan][meta.out_vc] || (cand_chained[i][v] && owner);
         end else begin
@@ -154,6 +169,8 @@ module elh_sub_alloc #(
         cand_age[i][v]  = meta.age;
         cand_req[i][v]  = exists && own_ok && crd_ok[meta.chan][meta.out_vc];
       end
+
+      retry_req[i] = (|other_req[i]) ? other_req[i] : base_req[i];
     end
   end
 
@@ -170,31 +187,59 @@ module elh_sub_alloc #(
         .gnt_o    (pick[i]),
         .gnt_idx_o(pick_vc[i])
     );
+
+    elh_arb_age #(
+        .N   (NumVcs),
+        .AgeW(AgeWidth)
+    ) u_retry_arb (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .req_i    (retry_req[i]),
+        .age_i    (head_age[i]),
+        .advance_i(1'b1),
+        .gnt_o    (retry_pick[i]),
+        .gnt_idx_o(retry_vc[i])
+    );
+  end
+
+  // The retry pick is taken when the pending proposal loses stage 2
+  logic  [T-1:0] retry;
+  logic  [T-1:0] next_valid;
+  vc_t           next_vc    [T];
+  meta_t         next_prop  [T];
+
+  always_comb begin
+    for (int i = 0; i < T; i++) begin
+      retry[i] = prop_live[i] && !rd_valid_o[i];
+      if (retry[i]) begin
+        next_valid[i] = |retry_req[i];
+        next_vc[i]    = retry_vc[i];
+        next_prop[i]  = head_meta_i[i][retry_vc[i]];
+      end else begin
+        next_valid[i] = |cand_req[i];
+        next_vc[i]    = pick_vc[i];
+        next_prop[i]  = cand_meta[i][pick_vc[i]];
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prop_valid_q   <= '0;
-      prop_chained_q <= '0;
-      gnt_last_q     <= '0;
+      prop_valid_q <= '0;
     end else begin
-      for (int i = 0; i < T; i++) begin
-        prop_valid_q[i]   <= |cand_req[i];
-        prop_chained_q[i] <= cand_chained[i][pick_vc[i]];
-        gnt_last_q[i]     <= rd_valid_o[i];
-      end
+      prop_valid_q <= next_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < T; i++) begin
-      if (|cand_req[i]) begin
-        prop_vc_q[i]    <= pick_vc[i];
-        prop_chan_q[i]  <= cand_meta[i][pick_vc[i]].chan;
-        prop_outvc_q[i] <= cand_meta[i][pick_vc[i]].out_vc;
-        prop_head_q[i]  <= cand_meta[i][pick_vc[i]].head;
-        prop_tail_q[i]  <= cand_meta[i][pick_vc[i]].tail;
-        prop_age_q[i]   <= cand_meta[i][pick_vc[i]].age;
+      if (next_valid[i]) begin
+        prop_vc_q[i]    <= next_vc[i];
+        prop_chan_q[i]  <= next_prop[i].chan;
+        prop_outvc_q[i] <= next_prop[i].out_vc;
+        prop_head_q[i]  <= next_prop[i].head;
+        prop_tail_q[i]  <= next_prop[i].tail;
+        prop_age_q[i]   <= next_prop[i].age;
       end
     end
   end
@@ -325,9 +370,9 @@ module elh_sub_alloc #(
                          prop_meta.age == prop_age_q[i]);
     a_read_live :
     assert property (@(posedge clk) disable iff (!rst_n) rd_valid_o[i] |-> prop_live[i]);
-    a_chained_more :
+    a_retry_other :
     assert property (@(posedge clk) disable iff (!rst_n)
-        prop_valid_q[i] && prop_chained_q[i] && gnt_last_q[i] |-> head_valid_i[i][prop_vc_q[i]]);
+        retry[i] && (|other_req[i]) && next_valid[i] |-> next_prop[i].chan != prop_chan_q[i]);
   end
 
   for (genvar j = 0; j < T; j++) begin : g_assert_chan
