@@ -250,6 +250,19 @@ module tb_sub;
     return 1'b1;
   endfunction
 
+  // Drops the queued packets that have not started, so a rate test can end
+  // without leaving a column channel VC held
+  function automatic void trim_pending();
+    for (int i = 0; i < tiles; i++) begin
+      for (int v = 0; v < vcs; v++) begin
+        int unsigned keep;
+        keep = 0;
+        while (keep < pending[i][v].size() && !pending[i][v][keep].flit.head) keep++;
+        while (pending[i][v].size() > keep) void'(pending[i][v].pop_back());
+      end
+    end
+  endfunction
+
   // --------------------------------------------------------------------------
   // Checks on the outputs of one cycle
   // --------------------------------------------------------------------------
@@ -659,10 +672,51 @@ module tb_sub;
                MinRatePercent
                ));
         end
-        foreach (pending[i, v]) pending[i][v].delete();
+        trim_pending();
         drain_all();
       end
     end
+  endtask
+
+  // Every input offers a fair share of one channel's rate on VC 0 to that
+  // channel, and every input but input 0 streams on VC 1 to a channel of its
+  // own. A maximal matching moves the shared channel's full rate plus the
+  // remaining reads of every other row buffer. One iteration of a separable
+  // allocator is expected to reach about 1 - 1/e of that, 63 percent.
+  task automatic test_matching();
+    localparam int unsigned Warmup = 100;
+    localparam int unsigned Window = 8000;
+    int unsigned column;
+    int unsigned start;
+    int unsigned count;
+    int unsigned rate;
+    int unsigned target;
+    target        = 63 * (100 + 100 * (T - 1) * (T - 1) / T) / 100;
+    column        = $urandom % T;
+    send_percent  = 100;
+    drain_percent = 100;
+    start         = 0;
+    for (int n = 0; n < Warmup + Window && !failed; n++) begin
+      for (int i = 0; i < tiles; i++) begin
+        if (pending[i][0].size() < 4 * MaxPacketFlits && $urandom % tiles == 0) begin
+          add_packet(i, 0, column, 0, 1);
+        end
+        while (i != 0 && pending[i][1].size() < 4 * MaxPacketFlits) begin
+          add_packet(i, 1, column + T * i, 1, 1 + $urandom % 4);
+        end
+      end
+      if (n == Warmup) start = delivered_flits;
+      run_cycle(1'b0);
+    end
+    count = delivered_flits - start;
+    rate  = 100 * count / Window;
+    $display("tb_sub: matching %0d flits in %0d cycles, %0d%% of one flit per cycle, target %0d%%",
+             count, Window, rate, target);
+    if (rate < target) begin
+      fail($sformatf("matching rate %0d%% of one flit per cycle, below %0d%%", rate, target));
+    end
+    trim_pending();
+    drain_all();
   endtask
 
   task automatic test_random();
@@ -709,6 +763,7 @@ module tb_sub;
         end
       end
       "boundary": ;
+      "matching": ;
       "stream": begin
         gen_percent   = 100;
         send_percent  = 100;
@@ -751,6 +806,7 @@ module tb_sub;
       "latency":  test_latency();
       "dr1":      test_dr1();
       "boundary": test_boundary();
+      "matching": test_matching();
       default:    test_random();
     endcase
     final_checks();
