@@ -112,8 +112,8 @@ module elh_col #(
     /* verilator lint_off UNUSEDSIGNAL */
     // Per-VC counts and second flits unused, the output arbiter looks at
     // list heads only
-    logic     [CountW-1:0] count    [NumVcs];
-    meta_t                 next_meta[NumVcs];
+    logic     [CountW-1:0] count     [NumVcs];
+    meta_t                 next_meta;
     /* verilator lint_on UNUSEDSIGNAL */
     meta_t                 wr_meta;
     payload_t              wr_data;
@@ -148,9 +148,10 @@ module elh_col #(
         .rd_vc_i     (grant_vc),
         .rd_data_vc_i(local_vc[r]),
         .rd_data_o   (rd_data[r]),
+        .next_vc_i   (local_vc[r]),
+        .next_meta_o (next_meta),
         .head_valid_o(head_valid[r]),
         .head_meta_o (head_meta[r]),
-        .next_meta_o (next_meta),
         .count_o     (count),
         .empty_o     (buf_empty[r]),
         .clk_on_o    (colbuf_clk_on_o[r])

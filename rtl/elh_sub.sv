@@ -32,8 +32,9 @@ module elh_sub #(
   // --------------------------------------------------------------------------
   // Row buffer entry
   // --------------------------------------------------------------------------
-  // The allocator sees the fields below for the first two flits of every
-  // list, and reads the payload of one list a cycle. The input VC is the list
+  // The allocator sees the fields below for the head of every list and for
+  // the flit behind the proposed head, and reads the payload of one list a
+  // cycle. The input VC is the list
   // and the output port is the channel within this column, so neither is
   // stored.
   typedef struct packed {
@@ -55,7 +56,7 @@ module elh_sub #(
   logic     [ NumVcs-1:0] head_valid[T];
   logic     [ NumVcs-1:0] head_more [T];
   meta_t                  head_meta [T] [NumVcs];
-  meta_t                  next_meta [T] [NumVcs];
+  meta_t                  next_meta [T];
   payload_t               rd_data   [T];
   logic     [ CountW-1:0] count     [T] [NumVcs];
   logic     [      T-1:0] empty;
@@ -93,9 +94,10 @@ module elh_sub #(
         .rd_vc_i     (rd_vc[i]),
         .rd_data_vc_i(rd_vc[i]),
         .rd_data_o   (rd_data[i]),
+        .next_vc_i   (rd_vc[i]),
+        .next_meta_o (next_meta[i]),
         .head_valid_o(head_valid[i]),
         .head_meta_o (head_meta[i]),
-        .next_meta_o (next_meta[i]),
         .count_o     (count[i]),
         .empty_o     (empty[i]),
         .clk_on_o    (rowbuf_clk_on_o[i])

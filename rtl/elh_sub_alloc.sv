@@ -16,7 +16,7 @@ module elh_sub_alloc #(
     input  logic          [ elh_pkg::NumVcs-1:0] head_valid_i[T],
     input  logic          [ elh_pkg::NumVcs-1:0] head_more_i [T],
     input  meta_t                                head_meta_i [T][elh_pkg::NumVcs],
-    input  meta_t                                next_meta_i [T][elh_pkg::NumVcs],
+    input  meta_t                                next_meta_i [T],
     input  payload_t                             rd_data_i   [T],
     output logic                                 rd_valid_o  [T],
     output logic          [elh_pkg::VcWidth-1:0] rd_vc_o     [T],
@@ -119,6 +119,7 @@ module elh_sub_alloc #(
   logic  [NumVcs-1:0] cand_chained[T];
   meta_t              cand_meta   [T] [NumVcs];
   age_t               cand_age    [T] [NumVcs];
+  logic  [     T-1:0] chained_req;
   logic  [NumVcs-1:0] other_req   [T];
   logic  [NumVcs-1:0] retry_req   [T];
   age_t               head_age    [T] [NumVcs];
@@ -132,16 +133,24 @@ module elh_sub_alloc #(
 
   always_comb begin
     for (int i = 0; i < T; i++) begin
+      meta_t next;
+      logic  next_owner;
+      logic  next_ok;
+
+      // Flit behind the pending proposal. A chained head may follow the tail
+      // that frees its VC, a chained body flit follows the head that takes it.
+      next = next_meta_i[i];
+      next_owner = owner_row_q[next.chan][next.out_vc] == idx_t'(i) &&
+          owner_vc_q[next.chan][next.out_vc] == prop_vc_q[i];
+      next_ok = !next.head || !held_q[next.chan][next.out_vc] || next_owner;
+      chained_req[i] = head_more_i[i][prop_vc_q[i]] && next_ok && crd_ok[next.chan][next.out_vc];
+
       for (int v = 0; v < NumVcs; v++) begin
-        meta_t meta;
         meta_t head;
-        logic  exists;
-        logic  own_ok;
-        logic  owner;
         logic  head_owner;
         logic  head_ok;
 
-        // Candidate of the list head
+        // List heads
         head = head_meta_i[i][v];
         head_owner = owner_row_q[head.chan][head.out_vc] == idx_t'(i) &&
             owner_vc_q[head.chan][head.out_vc] == vc_t'(v);
@@ -151,23 +160,16 @@ module elh_sub_alloc #(
         other_req[i][v] = base_req[i][v] && (!prop_live[i] || head.chan != prop_chan_q[i]);
         head_age[i][v] = head.age;
 
-        // Candidate if the pending proposal is granted. A chained head may
-        // follow the tail that frees its VC, a chained body flit follows the
-        // head that takes it.
+        // Candidates if the pending proposal is granted
         cand_chained[i][v] = prop_live[i] && (prop_vc_q[i] == vc_t'(v));
-        meta = cand_chained[i][v] ? next_meta_i[i][v] : head;
-        exists = cand_chained[i][v] ? head_more_i[i][v] : head_valid_i[i][v];
-        owner              = owner_row_q[meta.chan][meta.out_vc] == idx_t'(i) &&
-            owner_vc_q[meta.chan][meta.out_vc] == vc_t'(v);
-        if (meta.head) begin
-          own_ok = !held_q[meta.chan][meta.out_vc] || (cand_chained[i][v] && owner);
+        if (cand_chained[i][v]) begin
+          cand_meta[i][v] = next;
+          cand_req[i][v]  = chained_req[i];
         end else begin
-          own_ok = cand_chained[i][v] || (held_q[meta.chan][meta.out_vc] && owner);
+          cand_meta[i][v] = head;
+          cand_req[i][v]  = base_req[i][v];
         end
-
-        cand_meta[i][v] = meta;
-        cand_age[i][v]  = meta.age;
-        cand_req[i][v]  = exists && own_ok && crd_ok[meta.chan][meta.out_vc];
+        cand_age[i][v] = cand_meta[i][v].age;
       end
 
       retry_req[i] = (|other_req[i]) ? other_req[i] : base_req[i];

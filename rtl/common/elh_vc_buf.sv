@@ -21,9 +21,10 @@ module elh_vc_buf #(
     input  logic  [elh_pkg::VcWidth-1:0] rd_vc_i,
     input  logic  [elh_pkg::VcWidth-1:0] rd_data_vc_i,
     output data_t                        rd_data_o,
+    input  logic  [elh_pkg::VcWidth-1:0] next_vc_i,
+    output meta_t                        next_meta_o,
     output logic  [          NumVcs-1:0] head_valid_o,
     output meta_t                        head_meta_o [NumVcs],
-    output meta_t                        next_meta_o [NumVcs],
     output logic  [            CntW-1:0] count_o     [NumVcs],
     output logic                         empty_o,
     output logic                         clk_on_o
@@ -182,13 +183,14 @@ module elh_vc_buf #(
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  // Metadata of the first two entries of every list, flit data of one head
+  // Metadata of every list head, flit data of one head and metadata of the
+  // flit behind one head
   for (genvar v = 0; v < NumVcs; v++) begin : g_head
     assign head_meta_o[v] = meta_q[head_q[v]];
-    assign next_meta_o[v] = meta_q[next_q[head_q[v]]];
   end
 
   assign rd_data_o    = data_q[head_q[rd_data_vc_i]];
+  assign next_meta_o  = meta_q[next_q[head_q[next_vc_i]]];
   assign head_valid_o = valid_q;
   assign count_o      = count_q;
   assign empty_o      = !occupied_q;

@@ -48,7 +48,8 @@ module vc_buf_bench #(
   data_t              rd_data;
   logic  [NumVcs-1:0] head_valid;
   meta_t              head_meta       [NumVcs];
-  meta_t              next_meta       [NumVcs];
+  logic  [       2:0] next_vc = '0;
+  meta_t              next_meta;
   logic  [  CntW-1:0] count           [NumVcs];
   logic               empty;
   logic               clk_on;
@@ -75,9 +76,10 @@ module vc_buf_bench #(
       .rd_vc_i     (rd_vc),
       .rd_data_vc_i(rd_data_vc),
       .rd_data_o   (rd_data),
+      .next_vc_i   (next_vc),
+      .next_meta_o (next_meta),
       .head_valid_o(head_valid),
       .head_meta_o (head_meta),
-      .next_meta_o (next_meta),
       .count_o     (count),
       .empty_o     (empty),
       .clk_on_o    (clk_on)
@@ -129,12 +131,15 @@ module vc_buf_bench #(
   endtask
 
   // Compares the registered state with the model, after the falling edge.
-  // The read port is pointed at one random list with flits.
+  // The read port and the second-flit port are each pointed at one random
+  // list that has the flits.
   int unsigned data_reads = 0;
+  int unsigned next_reads = 0;
 
   task automatic check_state();
     int unsigned sum = model_total();
     int          listed              [$];
+    int          longer              [$];
     for (int v = 0; v < NumVcs; v++) begin
       if (head_valid[v] !== (queue[v].size() != 0))
         fail($sformatf("head_valid[%0d]=%0b", v, head_valid[v]));
@@ -143,16 +148,22 @@ module vc_buf_bench #(
         fail($sformatf(
              "VC %0d head serial %0d, expected %0d", v, head_meta[v].serial, queue[v][0].serial));
       end
-      if (queue[v].size() > 1 && (next_meta[v].vc !== queue[v][1].vc ||
-                                  next_meta[v].serial !== queue[v][1].serial)) begin
-        fail($sformatf(
-             "VC %0d second serial %0d, expected %0d", v, next_meta[v].serial, queue[v][1].serial));
-      end
       if (32'(count[v]) != queue[v].size()) fail($sformatf("count[%0d]=%0d", v, count[v]));
       if (32'(occupancy[v]) != queue[v].size())
         fail($sformatf("mirror occupancy[%0d]=%0d", v, occupancy[v]));
       if (ok[v] !== model_ok(v)) fail($sformatf("mirror ok[%0d]=%0b", v, ok[v]));
       if (queue[v].size() != 0) listed.push_back(v);
+      if (queue[v].size() > 1) longer.push_back(v);
+    end
+    if (longer.size() != 0) begin
+      int v = longer[$urandom_range(longer.size()-1)];
+      next_vc = 3'(v);
+      #1;
+      if (next_meta.vc !== queue[v][1].vc || next_meta.serial !== queue[v][1].serial) begin
+        fail($sformatf(
+             "VC %0d second serial %0d, expected %0d", v, next_meta.serial, queue[v][1].serial));
+      end
+      next_reads++;
     end
     if (listed.size() != 0) begin
       int v = listed[$urandom_range(listed.size()-1)];
@@ -408,7 +419,7 @@ module vc_buf_bench #(
     endcase
 
     if (writes == 0 || reads != writes) fail($sformatf("%0d writes, %0d reads", writes, reads));
-    if (data_reads == 0) fail("read port never checked");
+    if (data_reads == 0 || next_reads == 0) fail("read port or second-flit port never checked");
     done_o = 1'b1;
   end
 
