@@ -216,7 +216,7 @@ module elh_tb_link #(
     if (since_flit < quiet) quiet = since_flit;
     if (elh_tb_sleep_pkg::idle_check && !lane_down && env.role[Port] != RoleUnused &&
         !env.ready_hold[Port] &&
-        quiet > longint'(elh_tb_sleep_pkg::idle_time + elh_tb_sleep_pkg::idle_slack)) begin
+        quiet > longint'(elh_tb_sleep_pkg::idle_time) + longint'(elh_tb_sleep_pkg::idle_slack)) begin
       env.fail($sformatf(
                "port %0d: idle for %0d cycles without out_sleep_req, idle time %0d",
                Port,

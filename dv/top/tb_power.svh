@@ -170,7 +170,7 @@ always @(posedge clk) begin
       if (out_valid[p] && out_ready[p]) power_flits_out++;
       if (env.role[p] == RoleGlobal && !out_sleep_ack[p]) awake++;
     end
-    power_global_awake += awake;
+    power_global_awake += longint'(awake);
     if (awake > power_global_awake_max) power_global_awake_max = awake;
   end
 end
@@ -346,6 +346,7 @@ task automatic test_sleep_race();
   int seen;
   bit reached[2];
   longint push_cycle;
+  longint aim;
   longint last_flit;
   elh_tb_packet pkt;
   int woken;
@@ -382,7 +383,8 @@ task automatic test_sleep_race();
       pkt = power_packet(src, dst, 1);
       wait_done(pkt, 2000);
       last_flit = elh_tb_sleep_pkg::last_flit_cycle[dst];
-      while ($time / ClkPeriod < last_flit + rise_delay + offset - lag) @(posedge clk);
+      aim = last_flit + longint'(rise_delay) + longint'(offset) - longint'(lag);
+      while ($time / ClkPeriod < aim) @(posedge clk);
       pkt = power_packet(src, dst, env.rand_range(1, 9));
       wait_done(pkt, 2000);
       seen = int'(pkt.t_in / ClkPeriod - elh_tb_sleep_pkg::req_rise_cycle[dst]);
