@@ -41,12 +41,10 @@ function automatic bit plain_dest(int dst, output dest_t dest);
   return 1'b1;
 endfunction
 
-// Global ports that transit traffic may take: those left awake by consolidation
+// Transit packets take only global ports that consolidation left awake, as
+// the diverting router upstream sheds the same offsets
 function automatic bit transit_port(int port);
-  int rank;
-  rank = 0;
-  for (int p = 0; p < port; p++) if (env.role[p] == RoleGlobal) rank++;
-  return env.role[port] == RoleGlobal && rank < awake_limit();
+  return env.role[port] == RoleGlobal && !port_shed(port);
 endfunction
 
 function automatic int global_count();
@@ -175,8 +173,35 @@ always @(posedge clk) begin
   end
 end
 
-// Input-buffer bank shutdown and row-buffer clock enables through the test hooks
-bit power_hooks = 1'b0;
+// Input-buffer banks and row-buffer clock enables through the power state signals
+`ifdef ELH_TB_POWER_HOOKS
+localparam bit PowerHooks = 1'b1;
+
+always @(posedge clk) begin
+  if (env != null && power_window_on) begin
+    for (int p = 0; p < P; p++) begin
+      for (int b = 0; b < NumBanks; b++) if (!u_dut.bank_awake[p][b]) power_bank_off++;
+    end
+    power_bank_total += longint'(P * NumBanks);
+    for (int r = 0; r < T; r++) begin
+      for (int c = 0; c < T; c++) begin
+        for (int i = 0; i < T; i++) if (!u_dut.rowbuf_clk_en[r][c][i]) power_row_off++;
+      end
+    end
+    power_row_total += longint'(T * T * T);
+  end
+end
+
+function automatic bit port_shed(int port);
+  return u_dut.port_shed[port];
+endfunction
+`else
+localparam bit PowerHooks = 1'b0;
+
+function automatic bit port_shed(int port);
+  return 1'b0;
+endfunction
+`endif
 
 // ----------------------------------------------------------------------------
 // Wake waits
@@ -612,7 +637,7 @@ task automatic test_low_load(int cycles);
              awake_limit()
              ));
   end
-  if (!power_hooks) begin
+  if (!PowerHooks) begin
     env.fail("bank shutdown and row-buffer clock enables cannot be read: no test hooks");
   end
   if (bank_off < 60.0)
