@@ -220,6 +220,7 @@ task automatic check_wake_waits(input int min_woken, output int woken, output in
   elh_tb_packet pkt;
   elh_tb_packet late;
   int late_bound;
+  int late_wait;
   woken = 0;
   worst = 0;
   late  = null;
@@ -446,7 +447,8 @@ task automatic test_wake_in_entry();
     elh_tb_sleep_pkg::entry_time[dst] = elh_tb_sleep_pkg::EntryMax;
     elh_tb_sleep_pkg::wake_time[dst] = env.rand_range(100, elh_tb_sleep_pkg::WakeMax);
     wait_quiet(200);
-    while (out_sleep_req[dst] || out_sleep_ack[dst]) @(posedge clk);
+    pkt = power_packet(src, dst, 1);
+    wait_done(pkt, 4000);
     wait_request(dst, Idle + 400);
     repeat (offsets[round%3]) @(posedge clk);
     if (out_sleep_ack[dst]) env.fail($sformatf("port %0d asleep before its entry time", dst));
@@ -489,8 +491,7 @@ task automatic test_column_wake();
     found = second_port >= 0;
   end
   if (!found) env.fail("no tile column with two used ports");
-  src = used_port(RoleLocal, first_port);
-  if (src == second_port) src = used_port(RoleEndpoint);
+  do src = used_port(RoleLocal); while (src == first_port || src == second_port);
   wake = env.rand_range(150, elh_tb_sleep_pkg::WakeMax);
   elh_tb_sleep_pkg::times_fixed = 1'b1;
   elh_tb_sleep_pkg::wake_time[first_port] = wake;
@@ -502,7 +503,8 @@ task automatic test_column_wake();
     tclass = round % 2;
     level  = 0;
     for (int i = 0; i < 3; i++) begin
-      dest = env.pick_dest(i < 2 ? first_port : second_port);
+      if (!plain_dest(i < 2 ? first_port : second_port, dest))
+        env.fail("no plain destination for the column case");
       bits = env.header_data(dest, tclass);
       bits[HdrOrderedBit] = 1'b1;
       pkts[i] = env.make_packet(src, tclass * 4 + level, bits, MaxPacketFlits);
@@ -539,7 +541,7 @@ task automatic test_load_step();
   ports_of(RoleGlobal, globals);
   power_gen_on = 1'b1;
   waited = 0;
-  while (asleep.size() < globals.size() - awake_limit() && waited < 40000) begin
+  while (asleep.size() < globals.size() - awake_limit() && waited < 30000) begin
     run_cycles(100);
     waited += 100;
     asleep.delete();
