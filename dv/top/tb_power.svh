@@ -120,10 +120,16 @@ endtask
 // ----------------------------------------------------------------------------
 task automatic power_program(int idle, int window, int shed_below, int restore_above,
                              int awake_min);
-  reg_write(PwrIdleOffset, 32'(idle));
+  set_idle(idle);
   reg_write(PwrWindowOffset, 32'(window));
   reg_write(PwrShedOffset, (32'(restore_above) << 16) | 32'(shed_below));
   reg_write(PwrAwakeOffset, (32'(PwrMarginReset) << 8) | 32'(awake_min));
+endtask
+
+// The link models check against the shorter idle time while the write is under way
+task automatic set_idle(int idle);
+  if (idle < elh_tb_sleep_pkg::idle_time) elh_tb_sleep_pkg::idle_time = idle;
+  reg_write(PwrIdleOffset, 32'(idle));
   elh_tb_sleep_pkg::idle_time = idle;
 endtask
 
@@ -324,9 +330,9 @@ task automatic test_power_regs();
   reg_expect(PwrShedOffset, (32'(PwrRestoreReset) << 16) | 32'(PwrShedReset), "PWR_SHED");
   reg_expect(PwrAwakeOffset, (32'(PwrMarginReset) << 8) | 32'(PwrAwakeReset), "PWR_AWAKE");
   value = 32'(env.rand_range(100, 65535));
-  reg_write(PwrIdleOffset, value);
+  set_idle(int'(value));
   reg_expect(PwrIdleOffset, value, "PWR_IDLE");
-  reg_write(PwrIdleOffset, 32'(PwrIdleReset));
+  set_idle(PwrIdleReset);
 endtask
 
 // Every used port drains and sleeps after the programmed idle time, and wakes for a packet
