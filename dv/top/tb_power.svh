@@ -23,9 +23,11 @@ localparam int WakeSlack = elh_tb_sleep_pkg::WakeSlack;
 localparam int LowLoadNum = 1;
 localparam int LowLoadDen = 17;
 
-// Consolidation thresholds count flits on global ports, so they scale with the port count
-localparam int ShedBelow = PwrShedReset * P / 64;
-localparam int RestoreAbove = PwrRestoreReset * P / 64;
+// Consolidation thresholds per global port and window. A global port sends
+// about 60 flits a window at 10 % load and about 600 at line rate.
+localparam int ShedPerGlobal = 96;
+localparam int RestorePerGlobal = 160;
+
 
 // ----------------------------------------------------------------------------
 // Traffic for the power cases
@@ -135,7 +137,8 @@ endtask
 
 task automatic power_boot(int idle);
   boot();
-  power_program(idle, PwrWindowReset, ShedBelow, RestoreAbove, awake_limit());
+  power_program(idle, PwrWindowReset, ShedPerGlobal * global_count(),
+                RestorePerGlobal * global_count(), awake_limit());
 endtask
 
 // ----------------------------------------------------------------------------
