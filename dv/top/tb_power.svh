@@ -135,8 +135,18 @@ task automatic set_idle(int idle);
   elh_tb_sleep_pkg::idle_time = idle;
 endtask
 
+// Global ports face distinct offset classes from 15 down, the order in which
+// consolidation sheds them, so a few windows reach the awake minimum
 task automatic power_boot(int idle);
+  int rank;
   boot();
+  rank = 0;
+  for (int p = 0; p < P; p++) begin
+    if (env.role[p] != RoleGlobal) continue;
+    env.far_group[p] = (env.own_group + 1 + (GlobalSlots - 1 - rank % GlobalSlots)) % NumGroups;
+    reg_write(reg_addr(RegPortFar, p), 32'(env.far_group[p]) << fld(FldFarGroup));
+    rank++;
+  end
   power_program(idle, PwrWindowReset, ShedPerGlobal * global_count(),
                 RestorePerGlobal * global_count(), awake_limit());
 endtask
@@ -204,11 +214,21 @@ end
 function automatic bit port_shed(int port);
   return u_dut.port_shed[port];
 endfunction
+
+function automatic int classes_shed();
+  int count = 0;
+  for (int k = 0; k < GlobalSlots; k++) if (!u_dut.class_awake[k]) count++;
+  return count;
+endfunction
 `else
 localparam bit PowerHooks = 1'b0;
 
 function automatic bit port_shed(int port);
   return 1'b0;
+endfunction
+
+function automatic int classes_shed();
+  return GlobalSlots;
 endfunction
 `endif
 
@@ -562,7 +582,8 @@ task automatic test_load_step();
 
   // Step to line rate
   set_load(ReadyNum, ReadyDen);
-  bound  = (asleep.size() + 1) * PwrWindowReset + elh_tb_sleep_pkg::WakeMax + WakeSlack;
+  // One window to see the load, one for the window under way, then a class a window
+  bound  = (classes_shed() + 2) * PwrWindowReset + elh_tb_sleep_pkg::WakeMax + WakeSlack;
   waited = 0;
   do begin
     @(posedge clk);
@@ -592,7 +613,7 @@ endtask
 
 // Use case 3: 10 % uniform load with transit traffic on global ports
 task automatic test_low_load(int cycles);
-  localparam int Warmup = 12000;
+  localparam int Warmup = 16000;
   real offered;
   real accepted;
   real taken;
