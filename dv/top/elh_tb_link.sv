@@ -172,7 +172,13 @@ module elh_tb_link #(
     bit     lane_down;
     now       = now_cycle();
     lane_down = out_sleep_req || out_sleep_ack;
-    if (awake_since < 0) awake_since = now;
+    // Idle time counts from the end of the table sweep at the earliest
+    if (awake_since < 0 && in_ready) awake_since = now;
+    if (awake_since < 0) begin
+      if (out_sleep_req)
+        env.fail($sformatf("port %0d: out_sleep_req high during the table sweep", Port));
+      return;
+    end
     since_flit = now - (elh_tb_sleep_pkg::last_flit_cycle[Port] >= 0 ?
         elh_tb_sleep_pkg::last_flit_cycle[Port] : awake_since);
 
