@@ -131,6 +131,7 @@ module elh_tb_link #(
   int     entry_count;
   int     wake_count;
   bit     req_seen;
+  bit     ack_seen;
   bit     waking;
   bit     span_open;
 
@@ -195,6 +196,11 @@ module elh_tb_link #(
                    v
                    ));
         end
+      end
+      if (out_sleep_ack || ack_seen) begin
+        env.fail($sformatf(
+                 "port %0d: out_sleep_req rose before out_sleep_ack had been low for a cycle", Port
+                 ));
       end
       if (since_flit < longint'(elh_tb_sleep_pkg::idle_time) - 1) begin
         env.fail($sformatf(
@@ -322,6 +328,7 @@ module elh_tb_link #(
       entry_count                 = 0;
       wake_count                  = 0;
       req_seen                    = 1'b0;
+      ack_seen                    = 1'b0;
       waking                      = 1'b0;
       span_open                   = 1'b0;
       awake_since                 = -1;
@@ -426,6 +433,7 @@ module elh_tb_link #(
         entry_count = 0;
       end
       req_seen = out_sleep_req;
+      ack_seen = out_sleep_ack;
 
       env.link_down_busy[Port] = occupancy_sum(down_occupancy) + far_queue.size() +
           far_arrive_due.size();
