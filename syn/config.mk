@@ -1,0 +1,70 @@
+# ============================================================================
+# config.mk : OpenROAD flow settings for one unit
+# ============================================================================
+
+# UNIT names the module, PRESET the configuration (mid or full). The same
+# file serves make synth and make pnr.
+
+ELH_SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+ELH_ROOT    := $(patsubst %/,%,$(dir $(ELH_SYN_DIR)))
+
+UNIT   ?= elh_out_port
+PRESET ?= mid
+
+ifeq ($(filter $(PRESET),mid full),)
+  $(error unknown preset '$(PRESET)')
+endif
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)_$(PRESET)
+
+# The file lists nest one level deep, with paths relative to the repository.
+ELH_FILE_LIST := $(shell cd $(ELH_ROOT) && awk '/^-f /{while ((getline line < $$2) > 0) print line; next} {print}' rtl/elh.f)
+
+export VERILOG_FILES      = $(addprefix $(ELH_ROOT)/,$(ELH_FILE_LIST))
+export VERILOG_DEFINES    = $(if $(filter full,$(PRESET)),-D ELH_PRESET_FULL) $(ELH_EXTRA_DEFINES)
+export SDC_FILE           = $(ELH_SYN_DIR)/elh.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+
+# Row and column buffers (elh_vc_buf, 16 flits of 281 bits) are flops by
+# design, because they take a read and a write every cycle, so the limit is
+# raised just past their size. The RAM wrapper still maps anything above
+# 4,096 bits onto macros.
+export SYNTH_MEMORY_MAX_BITS = 4608
+
+# Units instantiated by the one under synthesis are kept as black boxes, to
+# time the top with its units out of context.
+export SYNTH_BLACKBOXES   = $(ELH_BLACKBOXES)
+
+# ----------------------------------------------------------------------------
+# Corners and macros
+# ----------------------------------------------------------------------------
+
+ELH_MACROS = fakeram_512x8 fakeram7_64x21 fakeram7_128x64 fakeram7_256x32 fakeram7_64x256 \
+             fakeram7_256x256
+
+export CORNER           = WC
+export CORNERS          = WC BC
+export ADDITIONAL_LEFS  = $(foreach macro,$(ELH_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(ELH_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+export ADDER_MAP_FILE  :=
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+
+export CORE_UTILIZATION  ?= 40
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY     ?= 0.60
+export TNS_END_PERCENT    = 100
