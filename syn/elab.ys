@@ -10,6 +10,6 @@ opt_clean
 check -assert
 
 # Latches
-# The clock-gate model is the one place a latch is intended. Any other latch
-# cell fails the run, wherever read_slang placed it after flattening.
-select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$_DLATCH* %u %u %u a:src=*elh_clk_gate.sv:* %d
+# The clock-gate cell model is the one place a latch is intended. Any other
+# latch cell fails the run, wherever read_slang placed it after flattening.
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$_DLATCH* %u %u %u a:src=*asap7_icg.sv:* %d

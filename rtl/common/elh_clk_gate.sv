@@ -9,8 +9,9 @@ module elh_clk_gate (
     output logic gclk_o
 );
 
-`ifdef ELH_ASAP7
+`ifdef SYNTHESIS
 
+  // ASAP7 gate cell
   ICGx1_ASAP7_75t_R u_icg (
       .GCLK(gclk_o),
       .ENA (en_i),

@@ -48,13 +48,61 @@ module elh_ram_1p #(
   // --------------------------------------------------------------------------
   // Macro selection
   // --------------------------------------------------------------------------
-`ifdef ELH_ASAP7
-  localparam bit UseByteMacro = (Depth == 512) && (Width == 8);
-  localparam bit UseBankMacro = (Depth > 64) && (Depth <= 128) && (Width > 64);
+  // Synthesis puts an array above FlopMaxBits onto the one-port ASAP7 macro
+  // shape whose tiling takes the least area, each macro counted with its
+  // placement halo. Simulation always uses the flop model.
+  localparam int unsigned FlopMaxBits = 4096;
+  localparam int unsigned MacroKinds = 6;
+  localparam int unsigned MacroHalo = 200;
+
+  // Shapes and outlines, in units of 10 nm
+  localparam int unsigned MacroDepth[MacroKinds] = '{512, 64, 128, 256, 64, 256};
+  localparam int unsigned MacroWidth[MacroKinds] = '{8, 21, 64, 32, 256, 256};
+  localparam int unsigned MacroSizeX[MacroKinds] = '{418, 551, 1672, 836, 3325, 3325};
+  localparam int unsigned MacroSizeY[MacroKinds] = '{4200, 1120, 2160, 4200, 4680, 8400};
+
+  localparam int unsigned KindW = $clog2(MacroKinds);
+
+  function automatic longint unsigned tiled_area(logic [KindW-1:0] kind);
+    int unsigned rows;
+    int unsigned cols;
+    int unsigned outline_x;
+    int unsigned outline_y;
+    rows      = (Depth + MacroDepth[kind] - 1) / MacroDepth[kind];
+    cols      = (Width + MacroWidth[kind] - 1) / MacroWidth[kind];
+    outline_x = MacroSizeX[kind] + 2 * MacroHalo;
+    outline_y = MacroSizeY[kind] + 2 * MacroHalo;
+    return 64'(rows) * 64'(cols) * 64'(outline_x) * 64'(outline_y);
+  endfunction
+
+  function automatic int unsigned cheapest_macro();
+    int unsigned best;
+    best = 0;
+    for (int unsigned kind = 1; kind < MacroKinds; kind++) begin
+      if (tiled_area(KindW'(kind)) < tiled_area(KindW'(best))) begin
+        best = kind;
+      end
+    end
+    return best;
+  endfunction
+
+`ifdef SYNTHESIS
+  localparam bit Synthesis = 1'b1;
 `else
-  localparam bit UseByteMacro = 1'b0;
-  localparam bit UseBankMacro = 1'b0;
+  localparam bit Synthesis = 1'b0;
 `endif
+  function automatic bit macro_shape();
+    for (int unsigned kind = 0; kind < MacroKinds; kind++) begin
+      if (Depth == MacroDepth[kind] && Width == MacroWidth[kind]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // An array of exactly one macro's shape (the 512 by 8 group table) takes
+  // that macro, because it costs a tenth of the flops' area.
+  localparam bit UseMacro = Synthesis && (Depth * Width > FlopMaxBits || macro_shape());
 
   logic access;
   logic read;
@@ -68,93 +116,138 @@ module elh_ram_1p #(
   logic [Width-1:0] mem_q[Depth];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  if (UseByteMacro) begin : g_byte_macro
+  if (UseMacro) begin : g_macro
+`ifdef SYNTHESIS
 
     // ------------------------------------------------------------------------
-    // fakeram_512x8
+    // Macro tiles
     // ------------------------------------------------------------------------
-    // The macro drives X on rd_out after a cycle without ce_in, so the last
-    // read word is held in flops.
-    logic             read_q;
-    logic [Width-1:0] macro_rdata;
-    logic [Width-1:0] hold_q;
+    localparam int unsigned Kind = cheapest_macro();
+    localparam int unsigned TileDepth = MacroDepth[Kind];
+    localparam int unsigned TileWidth = MacroWidth[Kind];
+    localparam int unsigned TileAddrW = $clog2(TileDepth);
+    localparam int unsigned Rows = (Depth + TileDepth - 1) / TileDepth;
+    localparam int unsigned Cols = (Width + TileWidth - 1) / TileWidth;
+    localparam int unsigned RowW = Rows > 1 ? $clog2(Rows) : 1;
+    localparam int unsigned PadWidth = Cols * TileWidth;
 
-    fakeram_512x8 u_macro (
-        .rd_out (macro_rdata),
-        .addr_in(addr_i),
-        .we_in  (we_i),
-        .wd_in  (wdata_i),
-        .clk    (clk),
-        .ce_in  (access)
-    );
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        read_q <= 1'b0;
-      end else begin
-        read_q <= read;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (read_q) begin
-        hold_q <= macro_rdata;
-      end
-    end
-
-    assign rdata_o = read_q ? macro_rdata : hold_q;
-
-  end else if (UseBankMacro) begin : g_bank_macro
-
-    // ------------------------------------------------------------------------
-    // fakeram7_128x64 side by side
-    // ------------------------------------------------------------------------
-    // Five 128x64 macros take less area than a 256x256 plus a 256x32 pair.
-    // The macros have no write mask, so the pad bits are written as zero.
-    localparam int unsigned MacroWidth = 64;
-    localparam int unsigned MacroAddrW = 7;
-    localparam int unsigned MacroCount = (Width + MacroWidth - 1) / MacroWidth;
-    localparam int unsigned PadWidth = MacroCount * MacroWidth;
-
-    logic                  read_q;
-    logic [  PadWidth-1:0] macro_wdata;
-    // The pad bits read back as zero and are dropped.
+    logic [     RowW-1:0] row;
+    logic [TileAddrW-1:0] tile_addr;
+    logic [ PadWidth-1:0] tile_wdata;
+    // The pad bits are written as zero and dropped on read.
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [  PadWidth-1:0] macro_rdata;
+    logic [ PadWidth-1:0] tile_rdata [Rows];
     /* verilator lint_on UNUSEDSIGNAL */
-    logic [MacroAddrW-1:0] macro_addr;
-    logic [     Width-1:0] hold_q;
+    logic                 read_q;
+    logic [     RowW-1:0] read_row_q;
+    logic [    Width-1:0] hold_q;
 
-    assign macro_wdata = PadWidth'(wdata_i);
-    assign macro_addr  = MacroAddrW'(addr_i);
-
-    for (genvar m = 0; m < MacroCount; m++) begin : g_slice
-      fakeram7_128x64 u_macro (
-          .rd_out (macro_rdata[m*MacroWidth+:MacroWidth]),
-          .addr_in(macro_addr),
-          .we_in  (we_i),
-          .wd_in  (macro_wdata[m*MacroWidth+:MacroWidth]),
-          .clk    (clk),
-          .ce_in  (access)
-      );
+    if (Rows > 1) begin : g_rows
+      assign row       = RowW'(addr_i[AddrW-1:TileAddrW]);
+      assign tile_addr = addr_i[TileAddrW-1:0];
+    end else begin : g_one_row
+      assign row       = '0;
+      assign tile_addr = TileAddrW'(addr_i);
     end
 
+    assign tile_wdata = PadWidth'(wdata_i);
+
+    for (genvar r = 0; r < Rows; r++) begin : g_row
+      logic enable;
+
+      assign enable = access && row == RowW'(r);
+
+      for (genvar c = 0; c < Cols; c++) begin : g_col
+        case (Kind)
+          0: begin : g_512x8
+            fakeram_512x8 u_macro (
+                .rd_out (tile_rdata[r][c*TileWidth+:TileWidth]),
+                .addr_in(tile_addr),
+                .we_in  (we_i),
+                .wd_in  (tile_wdata[c*TileWidth+:TileWidth]),
+                .clk    (clk),
+                .ce_in  (enable)
+            );
+          end
+          1: begin : g_64x21
+            fakeram7_64x21 u_macro (
+                .rd_out (tile_rdata[r][c*TileWidth+:TileWidth]),
+                .addr_in(tile_addr),
+                .we_in  (we_i),
+                .wd_in  (tile_wdata[c*TileWidth+:TileWidth]),
+                .clk    (clk),
+                .ce_in  (enable)
+            );
+          end
+          2: begin : g_128x64
+            fakeram7_128x64 u_macro (
+                .rd_out (tile_rdata[r][c*TileWidth+:TileWidth]),
+                .addr_in(tile_addr),
+                .we_in  (we_i),
+                .wd_in  (tile_wdata[c*TileWidth+:TileWidth]),
+                .clk    (clk),
+                .ce_in  (enable)
+            );
+          end
+          3: begin : g_256x32
+            fakeram7_256x32 u_macro (
+                .rd_out (tile_rdata[r][c*TileWidth+:TileWidth]),
+                .addr_in(tile_addr),
+                .we_in  (we_i),
+                .wd_in  (tile_wdata[c*TileWidth+:TileWidth]),
+                .clk    (clk),
+                .ce_in  (enable)
+            );
+          end
+          4: begin : g_64x256
+            fakeram7_64x256 u_macro (
+                .rd_out (tile_rdata[r][c*TileWidth+:TileWidth]),
+                .addr_in(tile_addr),
+                .we_in  (we_i),
+                .wd_in  (tile_wdata[c*TileWidth+:TileWidth]),
+                .clk    (clk),
+                .ce_in  (enable)
+            );
+          end
+          default:
+          begin : g_256x256
+            fakeram7_256x256 u_macro (
+                .rd_out (tile_rdata[r][c*TileWidth+:TileWidth]),
+                .addr_in(tile_addr),
+                .we_in  (we_i),
+                .wd_in  (tile_wdata[c*TileWidth+:TileWidth]),
+                .clk    (clk),
+                .ce_in  (enable)
+            );
+          end
+        endcase
+      end
+    end
+
+    // Read return
+    // The macros are not specified to hold rd_out after a cycle without
+    // ce_in, so the last word read is kept in flops as the flop model does.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        read_q <= 1'b0;
+        read_q     <= 1'b0;
+        read_row_q <= '0;
       end else begin
         read_q <= read;
+        if (read) begin
+          read_row_q <= row;
+        end
       end
     end
 
     always_ff @(posedge clk) begin
       if (read_q) begin
-        hold_q <= macro_rdata[Width-1:0];
+        hold_q <= tile_rdata[read_row_q][Width-1:0];
       end
     end
 
-    assign rdata_o = read_q ? macro_rdata[Width-1:0] : hold_q;
+    assign rdata_o = read_q ? tile_rdata[read_row_q][Width-1:0] : hold_q;
 
+`endif
   end else begin : g_flops
 
     // ------------------------------------------------------------------------

@@ -1,0 +1,23 @@
+// ============================================================================
+// asap7_icg.sv : model of the ASAP7 clock-gate cell
+// ============================================================================
+
+// Read with SYNTHESIS defined by make elab only. The flow reads the Liberty
+// view, and gate-level simulation the PDK's cell model.
+
+module ICGx1_ASAP7_75t_R (
+    output logic GCLK,
+    input  logic ENA,
+    input  logic SE,
+    input  logic CLK
+);
+  logic enable_latched;
+
+  always_latch begin
+    if (!CLK) begin
+      enable_latched = ENA | SE;
+    end
+  end
+
+  assign GCLK = CLK & enable_latched;
+endmodule

@@ -1,0 +1,125 @@
+// ============================================================================
+// asap7_macros.sv : models of the ASAP7 RAM macros
+// ============================================================================
+
+// These stand in for the PDK's macros wherever the RTL is read with
+// SYNTHESIS defined outside the flow: make elab, and gate-level simulation of
+// a synthesized netlist. The flow reads the Liberty views instead. Writes are
+// plain stores and rd_out holds between reads, unlike the PDK's own models.
+
+// ----------------------------------------------------------------------------
+// One-port RAM macros
+// ----------------------------------------------------------------------------
+module fakeram_512x8 (
+    output logic [7:0] rd_out,
+    input  logic [8:0] addr_in,
+    input  logic       we_in,
+    input  logic [7:0] wd_in,
+    input  logic       clk,
+    input  logic       ce_in
+);
+  logic [7:0] mem[512];
+
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+    end else if (ce_in) begin
+      rd_out <= mem[addr_in];
+    end
+  end
+endmodule
+
+module fakeram7_64x21 (
+    output logic [20:0] rd_out,
+    input  logic [ 5:0] addr_in,
+    input  logic        we_in,
+    input  logic [20:0] wd_in,
+    input  logic        clk,
+    input  logic        ce_in
+);
+  logic [20:0] mem[64];
+
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+    end else if (ce_in) begin
+      rd_out <= mem[addr_in];
+    end
+  end
+endmodule
+
+module fakeram7_128x64 (
+    output logic [63:0] rd_out,
+    input  logic [ 6:0] addr_in,
+    input  logic        we_in,
+    input  logic [63:0] wd_in,
+    input  logic        clk,
+    input  logic        ce_in
+);
+  logic [63:0] mem[128];
+
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+    end else if (ce_in) begin
+      rd_out <= mem[addr_in];
+    end
+  end
+endmodule
+
+module fakeram7_256x32 (
+    output logic [31:0] rd_out,
+    input  logic [ 7:0] addr_in,
+    input  logic        we_in,
+    input  logic [31:0] wd_in,
+    input  logic        clk,
+    input  logic        ce_in
+);
+  logic [31:0] mem[256];
+
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+    end else if (ce_in) begin
+      rd_out <= mem[addr_in];
+    end
+  end
+endmodule
+
+module fakeram7_64x256 (
+    output logic [255:0] rd_out,
+    input  logic [  5:0] addr_in,
+    input  logic         we_in,
+    input  logic [255:0] wd_in,
+    input  logic         clk,
+    input  logic         ce_in
+);
+  logic [255:0] mem[64];
+
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+    end else if (ce_in) begin
+      rd_out <= mem[addr_in];
+    end
+  end
+endmodule
+
+module fakeram7_256x256 (
+    output logic [255:0] rd_out,
+    input  logic [  7:0] addr_in,
+    input  logic         we_in,
+    input  logic [255:0] wd_in,
+    input  logic         clk,
+    input  logic         ce_in
+);
+  logic [255:0] mem[256];
+
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+    end else if (ce_in) begin
+      rd_out <= mem[addr_in];
+    end
+  end
+endmodule
