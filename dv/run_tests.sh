@@ -8,8 +8,8 @@ cd "$(dirname "$0")/.."
 
 usage() {
   echo "usage: dv/run_tests.sh [--build DIR] [--define NAME]... [--list FILE]" \
-    "[--figures] [--jobs N] [--timeout SECONDS] [--seed N] [--known FILE]" \
-    "[TESTBENCH_DIR...]" >&2
+    "[--reduced] [--figures] [--jobs N] [--timeout SECONDS] [--seed N]" \
+    "[--known FILE] [TESTBENCH_DIR...]" >&2
   exit 2
 }
 
@@ -20,12 +20,14 @@ usage() {
 build_root=build/test
 defines=()
 top_list=tests_mid.txt
+reduced=0
 figures=0
 jobs=${JOBS:-$(($(nproc) - 1))}
 timeout_seconds=900
 # The generated C++ of the top level is large, so it is split into many groups
-# and compiled without optimization, which builds several times faster.
-cores=$(nproc)
+# and compiled without optimization, which builds several times faster. The
+# top level gets every core for its compile, a unit testbench two.
+cores=${BUILD_CORES:-$(nproc)}
 seed=1
 known_file=dv/known_issues.txt
 
@@ -34,6 +36,7 @@ while (($#)); do
     --build) build_root=$2; shift 2 ;;
     --define) defines+=("+define+$2"); shift 2 ;;
     --list) top_list=$2; shift 2 ;;
+    --reduced) reduced=1; shift ;;
     --figures) figures=1; shift ;;
     --jobs) jobs=$2; shift 2 ;;
     --timeout) timeout_seconds=$2; shift 2 ;;
@@ -100,54 +103,96 @@ pool_drain() {
 }
 
 # ----------------------------------------------------------------------------
-# Build
+# Models
 # ----------------------------------------------------------------------------
 
+# A model is one testbench built with one define set, and every test of its
+# list runs on it. Its name is "<tag>/<testbench>".
 tag=mid
 ((${#defines[@]})) && tag=$(printf '%s' "${defines[@]}" | sed 's/+define+ELH_//g; s/+define+//g' | tr 'A-Z' 'a-z')
 
-benches=()
-declare -A bench_dir=() bench_list=() bench_error=()
+models=()
+declare -A model_bench=() model_dir=() model_list=() model_defines=() model_error=()
 
-for dir in "${bench_dirs[@]}"; do
-  dir=${dir%/}
-  unit=$(basename "$dir")
-  bench=tb_$unit
-  list=$dir/tests.txt
-  [[ $dir == dv/top ]] && list=$dir/$top_list
-  benches+=("$bench")
-  bench_dir[$bench]=$dir
-  bench_list[$bench]=$list
+add_model() {
+  local model_tag=$1 dir=$2 list=$3 model_define_set=$4
+  local bench model
+  bench=tb_$(basename "$dir")
+  model=$model_tag/$bench
+  models+=("$model")
+  model_bench[$model]=$bench
+  model_dir[$model]=$dir
+  model_list[$model]=$list
+  model_defines[$model]=$model_define_set
   for file in "$dir/tb.f" "$dir/$bench.sv" "$list"; do
-    [[ -f $file ]] || bench_error[$bench]="missing $file"
+    [[ -f $file ]] || model_error[$model]="missing $file"
   done
+}
+
+# The top level goes first, as it takes longest to build and to run.
+ordered_dirs=()
+for dir in "${bench_dirs[@]}"; do
+  [[ ${dir%/} == dv/top ]] && ordered_dirs+=("${dir%/}")
+done
+for dir in "${bench_dirs[@]}"; do
+  [[ ${dir%/} == dv/top ]] || ordered_dirs+=("${dir%/}")
 done
 
-build_bench() {
-  local bench=$1 dir=$2 out=$3
+for dir in "${ordered_dirs[@]}"; do
+  list=$dir/tests.txt
+  [[ $dir == dv/top ]] && list=$dir/$top_list
+  add_model "$tag" "$dir" "$list" "${defines[*]}"
+done
+
+# Reduced builds run their own top-level list, where one exists.
+if ((reduced)); then
+  for build in no_nonmin no_sleep; do
+    list=dv/top/tests_$build.txt
+    [[ -f $list ]] && add_model "$build" dv/top "$list" "+define+ELH_${build^^}"
+  done
+fi
+
+# ----------------------------------------------------------------------------
+# Build
+# ----------------------------------------------------------------------------
+
+build_model() {
+  local model=$1 out=$2
+  local bench=${model_bench[$model]} dir=${model_dir[$model]} threads=2
+  local -a model_define_args=()
+  read -ra model_define_args <<<"${model_defines[$model]}"
+  [[ $dir == dv/top ]] && threads=$top_threads
   rm -rf "$out/obj"
   mkdir -p "$out"
-  verilator --binary --assert --timing -j "$cores" --output-groups $((4 * cores)) \
+  verilator --binary --assert --timing -j "$threads" --output-groups $((4 * threads)) \
     --x-assign unique --x-initial unique \
     --Mdir "$out/obj" -o sim --top-module "$bench" \
     -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-    "${defines[@]}" syn/lint_waivers.vlt -f "$dir/tb.f" >"$out/build.log" 2>&1
+    "${model_define_args[@]}" syn/lint_waivers.vlt -f "$dir/tb.f" >"$out/build.log" 2>&1
 }
 
-for bench in "${benches[@]}"; do
-  [[ -n ${bench_error[$bench]:-} ]] && continue
-  echo "build $bench ($tag)"
+# Several top-level models build at once, so they split the cores.
+top_models=0
+for model in "${models[@]}"; do
+  [[ ${model_dir[$model]} == dv/top ]] && top_models=$((top_models + 1))
+done
+top_threads=$((cores / (top_models > 0 ? top_models : 1)))
+((top_threads >= 2)) || top_threads=2
+
+for model in "${models[@]}"; do
+  [[ -n ${model_error[$model]:-} ]] && continue
+  echo "build $model"
   pool_wait
-  build_bench "$bench" "${bench_dir[$bench]}" "$build_root/$tag/$bench" &
+  build_model "$model" "$build_root/$model" &
   running=$((running + 1))
 done
 pool_drain
 
-for bench in "${benches[@]}"; do
-  [[ -n ${bench_error[$bench]:-} ]] && continue
-  if [[ ! -x $build_root/$tag/$bench/obj/sim ]]; then
-    bench_error[$bench]="build failed, see $build_root/$tag/$bench/build.log"
-    tail -n 20 "$build_root/$tag/$bench/build.log" >&2
+for model in "${models[@]}"; do
+  [[ -n ${model_error[$model]:-} ]] && continue
+  if [[ ! -x $build_root/$model/obj/sim ]]; then
+    model_error[$model]="build failed, see $build_root/$model/build.log"
+    tail -n 20 "$build_root/$model/build.log" >&2
   fi
 done
 
@@ -183,9 +228,9 @@ run_test() {
 }
 
 declare -A test_count=()
-for bench in "${benches[@]}"; do
-  [[ -f ${bench_list[$bench]} ]] || continue
-  out=$build_root/$tag/$bench
+for model in "${models[@]}"; do
+  [[ -f ${model_list[$model]} ]] || continue
+  out=$build_root/$model
   rm -rf "$out/run"
   mkdir -p "$out/run"
   index=0
@@ -199,17 +244,17 @@ for bench in "${benches[@]}"; do
     for arg in "${argv[@]}"; do
       [[ $arg == +* ]] || unparsed=1
     done
-    if [[ -n ${bench_error[$bench]:-} ]]; then
-      echo "FAIL ${bench_error[$bench]}" >"$out/run/$index.result"
+    if [[ -n ${model_error[$model]:-} ]]; then
+      echo "FAIL ${model_error[$model]}" >"$out/run/$index.result"
     elif ((unparsed)); then
-      echo "FAIL unparsed line in ${bench_list[$bench]}" >"$out/run/$index.result"
+      echo "FAIL unparsed line in ${model_list[$model]}" >"$out/run/$index.result"
     else
       pool_wait
       run_test "$out/obj/sim" "$out/run/$index.log" "$out/run/$index.result" "${argv[@]}" &
       running=$((running + 1))
     fi
-  done <"${bench_list[$bench]}"
-  test_count[$bench]=$index
+  done <"${model_list[$model]}"
+  test_count[$model]=$index
 done
 pool_drain
 
@@ -221,21 +266,25 @@ passed=0
 failed=0
 known=0
 echo
-for bench in "${benches[@]}"; do
-  if [[ ! -f ${bench_list[$bench]} ]]; then
-    printf '%-6s %s: %s\n' FAIL "$bench" "${bench_error[$bench]}"
+for model in "${models[@]}"; do
+  bench=${model_bench[$model]}
+  # A reduced build's tests are keyed with its define, as in the known issues.
+  name=$bench
+  [[ ${model%%/*} != "$tag" ]] && name+=" ${model_defines[$model]}"
+  if [[ ! -f ${model_list[$model]} ]]; then
+    printf '%-6s %s: %s\n' FAIL "$name" "${model_error[$model]}"
     failed=$((failed + 1))
     continue
   fi
-  out=$build_root/$tag/$bench
-  if ((test_count[$bench] == 0)); then
-    printf '%-6s %s: no tests in %s\n' FAIL "$bench" "${bench_list[$bench]}"
+  out=$build_root/$model
+  if ((test_count[$model] == 0)); then
+    printf '%-6s %s: no tests in %s\n' FAIL "$name" "${model_list[$model]}"
     failed=$((failed + 1))
     continue
   fi
-  for ((index = 1; index <= test_count[$bench]; index++)); do
+  for ((index = 1; index <= test_count[$model]; index++)); do
     args=$(<"$out/run/$index.args")
-    key="$bench $args"
+    key="$name $args"
     result=$(<"$out/run/$index.result")
     if [[ $result == PASS ]]; then
       if [[ -n ${known_reason[$key]:-} ]]; then
