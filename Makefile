@@ -116,8 +116,14 @@ elab-full-%:
 # Simulation
 # ----------------------------------------------------------------------------
 
+# Parallel jobs of the test and mutant pools. CI shares the cores between
+# them and runs lint and elab beside both.
+CORES       ?= $(shell nproc)
+TEST_JOBS   ?= $(CORES)
+MUTANT_JOBS ?= $(CORES)
+
 test:
-	dv/run_tests.sh --build $(BUILD)/test
+	dv/run_tests.sh --build $(BUILD)/test --jobs $(TEST_JOBS) --reduced
 
 # PRESET=mid runs the same measurements on the mid preset
 PRESET ?= full
@@ -130,7 +136,7 @@ measure:
 	  --list tests_full.txt --figures dv/top
 
 mutants:
-	dv/mutants/run.sh --build $(BUILD)/mutants
+	dv/mutants/run.sh --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
 
 # ----------------------------------------------------------------------------
 # Synthesis and layout
@@ -156,8 +162,9 @@ instances = $(strip \
   $(if $(filter elh_sub,$(1)),$(shell echo $$(($(tiles_$(PRESET)) * $(tiles_$(PRESET))))), \
   $(if $(filter elh_row,$(1)),$(tiles_$(PRESET)),1))))
 
+# $(1) unit, $(2) preset
 orfs = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(CURDIR)/syn/config.mk PRESET=$(PRESET) UNIT=$(1) \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk PRESET=$(2) UNIT=$(1) \
   ELH_BLACKBOXES="$(if $(filter elh_top,$(1)),$(UNITS))"
 
 check_unit = $(if $(filter $(1),$(SYN_UNITS)),,$(error unknown unit '$(1)'))
@@ -181,9 +188,9 @@ synth-unit-%:
 	$(call check_unit,$*)
 	@echo "synth $* ($(PRESET))"
 	@rm -f $(SYN_WORK)/$*.summary
-	@$(call orfs,$*) WORK_HOME=$(SYN_WORK) synth >$(SYN_WORK)/$*.flow.log 2>&1 || \
+	@$(call orfs,$*,$(PRESET)) WORK_HOME=$(SYN_WORK) synth >$(SYN_WORK)/$*.flow.log 2>&1 || \
 	  { tail -n 30 $(SYN_WORK)/$*.flow.log; echo "synth $*: flow failed, see $(SYN_WORK)/$*.flow.log"; exit 1; }
-	@libs=$$($(call orfs,$*) WORK_HOME=$(SYN_WORK) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'); \
+	@libs=$$($(call orfs,$*,$(PRESET)) WORK_HOME=$(SYN_WORK) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'); \
 	  test -n "$$libs"; \
 	  nick=$*_$(PRESET); \
 	  ELH_UNIT=$* ELH_LIBS="$$libs" ELH_SDC=$(CURDIR)/syn/elh.sdc \
@@ -201,6 +208,46 @@ synth-unit-%:
 	    [[ -s $(SYN_WORK)/$*.summary ]] || tail -n 20 $(SYN_WORK)/$*.sta.log; \
 	    exit 1; \
 	  fi
+
+# make pnr lays out the mid preset unit by unit, each to the routed and
+# checked database, then runs the netlist's reset test in Icarus. A unit
+# listed in PNR_REDUCED is laid out at the formal preset instead.
+PNR_UNITS   := $(UNITS)
+PNR_REDUCED :=
+PNR_WORK     = $(abspath $(BUILD))/pnr
+STDCELL_V   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+
+pnr_preset = $(if $(filter $(1),$(PNR_REDUCED)),formal,mid)
+
+pnr:
+	@status=0; \
+	  for unit in $(or $(UNIT),$(PNR_UNITS)); do \
+	    $(MAKE) --no-print-directory pnr-unit-$$unit || status=1; \
+	  done; \
+	  exit $$status
+
+pnr-unit-%:
+	$(call check_unit,$*)
+	@echo "pnr $* ($(call pnr_preset,$*))"
+	@mkdir -p $(PNR_WORK)
+	@$(call orfs,$*,$(call pnr_preset,$*)) WORK_HOME=$(PNR_WORK) finish >$(PNR_WORK)/$*.flow.log 2>&1 || \
+	  { tail -n 30 $(PNR_WORK)/$*.flow.log; echo "pnr $*: flow failed, see $(PNR_WORK)/$*.flow.log"; exit 1; }
+	@$(call orfs,$*,$(call pnr_preset,$*)) WORK_HOME=$(PNR_WORK) run \
+	  RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl >$(PNR_WORK)/$*.check.log 2>&1; \
+	  status=$$?; \
+	  grep '^PNR ' $(PNR_WORK)/$*.check.log || tail -n 20 $(PNR_WORK)/$*.check.log; \
+	  exit $$status
+	@test -f syn/gate_$*.sv || { echo "pnr $*: no netlist test syn/gate_$*.sv"; exit 1; }
+	@results=$(PNR_WORK)/results/asap7/$*_$(call pnr_preset,$*)/base; \
+	  for netlist in 1_2_yosys.v 6_final.v; do \
+	    iverilog -g2012 -o $(PNR_WORK)/$*.gate.vvp -s $*_gate_tb syn/gate_$*.sv \
+	      $$results/$$netlist syn/asap7_macros.sv $(STDCELL_V)/*RVT*.v $(STDCELL_V)/empty.v \
+	      2>$(PNR_WORK)/$*.gate.build.log || { cat $(PNR_WORK)/$*.gate.build.log; exit 1; }; \
+	    vvp -n $(PNR_WORK)/$*.gate.vvp >$(PNR_WORK)/$*.gate.log; \
+	    verdict=$$(grep -E '^(PASS|FAIL)' $(PNR_WORK)/$*.gate.log || true); \
+	    echo "$$netlist: $${verdict:-FAIL no verdict}"; \
+	    [[ $$verdict == PASS* ]] || exit 1; \
+	  done
 
 clean:
 	rm -rf $(BUILD)

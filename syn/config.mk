@@ -2,7 +2,8 @@
 # config.mk : OpenROAD flow settings for one unit
 # ============================================================================
 
-# UNIT names the module, PRESET the configuration (mid or full). The same
+# UNIT names the module, PRESET the configuration (mid, full, or formal for
+# a unit laid out at reduced size). The same
 # file serves make synth and make pnr.
 
 ELH_SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
@@ -11,7 +12,7 @@ ELH_ROOT    := $(patsubst %/,%,$(dir $(ELH_SYN_DIR)))
 UNIT   ?= elh_out_port
 PRESET ?= mid
 
-ifeq ($(filter $(PRESET),mid full),)
+ifeq ($(filter $(PRESET),mid full formal),)
   $(error unknown preset '$(PRESET)')
 endif
 
@@ -27,7 +28,10 @@ export DESIGN_NICKNAME = $(UNIT)_$(PRESET)
 ELH_FILE_LIST := $(shell cd $(ELH_ROOT) && awk '/^-f /{while ((getline line < $$2) > 0) print line; next} {print}' rtl/elh.f)
 
 export VERILOG_FILES      = $(addprefix $(ELH_ROOT)/,$(ELH_FILE_LIST))
-export VERILOG_DEFINES    = $(if $(filter full,$(PRESET)),-D ELH_PRESET_FULL) $(ELH_EXTRA_DEFINES)
+ELH_PRESET_DEFINE_full   = -D ELH_PRESET_FULL
+ELH_PRESET_DEFINE_formal = -D ELH_PRESET_FORMAL
+
+export VERILOG_DEFINES    = $(ELH_PRESET_DEFINE_$(PRESET))
 export SDC_FILE           = $(ELH_SYN_DIR)/elh.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
