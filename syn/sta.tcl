@@ -22,11 +22,11 @@ set area ""
 set macros 0
 set stat [open $::env(ELH_STAT) r]
 while {[gets $stat line] >= 0} {
-  if {$cells eq "" && [regexp {^\s+([0-9]+)\s+[0-9.]+\s+cells$} $line -> count]} {
+  if {$cells eq "" && [regexp {^\s+([0-9]+)\s+[0-9.eE+-]+\s+cells$} $line -> count]} {
     set cells $count
-  } elseif {[regexp {Chip area for module '\\?([^']+)': ([0-9.]+)} $line -> module value]} {
+  } elseif {[regexp {Chip area for module '\\?([^']+)': ([0-9.eE+-]+)} $line -> module value]} {
     set area $value
-  } elseif {[regexp {^\s+([0-9]+)\s+[0-9.]+\s+(fakeram\S+)$} $line -> count cell]} {
+  } elseif {[regexp {^\s+([0-9]+)\s+[0-9.eE+-]+\s+(fakeram\S+)$} $line -> count cell]} {
     incr macros $count
   }
 }
