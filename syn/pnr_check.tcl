@@ -86,7 +86,8 @@ if {$violations eq ""} {
 # ----------------------------------------------------------------------------
 foreach corner $::env(CORNERS) {
   foreach {delay check} {max setup min hold} {
-    set paths [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1]
+    set paths [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1 \
+      -sort_by_slack]
     if {[llength $paths] == 0} {
       fail "no constrained $check path at corner $corner"
       continue
