@@ -193,12 +193,12 @@ synth-unit-%:
 	@libs=$$($(call orfs,$*,$(PRESET)) WORK_HOME=$(SYN_WORK) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'); \
 	  test -n "$$libs"; \
 	  nick=$*_$(PRESET); \
+	  status=0; \
 	  ELH_UNIT=$* ELH_LIBS="$$libs" ELH_SDC=$(CURDIR)/syn/elh.sdc \
 	  ELH_NETLIST=$(SYN_WORK)/results/asap7/$$nick/base/1_2_yosys.v \
 	  ELH_STAT=$(SYN_WORK)/reports/asap7/$$nick/base/synth_stat.txt \
 	  ELH_REPORT=$(SYN_WORK)/$*.timing.rpt \
-	  sta -no_init -no_splash -exit syn/sta.tcl >$(SYN_WORK)/$*.sta.log 2>&1; \
-	  status=$$?; \
+	  sta -no_init -no_splash -exit syn/sta.tcl >$(SYN_WORK)/$*.sta.log 2>&1 || status=$$?; \
 	  grep '^SYNTH ' $(SYN_WORK)/$*.sta.log | sed 's/$$/  instances $(call instances,$*)/' >$(SYN_WORK)/$*.summary || true; \
 	  grep '^FAILPATH ' $(SYN_WORK)/$*.sta.log >$(SYN_WORK)/$*.failing.txt || true; \
 	  cat $(SYN_WORK)/$*.summary; \
@@ -232,9 +232,9 @@ pnr-unit-%:
 	@mkdir -p $(PNR_WORK)
 	@$(call orfs,$*,$(call pnr_preset,$*)) WORK_HOME=$(PNR_WORK) finish >$(PNR_WORK)/$*.flow.log 2>&1 || \
 	  { tail -n 30 $(PNR_WORK)/$*.flow.log; echo "pnr $*: flow failed, see $(PNR_WORK)/$*.flow.log"; exit 1; }
-	@$(call orfs,$*,$(call pnr_preset,$*)) WORK_HOME=$(PNR_WORK) run \
-	  RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl >$(PNR_WORK)/$*.check.log 2>&1; \
-	  status=$$?; \
+	@status=0; \
+	  $(call orfs,$*,$(call pnr_preset,$*)) WORK_HOME=$(PNR_WORK) run \
+	  RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl >$(PNR_WORK)/$*.check.log 2>&1 || status=$$?; \
 	  grep '^PNR ' $(PNR_WORK)/$*.check.log || tail -n 20 $(PNR_WORK)/$*.check.log; \
 	  exit $$status
 	@test -f syn/gate_$*.sv || { echo "pnr $*: no netlist test syn/gate_$*.sv"; exit 1; }

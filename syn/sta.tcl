@@ -68,10 +68,10 @@ set failing [find_timing_paths -path_delay max -slack_max 0 -group_path_count 10
 puts [format "SYNTH %-14s cells %7d  macros %3d  area %10.1f um2  setup WNS %8.1f ps  failing %d" \
   $unit $cells $macros $area $worst [llength $failing]]
 
-foreach path $failing {
-  set start [get_full_name [$path startpoint]]
-  set end [get_full_name [$path endpoint]]
-  set slack [sta::time_sta_ui [$path slack]]
+foreach path_end $failing {
+  set start [get_full_name [[[$path_end path] start_path] pin]]
+  set end [get_full_name [$path_end pin]]
+  set slack [sta::time_sta_ui [$path_end slack]]
   puts [format "FAILPATH %s %s -> %s slack %.1f ps" $unit $start $end $slack]
 }
 
