@@ -37,7 +37,7 @@ SYN_MODELS := syn/asap7_macros.sv syn/asap7_icg.sv
 # preset, so it is refused.
 check_build = $(if $(filter $(1),$(BUILDS)),,$(error unknown build '$(1)'))
 
-.PHONY: all lint lint-format elab test measure mutants synth pnr clean
+.PHONY: all lint lint-format elab test measure mutants model synth pnr clean
 
 all: lint elab test
 
@@ -248,6 +248,21 @@ pnr-unit-%:
 	    echo "$$netlist: $${verdict:-FAIL no verdict}"; \
 	    [[ $$verdict == PASS* ]] || exit 1; \
 	  done
+
+# ----------------------------------------------------------------------------
+# Protocol models
+# ----------------------------------------------------------------------------
+
+# Each Murphi model under dv/model is checked with a five-minute limit.
+model:
+	mkdir -p $(BUILD)/model
+	for file in dv/model/*.m; do \
+	  name=$$(basename $$file .m); \
+	  echo "model $$name"; \
+	  rumur --threads 2 --output $(BUILD)/model/$$name.c $$file; \
+	  cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
+	  timeout 300 $(BUILD)/model/$$name | tee $(BUILD)/model/$$name.log | sed -n '/^Status/,$$p'; \
+	done
 
 clean:
 	rm -rf $(BUILD)
