@@ -74,7 +74,7 @@ plan, or the unit whose arrival brings the test.
      - The router may withdraw its request before the acknowledge. The link
        layer accepts flits until it acknowledges and drops the acknowledge
        within the wake time after the request falls.
-     - planned with the power controller (test plan UC4)
+     - top wake_in_entry, sleep_race; pwr race, entry; make model
    * - DR6
      - Half of all traffic goes to one hot group. If packets arriving on
        local ports may only use the global candidate, 15.25 line units of
@@ -84,13 +84,13 @@ plan, or the unit whose arrival brings the test.
      - Packets arriving on local ports may take either candidate. A packet
        diverted onto a local port rises one level, and the VC graph stays
        acyclic within four levels.
-     - planned with adaptive routing (test plan UC2)
+     - top congestion (mid), congestion on the full preset (make measure)
    * - DR7
      - A non-minimal candidate prefetched before a swap routes a packet by
        two table versions.
      - Minor
      - The prefetch carries its copy index and is discarded after a swap.
-     - planned with adaptive routing
+     - adapt route_swap; top swap_nonmin
    * - DR8
      - Tile coordinates written for 8 by 8 tiles break the mid and formal
        presets.
@@ -121,24 +121,24 @@ plan, or the unit whose arrival brings the test.
      - A congestion hint carried only with credits freezes on an idle link.
      - Minor
      - The hint is driven and sampled in every cycle.
-     - output tests (hint sampled every cycle); adaptive use planned
+     - output tests (hint sampled every cycle); top hint_move
    * - DR13
      - A global port restored by consolidation while asleep stays asleep and
        is costed at its wake time.
      - Minor
      - Restoring a port starts its wake.
-     - planned with the power controller
+     - top load_step; pwr shed
    * - DR14
      - Row and column buffers exceed the 4,096-bit limit for flop arrays.
      - Minor
      - Stated as an exception. They stay in flops.
-     - planned with make synth
+     - make synth (no row or column buffer is mapped to a macro)
    * - DR15
      - Downstream credits in use include about 206 flits in flight on a
        170-cycle cable, which hides real queues in the routing cost.
      - Minor
      - A programmed allowance is subtracted before the backlog is quantized.
-     - output tests (backlog less allowance); congestion case planned
+     - output tests (backlog less allowance); top congestion
    * - DR16
      - The credit loop from the input port to the row buffer takes about 10
        cycles, not 7.
@@ -156,7 +156,7 @@ plan, or the unit whose arrival brings the test.
      - Minor
      - Layout runs unit by unit, and a unit above 40,000 cells at a reduced
        size named in the README.
-     - planned with make pnr
+     - make pnr
    * - DR19
      - A two-stage allocator working on state one cycle old grants a column
        VC or the last shared credit twice.
@@ -184,7 +184,7 @@ A second review of the plan found the cases in the following table.
      - Serious
      - A bank is shut down only while the free space of the remaining awake
        banks stays above the margin, with hysteresis.
-     - planned (test plan R1)
+     - in_port bank_margin
    * - R2
      - A double-bit error on a tail flit squashes the next packet on the same
        VC, or a flipped stored tail mark merges two packets.
@@ -199,14 +199,14 @@ A second review of the plan found the cases in the following table.
      - Serious
      - The wake starts when the route result selects the port at the input,
        and the port is held awake until the packet has left.
-     - planned (test plan R3)
+     - top column_wake; pwr parallel, held
    * - R4
      - Diverted transit traffic keeps shed global ports awake.
      - Minor
      - Every router sheds the same group offsets in one fixed order, and only
        intermediate groups whose onward port stays awake are drawn. The power
        test includes transit traffic.
-     - planned (test plan R4)
+     - top low_load (transit traffic on global ports); adapt route_discard
    * - R5
      - With one bank awake, traffic returning at line rate is read more
        slowly than it arrives, because writes have priority.
@@ -214,7 +214,7 @@ A second review of the plan found the cases in the following table.
      - A second bank is also woken when writes block reads with more than
        about one packet queued, and writes are steered away from the bank
        being read.
-     - planned (test plan R5)
+     - in_port bank_return, read_rate
    * - R6
      - After a reset of the APB domain, a new access takes the acknowledge of
        an abandoned access still pending in the core.

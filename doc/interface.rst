@@ -885,7 +885,7 @@ a C header (``sw/elh_regs.h``).
                                           TBL_INDEX, other bits 0.
    0x0030            ADAPT        RW      [3:0] hint weight, [15:8] divert threshold,
                                           [23:16] return threshold, [31:24] wake cost.
-                                          Reset 0x18010201 (1, 2, 1 and 24).
+                                          Reset 0x18010101 (1, 1, 1 and 24).
    0x0100 + 8p       PORT_CFG[p]  RW      [1:0] role (0 unused, 1 endpoint, 2 local,
                                           3 global), [24:16] cable credit allowance in flits
    0x0104 + 8p       PORT_FAR[p]  RW      [9:0] group at the far end of the port
@@ -894,7 +894,7 @@ a C header (``sw/elh_regs.h``).
                                           Reset 1024.
    0x0808            PWR_SHED     RW      [15:0] shed below, [31:16] restore above, both
                                           in flits sent on global ports per window.
-                                          Reset 0x18000800 (2048 and 6144).
+                                          Reset 0x0A000600 (1536 and 2560).
    0x080C            PWR_AWAKE    RW      [5:0] minimum number of awake global ports,
                                           [15:8] bank wake margin in flits.
                                           Reset 0x00001808 (8 and 24).
