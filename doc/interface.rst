@@ -745,7 +745,8 @@ selected for it is still on its way, and no select or restore for it is in
 the controller's pipeline. A port that is awake raises ``out_sleep_req``
 after ``idle_time`` consecutive quiet cycles (4,000 at reset), so the
 request is high from the cycle after the last of them. The count starts
-again from zero whenever the port is not quiet or not awake.
+again from zero whenever the port is not quiet or not awake, and it is held
+at zero until the table sweep after a core reset has ended.
 
 Every input port reports the output port chosen for each routable head
 (``sel``). The controller registers the selects of all inputs, adds up the

@@ -14,6 +14,7 @@ module elh_pwr #(
     input  elh_pkg::own_cfg_t                             own_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  elh_pkg::port_cfg_t                            port_cfg_i     [P],
+    input  logic                                          sweep_busy_i,
     input  elh_pkg::sel_t                                 sel_i          [P],
     input  logic                                          sent_i         [P],
     input  logic                                          sent_tail_i    [P],
@@ -248,7 +249,7 @@ module elh_pwr #(
         block[p] = req_q[p] || req_d_q[p] || ack_q[p];
         wake[p] = pending_q[p] != '0 || inc_q[p] != '0 || sel_hit[p] || col_busy_i[p] ||
                   restore_q[p];
-        quiet[p] = !wake[p] && drained_i[p];
+        quiet[p] = !wake[p] && drained_i[p] && !sweep_busy_i;
         idle_done[p] = {1'b0, idle_q[p]} + 1'b1 >= {1'b0, pwr_cfg_i.idle_time};
         if (req_q[p]) begin
           req_next[p] = !wake[p];
@@ -358,7 +359,7 @@ module elh_pwr #(
 
     for (genvar p = 0; p < P; p++) begin : g_port
       assign unused_bits[p] = sent_i[p] ^ sent_tail_i[p] ^ drained_i[p] ^ col_busy_i[p] ^
-                              out_sleep_ack_i[p] ^ clk ^ rst_n;
+                              out_sleep_ack_i[p] ^ clk ^ rst_n ^ sweep_busy_i;
       assign out_sleep_req_o[p] = 1'b0;
       assign block_o[p] = 1'b0;
       assign sleep_o[p] = SleepAwake;

@@ -194,6 +194,16 @@ module elh_top #(
   logic                     colbuf_clk_en[P] [T];
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Idle time counts from the end of the table sweep, when the ports open
+  logic                     sweep_any;
+
+  always_comb begin
+    sweep_any = 1'b0;
+    for (int unsigned p = 0; p < P; p++) begin
+      sweep_any |= sweep_busy[p];
+    end
+  end
+
   elh_pwr #(
       .Cfg(Cfg)
   ) u_pwr (
@@ -202,6 +212,7 @@ module elh_top #(
       .pwr_cfg_i      (pwr_cfg),
       .own_i          (own_cfg),
       .port_cfg_i     (port_cfg),
+      .sweep_busy_i   (sweep_any),
       .sel_i          (sel),
       .sent_i         (sent),
       .sent_tail_i    (sent_tail),

@@ -24,6 +24,7 @@ module tb_pwr;
   pwr_cfg_t                    pwr_cfg;
   own_cfg_t                    own;
   port_cfg_t                   port_cfg    [P];
+  logic                        sweep_busy;
   sel_t                        sel         [P];
   logic                        sent        [P];
   logic                        sent_tail   [P];
@@ -47,6 +48,7 @@ module tb_pwr;
       .pwr_cfg_i      (pwr_cfg),
       .own_i          (own),
       .port_cfg_i     (port_cfg),
+      .sweep_busy_i   (sweep_busy),
       .sel_i          (sel),
       .sent_i         (sent),
       .sent_tail_i    (sent_tail),
@@ -190,6 +192,7 @@ module tb_pwr;
   // Next state from the inputs of this cycle
   task automatic model_step();
     int unsigned inc_next         [P];
+    bit          quiet_now        [P];
     bit          hit              [P];
     bit          wake;
     bit          quiet;
@@ -219,7 +222,8 @@ module tb_pwr;
     // Sleep slices
     for (int p = 0; p < P; p++) begin
       wake = m_pending[p] != 0 || m_inc[p] != 0 || hit[p] || col_busy[p] || m_restore[p];
-      quiet = !wake && drained[p];
+      quiet = !wake && drained[p] && !sweep_busy;
+      quiet_now[p] = quiet;
       idle_done = m_idle[p] + 1 >= int'(pwr_cfg.idle_time);
       if (m_req[p]) m_req_next[p] = !wake;
       else m_req_next[p] = !m_block(p) && quiet && idle_done;
@@ -250,10 +254,7 @@ module tb_pwr;
     for (int k = 0; k < GlobalSlots; k++) m_class_awake[k] = !m_class_shed(k);
 
     for (int p = 0; p < P; p++) begin
-      if (m_block(
-              p
-          ) || m_req_next[p] || !(!(m_pending[p] != 0 || m_inc[p] != 0 || hit[p] || col_busy[p] ||
-                                    m_restore[p]) && drained[p])) begin
+      if (m_block(p) || m_req_next[p] || !quiet_now[p]) begin
         m_idle[p] = 0;
       end else if (m_idle[p] < 65535) begin
         m_idle[p]++;
@@ -392,6 +393,7 @@ module tb_pwr;
   // --------------------------------------------------------------------------
   initial begin
     rst_n = 1'b0;
+    sweep_busy = 1'b0;
     for (int p = 0; p < P; p++) begin
       sel[p]       = '0;
       sent[p]      = 1'b0;
@@ -549,6 +551,9 @@ module tb_pwr;
       used_input[i] = 1'b0;
       sel[i] <= '0;
     end
+
+    // The idle test holds a table sweep over its first 100 cycles
+    sweep_busy <= test_name == "idle" && cycle + 1 < 100;
 
     // Directed selects
     case (test_name)
@@ -708,7 +713,7 @@ module tb_pwr;
     case (test_name)
       "idle": begin
         for (int p = 0; p < P; p++) begin
-          if (first_req_cycle[p] != 32'(pwr_cfg.idle_time)) begin
+          if (first_req_cycle[p] != 32'(pwr_cfg.idle_time) + 100) begin
             fail($sformatf(
                  "port %0d request rose at cycle %0d, idle time %0d",
                  p,
