@@ -76,6 +76,15 @@ module elh_in_port #(
     logic [EndpointWidth-1:0] endpoint;
   } route_t;
 
+  // A route RAM of 96 entries or a little fewer is padded to 128 by 64, the
+  // shape of one fakeram7_128x64, so the wrapper places that macro instead of
+  // 3,840 flops per bank.
+  localparam int unsigned RouteBits = $bits(route_t);
+  localparam bit RoutePadded = BankDepth > 64 && BankDepth <= 128 && RouteBits <= 64;
+  localparam int unsigned RouteDepth = RoutePadded ? 128 : BankDepth;
+  localparam int unsigned RouteWidth = RoutePadded ? 64 : RouteBits;
+  localparam int unsigned RouteAddrW = $clog2(RouteDepth);
+
   // Queue head as the scheduler sees it, also kept in flops for every entry
   typedef struct packed {
     logic                first;
@@ -577,9 +586,14 @@ module elh_in_port #(
         .rdata_o   (bank_rdata[b])
     );
 
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The pad bits read back as zero.
+    logic [RouteWidth-1:0] route_word;
+    /* verilator lint_on UNUSEDSIGNAL */
+
     elh_ram_1p #(
-        .Depth     (BankDepth),
-        .Width     ($bits(route_t)),
+        .Depth     (RouteDepth),
+        .Width     (RouteWidth),
         .WakeCycles(BankWakeCycles)
     ) u_route_ram (
         .clk       (clk),
@@ -588,10 +602,12 @@ module elh_in_port #(
         .awake_o   (route_awake),
         .req_i     (route_bank_write[b] || route_bank_read[b]),
         .we_i      (route_bank_write[b]),
-        .addr_i    (route_bank_write[b] ? link_ptr_q.addr : pop_ptr.addr),
-        .wdata_i   (chosen),
-        .rdata_o   (route_rdata[b])
+        .addr_i    (RouteAddrW'(route_bank_write[b] ? link_ptr_q.addr : pop_ptr.addr)),
+        .wdata_i   (RouteWidth'(chosen)),
+        .rdata_o   (route_word)
     );
+
+    assign route_rdata[b] = route_t'(route_word[RouteBits-1:0]);
   end
 
   // --------------------------------------------------------------------------
