@@ -223,3 +223,74 @@ A second review of the plan found the cases in the following table.
        the bridge waits out the synchronizer delay and then for busy and
        acknowledge to be low.
      - csr abandoned_write; top apb_reset_copy
+
+Review of the Adaptive, Power and Allocator Changes
+===================================================
+
+The adaptive stage, the power controller, the subswitch allocator that
+retries on another channel and the two-cycle output arbitration changed the
+plan. They were reviewed from the requirements and the specification alone,
+and the review found the cases in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 9 35 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - C1
+     - Classes 8 to 15 are shed and far groups are consecutive. A packet
+       whose minimal port is shed is offered a random global port whose
+       onward class is shed seven times in eight, so it takes the shed port
+       and wakes it. Up to 15 of 16 global ports stay awake at 10 % load.
+     - Serious
+     - Candidate 2 is chosen among the global ports that pass every check
+       for the packet, including its onward class.
+     - adapt route_global; top low_load
+   * - C2
+     - Candidate 1 checks only the onward class. A packet diverted through a
+       local port reaches a router whose minimal port toward the
+       intermediate group is in a shed class, and wakes it.
+     - Serious
+     - Candidate 1 also requires that the class of its first global hop is
+       awake.
+     - adapt route_discard
+   * - C3
+     - With the output arbitration over two cycles, a header that slips two
+       cycles behind writes to its only awake bank takes 19 cycles at zero
+       load, above the 18-cycle limit.
+     - Serious
+     - PENDING
+     - top latency; make measure latency_sample
+   * - C4
+     - The register map and C header gave reset values of ADAPT and PWR_SHED
+       that differ from the package, so a load step after a quiet period
+       never restored the shed ports.
+     - Serious
+     - The register map and the C header give the package's values.
+     - csr reset_values; top power_regs, load_step
+   * - C5
+     - A set hold bit diverts onto a sleeping or shed candidate while the
+       minimal port is cheaper than that candidate.
+     - Minor
+     - The hold branch also requires the minimal cost to exceed the
+       candidate's cost.
+     - adapt adapt_directed
+   * - C6
+     - A packet diverted onto a local port leaves one level above the next
+       packet of its input VC to the same port, and can be overtaken by it.
+       The specification promised order between them.
+     - Minor
+     - Order is owed only to packets that also leave on the same output VC.
+     - top congestion (scoreboard order rule)
+   * - C7
+     - A flit proposed behind a pending proposal that then loses stage 2 is
+       granted ahead of it.
+     - Serious
+     - No change. The proposal behind the pending one is taken only in the
+       cycle in which the pending one wins stage 2. When it loses, the next
+       proposal is picked from the list heads alone.
+     - sub boundary, matching, random with the ownership assertions

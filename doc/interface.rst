@@ -85,7 +85,7 @@ the ports behave as follows.
    in_crd_valid          low                                         credit returns
    in_hint               0                                           router backlog
    out_valid             low                                         flits as credits allow
-   out_sleep_req         low                                         low in this release
+   out_sleep_req         low                                         Section 10
    PREADY / PSLVERR      every access completes with PSLVERR         normal accesses
    irq                   low                                         low in this release
    ====================  ==========================================  ============================
@@ -636,13 +636,15 @@ empty when the request rises and nothing is granted until the acknowledge
 has been low for a cycle, the FIFO holds no flit while the request or the
 acknowledge is high, which gives rule 5 without a gate on ``out_valid``.
 
-The request falls in the third cycle after a route result selects the port,
-counted with the cycle of the selection as the first. Grants resume in the
-second cycle in which the request and the acknowledge are both low. With W
-counted from the first cycle with the request low to the first cycle with
-the acknowledge low, a selected packet finds the arbiter blocked for at most
-W plus 3 cycles, counting the cycle of the selection. The wake therefore adds at most W plus
-3 cycles to the packet's latency, within the W plus 64 cycles of Section 14.
+The input port reports a selection from a flop, one cycle after the route
+result. The request falls in the third cycle after that report, counted
+with the cycle of the report as the first. Grants resume in the second cycle
+in which the request and the acknowledge are both low. With W counted from
+the first cycle with the request low to the first cycle with the
+acknowledge low, a selected packet finds the arbiter blocked for at most
+W plus 3 cycles from the report, or W plus 4 from the route result. The wake
+therefore adds at most W plus 4 cycles to the packet's latency, within the
+W plus 64 cycles of Section 14.
 
 10.3 Sleep states
 -----------------

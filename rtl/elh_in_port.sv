@@ -401,12 +401,20 @@ module elh_in_port #(
     link_front.age   = link_age_q;
   end
 
-  // Output port of a routable head, for the port wake
-  always_comb begin
-    sel_o       = '0;
-    sel_o.valid = link_valid_q && link_head_q && !link_front.bad;
-    sel_o.port  = chosen.port;
+  // Output port of a routable head, for the port wake. It leaves from a flop
+  // because the adaptive choice already fills the link stage.
+  sel_t sel_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_q <= '0;
+    end else begin
+      sel_q.valid <= link_valid_q && link_head_q && !link_front.bad;
+      sel_q.port  <= chosen.port;
+    end
   end
+
+  assign sel_o = sel_q;
 
   // --------------------------------------------------------------------------
   // Per-entry state beside the banks
