@@ -193,9 +193,7 @@ always @(posedge clk) begin
 end
 
 // Input-buffer banks and row-buffer clock enables through the power state signals
-`ifdef ELH_TB_POWER_HOOKS
-localparam bit PowerHooks = 1'b1;
-
+`ifndef ELH_TB_NO_DUT
 always @(posedge clk) begin
   if (env != null && power_window_on) begin
     for (int p = 0; p < P; p++) begin
@@ -221,8 +219,6 @@ function automatic int classes_shed();
   return count;
 endfunction
 `else
-localparam bit PowerHooks = 1'b0;
-
 function automatic bit port_shed(int port);
   return 1'b0;
 endfunction
@@ -668,9 +664,6 @@ task automatic test_low_load(int cycles);
              global_count(),
              awake_limit()
              ));
-  end
-  if (!PowerHooks) begin
-    env.fail("bank shutdown and row-buffer clock enables cannot be read: no test hooks");
   end
   if (bank_off < 60.0)
     env.fail($sformatf("input-buffer bank-cycles in shutdown %0.2f%%, at least 60%%", bank_off));
