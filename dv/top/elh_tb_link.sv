@@ -165,6 +165,7 @@ module elh_tb_link #(
   // Router side of the sleep handshake
   // --------------------------------------------------------------------------
   longint awake_since;
+  longint reset_end;
 
   function automatic void sleep_checks();
     longint now;
@@ -173,7 +174,8 @@ module elh_tb_link #(
     bit     lane_down;
     now       = now_cycle();
     lane_down = out_sleep_req || out_sleep_ack;
-    // Idle time counts from the end of the table sweep at the earliest
+    // The router may count quiet cycles from reset, but raises nothing before the sweep ends
+    if (reset_end < 0) reset_end = now;
     if (awake_since < 0 && in_ready) awake_since = now;
     if (awake_since < 0) begin
       if (out_sleep_req)
@@ -181,7 +183,7 @@ module elh_tb_link #(
       return;
     end
     since_flit = now - (elh_tb_sleep_pkg::last_flit_cycle[Port] >= 0 ?
-        elh_tb_sleep_pkg::last_flit_cycle[Port] : awake_since);
+        elh_tb_sleep_pkg::last_flit_cycle[Port] : reset_end);
 
     // Request rise: drained at the pins and idle for the programmed time
     if (out_sleep_req && !req_seen) begin
@@ -225,7 +227,9 @@ module elh_tb_link #(
 
     // A lane left idle past the programmed time plus slack must have asked to sleep
     quiet = now - awake_since;
-    if (since_flit < quiet) quiet = since_flit;
+    if (elh_tb_sleep_pkg::last_flit_cycle[Port] >= 0 &&
+        now - elh_tb_sleep_pkg::last_flit_cycle[Port] < quiet)
+      quiet = now - elh_tb_sleep_pkg::last_flit_cycle[Port];
     if (elh_tb_sleep_pkg::idle_check && !lane_down && env.role[Port] != RoleUnused &&
         !env.ready_hold[Port] &&
         quiet > longint'(elh_tb_sleep_pkg::idle_time) + longint'(elh_tb_sleep_pkg::idle_slack)) begin
@@ -332,6 +336,7 @@ module elh_tb_link #(
       waking                      = 1'b0;
       span_open                   = 1'b0;
       awake_since                 = -1;
+      reset_end                   = -1;
       elh_tb_sleep_pkg::idle_time = elh_tb_sleep_pkg::IdleReset;
       elh_tb_sleep_pkg::clear_counts(Port);
       if (!elh_tb_sleep_pkg::times_fixed) begin
