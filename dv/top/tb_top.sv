@@ -780,6 +780,7 @@ module tb_top;
     run_cycles(cycles);
     generate_all(1'b0);
     wait_quiet(60000);
+    $display("routes: %0d minimal, %0d diverted", env.minimal_count, env.diverted_count);
     if (env.flits_out < longint'(cycles))
       env.fail($sformatf("only %0d flits delivered", env.flits_out));
   endtask
