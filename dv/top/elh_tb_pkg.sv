@@ -367,6 +367,7 @@ package elh_tb_pkg;
     // Programmed state
     role_e role[P];
     int far_group[P];
+    int far_alt[P];
     int allowance[P];
     int own_group;
     int own_router;
@@ -492,6 +493,7 @@ package elh_tb_pkg;
       for (int p = 0; p < P; p++) begin
         role[p] = RoleUnused;
         far_group[p] = 0;
+        far_alt[p] = -1;
         allowance[p] = 0;
         first_ready_time[p] = -1;
         first_take_time[p] = -1;
@@ -622,7 +624,8 @@ package elh_tb_pkg;
     function bit leads_to(int version, int port, int inter);
       logic [7:0] entry;
       if (inter >= NumGroups) return 1'b0;
-      if (role[port] == RoleGlobal && far_group[port] == inter) return 1'b1;
+      if (role[port] == RoleGlobal && (far_group[port] == inter || far_alt[port] == inter))
+        return 1'b1;
       if (inter == own_group) return 1'b0;
       entry = versions[version].group_entry[group_index(inter)];
       return entry[7] && int'(entry[5:0]) == port && role[port] != RoleUnused;

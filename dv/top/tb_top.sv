@@ -1105,6 +1105,9 @@ module tb_top;
       reg_read(reg_addr(RegPortFar, port), old_value);
       new_value = old_value ^ 32'h155;
 
+      // Packets routed while the abandoned write may land can see either far group
+      if (round % 2 == 0) env.far_alt[port] = int'(new_value[9:0]);
+
       // Abandoned access
       fork
         begin
@@ -1138,6 +1141,10 @@ module tb_top;
       reg_read(reg_addr(RegPortFar, port), data);
       if (data !== old_value && !(round % 2 == 0 && data === new_value)) begin
         env.fail($sformatf("PORT_FAR[%0d] reads %08h after the abandoned write", port, data));
+      end
+      if (data !== old_value) begin
+        env.far_alt[port]   = env.far_group[port];
+        env.far_group[port] = int'(data[9:0]);
       end
       run_cycles(200);
     end
