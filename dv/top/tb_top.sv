@@ -1676,6 +1676,7 @@ module tb_top;
       end
     end
     foreach (hint_force[p]) hint_force[p] = -1;
+    wait_quiet(3000);
     $display("hint_move: port %0d took %0d, %0d and %0d of %0d packets (hint 0, 7, 0)", minimal,
              on_minimal[0], on_minimal[1], on_minimal[2], Count);
     if (on_minimal[0] != Count)
