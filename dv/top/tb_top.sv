@@ -1814,6 +1814,9 @@ module tb_top;
     env = new(test_name);
     env.verbose = $test$plusargs("verbose");
 
+    // Diagnostic only: order owed to ordered packets alone, as in the architecture
+    env.order_all = !$test$plusargs("order_ordered_only");
+
     // Assert both resets as edges, because the flops start from random
     // values and their asynchronous reset acts on an edge in simulation
     rst_n = 1'b1;
