@@ -41,8 +41,10 @@ time the header was taken.
   one more from a local port onto a local port.
 * The class is kept and the level never falls.
 * Two ordered packets that enter on the same port and VC and leave on the
-  same port leave in order. The same is checked for every packet while the
-  specification owes it to every packet.
+  same port leave in order. The same is checked for every packet, as the
+  specification owes it to every packet. The plusarg
+  ``+order_ordered_only`` limits the check to ordered packets, for diagnosis
+  only; no listed test uses it.
 
 A build without non-minimal routing, a BUILD register without bit 0, or the
 plusarg ``+expect_minimal`` makes every packet take exactly its minimal port.
@@ -153,7 +155,7 @@ and likewise for the others.
    ======================  ==================  =============================================
    ``ELH_NO_NONMIN``       tests_no_nonmin     regs, pairs and random, with every packet on
                                                exactly its minimal port (``+expect_minimal``)
-   ``ELH_NO_SLEEP``        tests_no_sleep      regs, pairs, random
+   ``ELH_NO_SLEEP``        tests_no_sleep      regs, pairs, random, no_sleep
    ======================  ==================  =============================================
 
 4. Planned Cases
