@@ -1508,23 +1508,32 @@ module tb_top;
     group = env.far_group[minimal];
     env.interleave = 1'b1;
 
-    // Far buffers of every other local and global port stop draining and fill up.
-    // A stopped link model may still drain up to two flits on saved tokens, so
-    // three more flits go on level 2 from global ports, off the flow's input VC.
+    // Far buffers of every other local and global port stop draining and fill up
     foreach (local_ports[i]) begin
       env.drain_num[local_ports[i]] = 0;
       fill_vc(local_ports[i], 0, 1'b1, sources, filler);
       fill_vc(local_ports[i], 1, 1'b0, local_ports, filler);
-      for (int k = 0; k < 3; k++)
-      void'(fixed_packet(global_ports[k%global_ports.size()], local_ports[i], 2, 1));
     end
     foreach (global_ports[i]) begin
       if (global_ports[i] == minimal) continue;
       env.drain_num[global_ports[i]] = 0;
       fill_vc(global_ports[i], 0, 1'b1, sources, filler);
-      for (int k = 0; k < 3; k++) void'(fixed_packet(minimal, global_ports[i], 1, 1));
     end
     wait_all(filler, 20000, "filler");
+
+    // A stopped link model may still drain up to two flits on saved tokens, so
+    // once the fill is in, three more flits go on level 2 from global ports,
+    // off the flow's input VC, and take whatever room those tokens made.
+    foreach (local_ports[i]) begin
+      for (int k = 0; k < 3; k++) begin
+        void'(fixed_packet(global_ports[k%global_ports.size()], local_ports[i], 2, 1));
+      end
+    end
+    foreach (global_ports[i]) begin
+      if (global_ports[i] == minimal) continue;
+      for (int k = 0; k < 3; k++) void'(fixed_packet(minimal, global_ports[i], 1, 1));
+    end
+    run_cycles(200);
 
     // Minimal port congested: full, then draining at a quarter of line rate
     env.drain_num[minimal] = 0;
