@@ -31,9 +31,6 @@
 #define ELH_ERR_LAST              0x0FFFu
 #define ELH_COUNTER_OFFSET(p, k)  (0x1000u + 0x20u * (unsigned)(p) + 4u * (unsigned)(k))
 
-/* Start of the power and error block, the former name of this range */
-#define ELH_ERR_PWR_BASE          ELH_PWR_IDLE_OFFSET
-
 /* ----------------------------------------------------------------------------
  * Reset values
  * ----------------------------------------------------------------------------

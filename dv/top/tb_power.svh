@@ -12,8 +12,8 @@ localparam int PwrAwakeOffset = 'h080C;
 
 localparam int PwrIdleReset = 4000;
 localparam int PwrWindowReset = 1024;
-localparam int PwrShedReset = 2048;
-localparam int PwrRestoreReset = 6144;
+localparam int PwrShedReset = 1536;
+localparam int PwrRestoreReset = 2560;
 localparam int PwrAwakeReset = 8;
 localparam int PwrMarginReset = 24;
 
