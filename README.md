@@ -74,10 +74,23 @@ The following targets are provided.
 | `make test`      | Unit testbenches and the mid-preset top-level testbench in Verilator                  |
 | `make mutants`   | The 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each against its test        |
 | `make measure`   | Top-level measurements on the full preset (`PRESET=mid` for the mid preset)           |
+| `make synth`     | Synthesis and slow-corner timing of every unit of the full preset (Section 6.2)       |
+| `make pnr`       | Layout of the mid-preset units and their sign-off checks (Section 6.3)                |
 | `make clean`     | Removes `build/`                                                                      |
 
-Continuous integration runs `.ci/run`, which calls
-`make -k lint elab test mutants` and ends with the test totals.
+`make test` also runs the top-level lists of the reduced builds,
+`dv/top/tests_no_nonmin.txt` built with `ELH_NO_NONMIN` and
+`dv/top/tests_no_sleep.txt` built with `ELH_NO_SLEEP`, where they exist. Each
+testbench is compiled once per define set, and all tests of its list run on
+that model. On the full preset, Verilator lints and Yosys elaborates each unit
+alone with the full configuration, while slang reads and checks the whole
+full-preset top. Verilator needs over ten minutes and 7 GB for the whole
+full-preset top, and flat Yosys elaboration 17 GB.
+
+Continuous integration runs `.ci/run`, which installs what it needs, calls
+`make -k -j N lint elab test mutants` with N the number of cores, and ends
+with the test totals. The test pool gets half of the cores and the mutant
+pool one job per core.
 
 Every test prints one verdict line, `PASS <test>` or `FAIL <test>: <reason>`.
 A test without one counts as failed, as does a test that runs past the time
@@ -121,13 +134,160 @@ reason.
 - The error block (elh_err) and the per-port counters are not built: drop and ECC events stay inside the input ports, irq is tied low and their register ranges answer PSLVERR.
 - No formal proofs (`make formal`) and no Murphi model of the sleep handshake (`make model`) exist yet.
 - Coverage (`make coverage`) is not collected.
-- `make synth` and `make pnr` have not been run, so timing at 333 MHz is only budgeted by pipeline stage, not checked; the input-port scheduler and the subswitch stage-2 grant into the row-buffer pointers are the paths most likely to be long.
+- `make synth` fails at 333 MHz in `elh_col` (-1911.9 ps from `egress_ready_i`) and `elh_in_port` (-636.6 ps from `status_i` to `sel_o`), stops on the memory limit in `elh_in_port` and cannot read `elh_top` with its units as black boxes (Section 6.3). Only `elh_out_port` has been laid out (Section 6.4).
 - Accepted throughput with 9-flit packets on the full preset is 91.65% of offered, below the 92% target (`make measure`, test throughput9); the 4-flit figure meets its target with little margin. Head-of-line blocking in the input VC queues behind a congested row buffer is the likely limit, and it has not been worked on yet.
 - On the full preset the zero-load latency test fails with seed 21 (`make measure`, test latency_sample): a packet from port 57 on VC 4 to destination group 512 is taken at ingress and never leaves within 500 cycles. Seeds 24 and 25 pass with a worst latency of 15 cycles, and every port pair passes on the mid preset. The cause is not found yet; until it is, this is a known hang or loss.
-- CI takes well over the ten-minute aim (`.ci/run` took 30 minutes on an 8-core machine), mostly for Verilator lint and Yosys elaboration of the full preset (about 17 GB of memory for Yosys) and for compiling the top-level testbench, which generates about 170 MB of C++ on the mid preset.
+- CI takes well over the ten-minute aim. Its last measured run took 33 min 28 s on a shared 8-core machine without the top-level testbench, which did not build (Section 6.5), so the 30-minute aim is not shown to be met. Mutant builds are the longest part.
 - The full preset's simulation model is about 1.4 GB of C++ and takes about 30 minutes to build on 7 cores, so `make measure` is not part of CI.
 - A row buffer loses one cycle at a packet boundary on one VC, so a stream of one-flit packets on a single VC moves at half a flit per cycle.
 - With one bank awake, writes have priority and reads get at most about half of the cycles; the power controller must wake a second bank under load (review case R5).
 - Age stamps are 10 bits, so the oldest-first preference is only defined while the waiting packets arrived within 512 cycles of each other; it affects fairness, never correctness.
 - `out_valid` is gated combinationally by `out_sleep_ack`, a pin-to-pin path that needs an input-to-output constraint in synthesis.
 - Mutants m013 and m015 survive and are waived as equivalent by reasoning, without an eqy proof (`dv/mutants/waivers.txt`).
+
+## 6. Synthesis and layout
+
+Every unit is synthesized and laid out by the OpenROAD flow scripts on the
+ASAP7 PDK from one flow configuration (`syn/config.mk`) and one SDC
+(`syn/elh.sdc`). `UNIT` names the module and `PRESET` the configuration.
+The flow reads the RTL with the slang front end (`SYNTH_ARGS = -noabc`) and
+times it at two corners, WC (slow) and BC (fast), on the RVT cells.
+
+### 6.1 Constraints
+
+A unit sits between flops of its neighbours, so each side of a boundary gets
+30% of the clock period and a path straight through a unit (such as
+`out_sleep_ack` to `out_valid`) gets the remaining 40%. The values below apply
+to every port except `clk`.
+
+| Constraint               | Value                    |
+|--------------------------|--------------------------|
+| Clock period             | 3000 ps (333 MHz)        |
+| Clock uncertainty        | 50 ps                    |
+| Input delay, max and min | 900 ps and 100 ps        |
+| Output delay, max and min| 900 ps and 0 ps          |
+| Input driver             | `BUFx2_ASAP7_75t_R`      |
+
+Timing exceptions and raised limits are listed below with their reasons.
+
+| Setting                                   | Where              | Reason                                                                  |
+|-------------------------------------------|--------------------|-------------------------------------------------------------------------|
+| Recovery and removal checks off           | `syn/sta.tcl`      | Reset nets are unbuffered until placement, so layout times them        |
+| `SYNTH_MEMORY_MAX_BITS = 4608`            | `syn/config.mk`    | Row and column buffers are 16 by 281 flops by design (Elpasolite-HRR Architecture, section 11) |
+
+### 6.2 Memories and clock gates
+
+Under `SYNTHESIS`, `elh_ram_1p` maps an array of more than 4,096 bits onto
+the one-port ASAP7 macro shape whose tiling in depth and width takes the
+least area, each macro counted with a 2 um halo. An array of exactly one
+macro's shape takes that macro. Smaller arrays stay flops, and simulation
+always uses the flop model. The last word read is held in flops, because the
+macros are not specified to hold their output after a cycle without `ce_in`.
+`elh_clk_gate` becomes `ICGx1_ASAP7_75t_R`. The current arrays map as follows.
+
+| Array                      | Size       | Implementation                    |
+|----------------------------|------------|-----------------------------------|
+| Input buffer bank          | 96 by 267  | five `fakeram7_128x64` side by side |
+| Route RAM beside a bank    | 96 by 40   | flops (3,840 bits)                |
+| Group table copy           | 512 by 8   | one `fakeram_512x8`               |
+| Router and endpoint tables | up to 4,096 bits | flops                       |
+
+`make elab` and gate-level simulation read `syn/asap7_macros.sv` and
+`syn/asap7_icg.sv`, the project's own models of these cells.
+
+### 6.3 Synthesis of the full preset
+
+The full 64-port build needs about 17 GB of memory to elaborate flat, more than
+a 24 GB machine can spare for synthesis, so `make synth` synthesizes each
+distinct unit of the full preset out of context, one after another, and times
+its netlist at the slow corner in OpenSTA. `make synth UNIT=elh_sub` runs one
+unit and `PRESET=mid` the mid preset. The results, the timing report and every
+failing path (unit, start, end and slack) are written to `build/synth/full/`.
+The figures below were measured by `make synth PRESET=full`, unit by unit, on
+this release. The totals count every instance of a unit in the full top and
+leave out the top's own logic.
+
+| Unit           | Cells   | Macros | Area (um2) | Setup WNS (ps) | Failing ends | Instances | Total cells |
+|----------------|--------:|-------:|-----------:|---------------:|-------------:|----------:|------------:|
+| `elh_in_port`  | 169,035 | 22     | 32,161.9   | -636.6         | 6            | 64        | 10,818,240  |
+| `elh_sub`      | 331,996 | 0      | 41,772.7   | +671.9         | 0            | 64        | 21,247,744  |
+| `elh_col`      | 233,486 | 0      | 32,233.4   | -1911.9        | 2,091        | 64        | 14,943,104  |
+| `elh_out_port` | 5,892   | 0      | 863.7      | +1125.0        | 0            | 64        | 377,088     |
+| `elh_row`      | 69,992  | 0      | 12,071.0   | +1720.9        | 0            | 8         | 559,936     |
+| `elh_csr`      | 11,963  | 0      | 1,509.9    | +1003.8        | 0            | 1         | 11,963      |
+| `elh_pwr`      | 53,013  | 0      | 6,877.5    | +943.8         | 0            | 1         | 53,013      |
+| Total          |         | 1,408  | 6,954,984  |                |              |           | 48,011,088  |
+
+A unit's cells include its macros. Two units miss 333 MHz, and their paths
+must be fixed in the RTL.
+
+- `elh_col`: every failing path starts at `egress_ready_i`, the output port's
+  ready, which passes through the output arbitration in the same cycle. The
+  worst ends are `grant_flit_o` (-1911.9 ps) and `grant_src_o` (-1706.0 ps),
+  then the column-buffer pointers and free lists (-1171.0 ps), 2,091
+  endpoints in all.
+- `elh_in_port`: `status_i` (bit 485) reaches `sel_o` through the adaptive
+  choice in one cycle, -636.6 ps at six endpoints.
+
+`elh_in_port` was synthesized with `SYNTH_MEMORY_MAX_BITS=6528` on the command
+line. Its `front_mem` and `next_mem` are declared over all four banks
+(4 by 1,632 and 4 by 864 bits), so the flow sees one 6,528-bit array where each
+bank holds 1,632 bits, and with the limit of `syn/config.mk` `make synth`
+stops on this unit. Declaring them per bank clears this.
+
+The top level is not synthesized. Its units take `flit_t` and `iflit_t` as
+type parameters, and `read_slang` refuses a black box with a type parameter,
+so the top cannot be read with its units as black boxes. Reading it with the
+units elaborated needs the 17 GB noted above. The top's own logic (the
+congestion status pipeline and the reset synchronizers) is therefore not
+timed, and `make synth` fails on `elh_top` until this is solved.
+
+### 6.4 Layout
+
+`make pnr` lays out the mid-preset units one by one with the stock flow from
+the same configuration and SDC, checks that every net is routed, that the
+router leaves no DRC violation and that no setup or hold slack is negative at
+WC or BC (`syn/pnr_check.tcl`), and runs the netlist's reset test in Icarus.
+That test (`syn/gate_<unit>.sv`) starts the synthesized and the routed netlist
+from X, holds reset for four cycles and checks that every control output is
+known for the next twenty. A unit without such a test fails `make pnr`.
+Units past 40,000 cells at the mid preset are listed in `PNR_REDUCED` and laid
+out at the formal preset instead. These are `elh_in_port`, `elh_sub` and
+`elh_col`, chosen from their full-preset sizes (Section 6.3), because their
+mid-preset sizes have not been synthesized yet.
+
+One unit was laid out on this release, `elh_out_port` at the mid preset. The
+flow ran by hand on two cores (`NUM_CORES=2`) from the same configuration and
+SDC on a copy of the RTL in which `elh_out_port` is the same as in this
+release, followed by the checks and the reset test of `make pnr`. The
+`make pnr` target itself has not been run from start to end. The table gives
+the figures.
+
+| Figure                              | Result                        |
+|-------------------------------------|-------------------------------|
+| Cells, without fill and tap cells   | 7,010                         |
+| Cell area                           | 969.5 um2 (46% of a 2,122 um2 core) |
+| Unrouted nets                       | 0                             |
+| Router DRC violations               | 0                             |
+| Worst setup slack, WC and BC        | +1052.1 ps and +1105.9 ps     |
+| Worst hold slack, WC and BC         | +13.7 ps and +0.9 ps          |
+| Reset test, synthesized and routed netlist | PASS and PASS          |
+| Flow run time                       | 46 min (38 min of detailed routing) |
+
+The worst setup path is the input-to-output path from `out_sleep_ack_i` to
+`out_valid_o`. The hold margin at BC is below 1 ps, so any change to the unit
+needs the layout checked again. No other unit has been laid out yet.
+
+### 6.5 Continuous integration time
+
+`.ci/run` was measured once on this branch, in a fresh clone with an empty
+`HOME`, under `nice` on the 8-core machine while other builds shared it (load
+average about 14). It took 33 min 28 s. The mutant pool then had half of the
+cores; it now has one job per core, which has not been measured. The run is
+not complete. The top-level testbench of this release does not build
+(Verilator stops on width warnings in `dv/top` and on a port that
+`elh_top` connects and `elh_in_port` no longer has), so the measurement leaves
+out the top-level compile and its 15 tests, and the CSR unit tests failed on
+changed reset values. The mutants took most of the time, 6 minutes for the
+baseline builds and 23 minutes for the 27 mutant builds that ran. The full
+preset's lint and elaboration took under a minute.
