@@ -131,6 +131,7 @@ module elh_tb_link #(
   int     entry_count;
   int     wake_count;
   bit     req_seen;
+  bit     ack_seen;
   bit     waking;
   bit     span_open;
 
@@ -172,7 +173,13 @@ module elh_tb_link #(
     bit     lane_down;
     now       = now_cycle();
     lane_down = out_sleep_req || out_sleep_ack;
-    if (awake_since < 0) awake_since = now;
+    // Idle time counts from the end of the table sweep at the earliest
+    if (awake_since < 0 && in_ready) awake_since = now;
+    if (awake_since < 0) begin
+      if (out_sleep_req)
+        env.fail($sformatf("port %0d: out_sleep_req high during the table sweep", Port));
+      return;
+    end
     since_flit = now - (elh_tb_sleep_pkg::last_flit_cycle[Port] >= 0 ?
         elh_tb_sleep_pkg::last_flit_cycle[Port] : awake_since);
 
@@ -189,6 +196,11 @@ module elh_tb_link #(
                    v
                    ));
         end
+      end
+      if (out_sleep_ack || ack_seen) begin
+        env.fail($sformatf(
+                 "port %0d: out_sleep_req rose before out_sleep_ack had been low for a cycle", Port
+                 ));
       end
       if (since_flit < longint'(elh_tb_sleep_pkg::idle_time) - 1) begin
         env.fail($sformatf(
@@ -216,7 +228,7 @@ module elh_tb_link #(
     if (since_flit < quiet) quiet = since_flit;
     if (elh_tb_sleep_pkg::idle_check && !lane_down && env.role[Port] != RoleUnused &&
         !env.ready_hold[Port] &&
-        quiet > longint'(elh_tb_sleep_pkg::idle_time + elh_tb_sleep_pkg::idle_slack)) begin
+        quiet > longint'(elh_tb_sleep_pkg::idle_time) + longint'(elh_tb_sleep_pkg::idle_slack)) begin
       env.fail($sformatf(
                "port %0d: idle for %0d cycles without out_sleep_req, idle time %0d",
                Port,
@@ -316,6 +328,7 @@ module elh_tb_link #(
       entry_count                 = 0;
       wake_count                  = 0;
       req_seen                    = 1'b0;
+      ack_seen                    = 1'b0;
       waking                      = 1'b0;
       span_open                   = 1'b0;
       awake_since                 = -1;
@@ -420,6 +433,7 @@ module elh_tb_link #(
         entry_count = 0;
       end
       req_seen = out_sleep_req;
+      ack_seen = out_sleep_ack;
 
       env.link_down_busy[Port] = occupancy_sum(down_occupancy) + far_queue.size() +
           far_arrive_due.size();

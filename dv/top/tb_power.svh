@@ -23,9 +23,11 @@ localparam int WakeSlack = elh_tb_sleep_pkg::WakeSlack;
 localparam int LowLoadNum = 1;
 localparam int LowLoadDen = 17;
 
-// Consolidation thresholds count flits on global ports, so they scale with the port count
-localparam int ShedBelow = PwrShedReset * P / 64;
-localparam int RestoreAbove = PwrRestoreReset * P / 64;
+// Consolidation thresholds per global port and window. A global port sends
+// about 60 flits a window at 10 % load and about 600 at line rate.
+localparam int ShedPerGlobal = 96;
+localparam int RestorePerGlobal = 160;
+
 
 // ----------------------------------------------------------------------------
 // Traffic for the power cases
@@ -41,12 +43,10 @@ function automatic bit plain_dest(int dst, output dest_t dest);
   return 1'b1;
 endfunction
 
-// Global ports that transit traffic may take: those left awake by consolidation
+// Transit packets take only global ports that consolidation left awake, as
+// the diverting router upstream sheds the same offsets
 function automatic bit transit_port(int port);
-  int rank;
-  rank = 0;
-  for (int p = 0; p < port; p++) if (env.role[p] == RoleGlobal) rank++;
-  return env.role[port] == RoleGlobal && rank < awake_limit();
+  return env.role[port] == RoleGlobal && !port_shed(port);
 endfunction
 
 function automatic int global_count();
@@ -122,16 +122,33 @@ endtask
 // ----------------------------------------------------------------------------
 task automatic power_program(int idle, int window, int shed_below, int restore_above,
                              int awake_min);
-  reg_write(PwrIdleOffset, 32'(idle));
+  set_idle(idle);
   reg_write(PwrWindowOffset, 32'(window));
   reg_write(PwrShedOffset, (32'(restore_above) << 16) | 32'(shed_below));
   reg_write(PwrAwakeOffset, (32'(PwrMarginReset) << 8) | 32'(awake_min));
+endtask
+
+// The link models check against the shorter idle time while the write is under way
+task automatic set_idle(int idle);
+  if (idle < elh_tb_sleep_pkg::idle_time) elh_tb_sleep_pkg::idle_time = idle;
+  reg_write(PwrIdleOffset, 32'(idle));
   elh_tb_sleep_pkg::idle_time = idle;
 endtask
 
+// Global ports face distinct offset classes from 15 down, the order in which
+// consolidation sheds them, so a few windows reach the awake minimum
 task automatic power_boot(int idle);
+  int rank;
   boot();
-  power_program(idle, PwrWindowReset, ShedBelow, RestoreAbove, awake_limit());
+  rank = 0;
+  for (int p = 0; p < P; p++) begin
+    if (env.role[p] != RoleGlobal) continue;
+    env.far_group[p] = (env.own_group + 1 + (GlobalSlots - 1 - rank % GlobalSlots)) % NumGroups;
+    reg_write(reg_addr(RegPortFar, p), 32'(env.far_group[p]) << fld(FldFarGroup));
+    rank++;
+  end
+  power_program(idle, PwrWindowReset, ShedPerGlobal * global_count(),
+                RestorePerGlobal * global_count(), awake_limit());
 endtask
 
 // ----------------------------------------------------------------------------
@@ -170,13 +187,50 @@ always @(posedge clk) begin
       if (out_valid[p] && out_ready[p]) power_flits_out++;
       if (env.role[p] == RoleGlobal && !out_sleep_ack[p]) awake++;
     end
-    power_global_awake += awake;
+    power_global_awake += longint'(awake);
     if (awake > power_global_awake_max) power_global_awake_max = awake;
   end
 end
 
-// Input-buffer bank shutdown and row-buffer clock enables through the test hooks
-bit power_hooks = 1'b0;
+// Input-buffer banks and row-buffer clock enables through the power state signals
+`ifdef ELH_TB_POWER_HOOKS
+localparam bit PowerHooks = 1'b1;
+
+always @(posedge clk) begin
+  if (env != null && power_window_on) begin
+    for (int p = 0; p < P; p++) begin
+      for (int b = 0; b < NumBanks; b++) if (!u_dut.bank_awake[p][b]) power_bank_off++;
+    end
+    power_bank_total += longint'(P * NumBanks);
+    for (int r = 0; r < T; r++) begin
+      for (int c = 0; c < T; c++) begin
+        for (int i = 0; i < T; i++) if (!u_dut.rowbuf_clk_en[r][c][i]) power_row_off++;
+      end
+    end
+    power_row_total += longint'(T * T * T);
+  end
+end
+
+function automatic bit port_shed(int port);
+  return u_dut.port_shed[port];
+endfunction
+
+function automatic int classes_shed();
+  int count = 0;
+  for (int k = 0; k < GlobalSlots; k++) if (!u_dut.class_awake[k]) count++;
+  return count;
+endfunction
+`else
+localparam bit PowerHooks = 1'b0;
+
+function automatic bit port_shed(int port);
+  return 1'b0;
+endfunction
+
+function automatic int classes_shed();
+  return GlobalSlots;
+endfunction
+`endif
 
 // ----------------------------------------------------------------------------
 // Wake waits
@@ -195,6 +249,7 @@ task automatic check_wake_waits(input int min_woken, output int woken, output in
   elh_tb_packet pkt;
   elh_tb_packet late;
   int late_bound;
+  int late_wait;
   woken = 0;
   worst = 0;
   late  = null;
@@ -298,9 +353,9 @@ task automatic test_power_regs();
   reg_expect(PwrShedOffset, (32'(PwrRestoreReset) << 16) | 32'(PwrShedReset), "PWR_SHED");
   reg_expect(PwrAwakeOffset, (32'(PwrMarginReset) << 8) | 32'(PwrAwakeReset), "PWR_AWAKE");
   value = 32'(env.rand_range(100, 65535));
-  reg_write(PwrIdleOffset, value);
+  set_idle(int'(value));
   reg_expect(PwrIdleOffset, value, "PWR_IDLE");
-  reg_write(PwrIdleOffset, 32'(PwrIdleReset));
+  set_idle(PwrIdleReset);
 endtask
 
 // Every used port drains and sleeps after the programmed idle time, and wakes for a packet
@@ -346,6 +401,7 @@ task automatic test_sleep_race();
   int seen;
   bit reached[2];
   longint push_cycle;
+  longint aim;
   longint last_flit;
   elh_tb_packet pkt;
   int woken;
@@ -382,7 +438,8 @@ task automatic test_sleep_race();
       pkt = power_packet(src, dst, 1);
       wait_done(pkt, 2000);
       last_flit = elh_tb_sleep_pkg::last_flit_cycle[dst];
-      while ($time / ClkPeriod < last_flit + rise_delay + offset - lag) @(posedge clk);
+      aim = last_flit + longint'(rise_delay) + longint'(offset) - longint'(lag);
+      while ($time / ClkPeriod < aim) @(posedge clk);
       pkt = power_packet(src, dst, env.rand_range(1, 9));
       wait_done(pkt, 2000);
       seen = int'(pkt.t_in / ClkPeriod - elh_tb_sleep_pkg::req_rise_cycle[dst]);
@@ -419,7 +476,8 @@ task automatic test_wake_in_entry();
     elh_tb_sleep_pkg::entry_time[dst] = elh_tb_sleep_pkg::EntryMax;
     elh_tb_sleep_pkg::wake_time[dst] = env.rand_range(100, elh_tb_sleep_pkg::WakeMax);
     wait_quiet(200);
-    while (out_sleep_req[dst] || out_sleep_ack[dst]) @(posedge clk);
+    pkt = power_packet(src, dst, 1);
+    wait_done(pkt, 4000);
     wait_request(dst, Idle + 400);
     repeat (offsets[round%3]) @(posedge clk);
     if (out_sleep_ack[dst]) env.fail($sformatf("port %0d asleep before its entry time", dst));
@@ -462,8 +520,7 @@ task automatic test_column_wake();
     found = second_port >= 0;
   end
   if (!found) env.fail("no tile column with two used ports");
-  src = used_port(RoleLocal, first_port);
-  if (src == second_port) src = used_port(RoleEndpoint);
+  do src = used_port(RoleLocal); while (src == first_port || src == second_port);
   wake = env.rand_range(150, elh_tb_sleep_pkg::WakeMax);
   elh_tb_sleep_pkg::times_fixed = 1'b1;
   elh_tb_sleep_pkg::wake_time[first_port] = wake;
@@ -475,7 +532,8 @@ task automatic test_column_wake();
     tclass = round % 2;
     level  = 0;
     for (int i = 0; i < 3; i++) begin
-      dest = env.pick_dest(i < 2 ? first_port : second_port);
+      if (!plain_dest(i < 2 ? first_port : second_port, dest))
+        env.fail("no plain destination for the column case");
       bits = env.header_data(dest, tclass);
       bits[HdrOrderedBit] = 1'b1;
       pkts[i] = env.make_packet(src, tclass * 4 + level, bits, MaxPacketFlits);
@@ -512,7 +570,7 @@ task automatic test_load_step();
   ports_of(RoleGlobal, globals);
   power_gen_on = 1'b1;
   waited = 0;
-  while (asleep.size() < globals.size() - awake_limit() && waited < 40000) begin
+  while (asleep.size() < globals.size() - awake_limit() && waited < 30000) begin
     run_cycles(100);
     waited += 100;
     asleep.delete();
@@ -524,7 +582,8 @@ task automatic test_load_step();
 
   // Step to line rate
   set_load(ReadyNum, ReadyDen);
-  bound  = (asleep.size() + 1) * PwrWindowReset + elh_tb_sleep_pkg::WakeMax + WakeSlack;
+  // One window to see the load, one for the window under way, then a class a window
+  bound  = (classes_shed() + 2) * PwrWindowReset + elh_tb_sleep_pkg::WakeMax + WakeSlack;
   waited = 0;
   do begin
     @(posedge clk);
@@ -554,7 +613,7 @@ endtask
 
 // Use case 3: 10 % uniform load with transit traffic on global ports
 task automatic test_low_load(int cycles);
-  localparam int Warmup = 12000;
+  localparam int Warmup = 16000;
   real offered;
   real accepted;
   real taken;
@@ -610,7 +669,7 @@ task automatic test_low_load(int cycles);
              awake_limit()
              ));
   end
-  if (!power_hooks) begin
+  if (!PowerHooks) begin
     env.fail("bank shutdown and row-buffer clock enables cannot be read: no test hooks");
   end
   if (bank_off < 60.0)
