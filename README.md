@@ -288,6 +288,6 @@ not complete. The top-level testbench of this release does not build
 (Verilator stops on width warnings in `dv/top` and on a port that
 `elh_top` connects and `elh_in_port` no longer has), so the measurement leaves
 out the top-level compile and its 15 tests, and the CSR unit tests failed on
-changed reset values. The mutants took most of the time, 6 minutes for the
+changed reset values. The reduced-build top-level lists did not exist yet. The mutants took most of the time, 6 minutes for the
 baseline builds and 23 minutes for the 27 mutant builds that ran. The full
 preset's lint and elaboration took under a minute.
