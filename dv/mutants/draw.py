@@ -213,6 +213,10 @@ TESTS = [
     ("elh_credit_mirror", "", "dv/unit/vc_buf", "+test=fill +seed=3"),
     ("elh_vc_buf", "gate|early|clk_on", "dv/unit/vc_buf", "+test=gating +seed=6"),
     ("elh_vc_buf", "", "dv/unit/vc_buf", "+test=random +seed=1"),
+    ("elh_adapt", "", "dv/unit/adapt", "+test=adapt_random +seed=1"),
+    ("elh_pwr_bank", "", "dv/unit/in_port", "+test=bank_power +seed=22"),
+    ("elh_pwr", "shed|restore|class|window|flits", "dv/unit/pwr", "+test=shed +seed=6"),
+    ("elh_pwr", "", "dv/unit/pwr", "+test=random +seed=1"),
     ("elh_col|elh_out_port", "sleep|link_asleep", "dv/unit/output", "+test=sleep +seed=8"),
     ("elh_col|elh_out_port", "", "dv/unit/output", "+test=random +seed=1"),
     ("elh_sub|elh_row", "", "dv/unit/sub", "+test=random +seed=1"),
@@ -304,6 +308,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--add", action="store_true", help="append rows to an existing table")
+    parser.add_argument("--units", default="", help="regular expression of the units to draw from")
     args = parser.parse_args()
 
     rows = read_table()
@@ -314,6 +319,8 @@ def main():
 
     files = sorted(ROOT.glob("rtl/*.sv")) + sorted(ROOT.glob("rtl/common/*.sv"))
     files = [path for path in files if path.name != "elh_pkg.sv"]
+    if args.units:
+        files = [path for path in files if re.fullmatch(args.units, path.stem)]
     taken = {(row["file"], row["old"]) for row in rows}
     per_file = {}
     for row in rows:
