@@ -405,7 +405,7 @@ package elh_tb_pkg;
     int hot_sent;
     int source_sent;
 
-    // Routing rules in force: non-minimal routes allowed, order owed to every packet
+    // Routing rules in force: non-minimal routes allowed, order owed on every output VC
     bit nonmin_allowed;
     bit order_all;
 
@@ -1149,7 +1149,10 @@ package elh_tb_pkg;
         end
         last_ordered_seq[key] = pkt.seq;
       end
+      // Unordered packets are owed their order only on one output VC, because
+      // a packet diverted onto a local port leaves a level higher
       if (order_all) begin
+        key = key * NumVcs + vc;
         if (last_seq.exists(key) && pkt.seq <= last_seq[key]) begin
           fail($sformatf(
                "packet %0d (seq %0d) from port %0d vc %0d overtaken on port %0d (seq %0d)",
