@@ -604,7 +604,9 @@ module elh_route #(
     assign glob_role = port_cfg_i[cand_read_glob_port_q].role;
     assign glob_far = port_cfg_i[cand_read_glob_port_q].far_group;
 
-    assign cand_found[0] = cand_read_draw_q;
+    // The row index is the first hop's group offset, so its low bits give
+    // the class of the global link that leaves this group toward I.
+    assign cand_found[0] = cand_read_draw_q && class_awake_i[ClassW'(cand_read_draw_idx_q)];
     assign cand_port[0] = cand_read_draw_port_q;
     assign cand_inter[0] = index_group(own_i.own_group, cand_read_draw_idx_q);
 

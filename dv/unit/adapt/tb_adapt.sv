@@ -471,6 +471,9 @@ module tb_adapt;
         fail($sformatf(
              "candidate %0d in shed offset class %0d", k + 1, offset_class(look.dest, inter)));
       end
+      if (k == 0 && !class_awake[group_index(inter)%GlobalSlots]) begin
+        fail($sformatf("candidate 1 with shed first-hop class %0d", group_index(inter) % GlobalSlots));
+      end
       out_role = role_of(port);
       if (out_role == RoleUnused)
         fail($sformatf("candidate %0d on unusable port %0d", k + 1, port));
@@ -745,7 +748,8 @@ module tb_adapt;
     clear_stats();
     for (int n = 0; n < 4000; n++) send_head(1'b1, 5);
     drain();
-    expect_share("candidate 1 with half the classes awake", found[0], eligible_count, 42, 58);
+    // Both hops must fall in classes 0 to 7, about one draw in four.
+    expect_share("candidate 1 with half the classes awake", found[0], eligible_count, 18, 32);
     class_awake = '1;
 
     // Candidate 2 through the destination group
@@ -762,6 +766,49 @@ module tb_adapt;
     drain();
     expect_glob = 1'b0;
     if (port_hits[13] != found[1]) fail("candidate 2 on a sleeping port");
+  endtask
+
+  // Candidate 1 whose onward class is awake but whose first hop is shed.
+  // Every row in first-hop class 8 is valid (group offset 41 among them), and
+  // toward offset 10 each has onward class 0 or 1.
+  task automatic test_route_first_hop();
+    int inter = (OwnGroup + 41) % G;
+    int dest = (OwnGroup + 10) % G;
+    if (G <= 42) fail("preset has too few groups for this case");
+    for (int p = 10; p < 15; p++) route_status[p] = make_status(0, 0, SleepAsleep, 1'b0);
+    wait_copy();
+    for (int i = 0; i < Rows; i++) begin
+      tbl_wr = '{
+          valid: 1'b1,
+          tbl: TableGroup,
+          index: TableIdxWidth'(i),
+          entry: make_entry(i % GlobalSlots == 8, 4)
+      };
+      @(negedge clk);
+    end
+    tbl_wr   = '0;
+    tbl_swap = 1'b1;
+    @(negedge clk);
+    tbl_swap = 1'b0;
+    wait_copy();
+    if (offset_class(dest, inter) != 1 || group_index(inter) % GlobalSlots != 8) begin
+      fail("test setup: expected onward class 1 and first-hop class 8");
+    end
+
+    // Class 8 shed: never offered
+    class_awake = 16'h00FF;
+    clear_stats();
+    for (int n = 0; n < 3000; n++) send_head(1'b1, 2, dest);
+    drain();
+    if (found[0] != 0) fail("candidate 1 through a shed first hop");
+
+    // Class 8 awake: the same entry is offered once the draw finds it.
+    class_awake = 16'h01FF;
+    clear_stats();
+    for (int n = 0; n < 3000; n++) send_head(1'b1, 2, dest);
+    drain();
+    if (found[0] == 0) fail("candidate 1 never offered with both hops awake");
+    class_awake = '1;
   endtask
 
   // Candidate 2 only among awake, unshed global ports, uniformly
@@ -880,6 +927,7 @@ module tb_adapt;
       "route_eligible": test_route_eligible();
       "route_draw":     test_route_draw();
       "route_discard":  test_route_discard();
+      "route_first_hop": test_route_first_hop();
       "route_global":   test_route_global();
       "route_swap":     test_route_swap();
       "route_busy":     test_route_busy();
