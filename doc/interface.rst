@@ -485,8 +485,8 @@ The packet is diverted to that candidate when
 * at least one candidate is offered,
 * the packet is not ordered,
 * its minimal route is neither a route miss nor a level error, and
-* m > 2c + divert_threshold, or the hold bit of its minimal port is set and
-  m >= return_threshold.
+* m > 2c + divert_threshold, or the hold bit of its minimal port is set,
+  m >= return_threshold and m > c.
 
 Otherwise the packet takes its minimal port. Each input port keeps one hold
 bit per output port, cleared by a core reset. After every packet whose
@@ -494,7 +494,8 @@ minimal route is neither a route miss nor a level error, the bit of its
 minimal port is set when the packet is diverted, and otherwise cleared when
 m < return_threshold. Ordered packets and packets without a candidate clear
 the bit in the same way. An input port therefore keeps diverting away from a
-congested port until that port's cost falls below the return threshold.
+congested port until that port's cost falls below the return threshold, but
+only to a candidate that costs less than the minimal port.
 
 A diverted packet leaves on the candidate's port and output VC, with its
 header rewritten as in Section 8.5.

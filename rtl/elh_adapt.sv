@@ -71,17 +71,21 @@ module elh_adapt #(
   cost_t                min_cost;
   logic                 min_over;
   logic                 min_below;
+  logic                 min_dearer;
   logic                 steer;
   logic  [       P-1:0] hold_q;
 
-  assign min_idx   = min_port_i[PortIdxW-1:0];
-  assign min_cost  = port_cost(status_i[min_idx], cfg_i.hint_weight, cfg_i.wake_cost);
-  assign min_over  = LimitW'(min_cost) > divert_limit;
-  assign min_below = min_cost < cfg_i.return_threshold;
-  assign steer     = valid_i && !ordered_i && !min_bad_i && cand_any;
+  assign min_idx    = min_port_i[PortIdxW-1:0];
+  assign min_cost   = port_cost(status_i[min_idx], cfg_i.hint_weight, cfg_i.wake_cost);
+  assign min_over   = LimitW'(min_cost) > divert_limit;
+  assign min_below  = min_cost < cfg_i.return_threshold;
+  assign min_dearer = min_cost > cheap_cost;
+  assign steer      = valid_i && !ordered_i && !min_bad_i && cand_any;
 
-  assign divert_o  = steer && (min_over || (hold_q[min_idx] && !min_below));
-  assign pick_o    = cheap_pick;
+  // A held port is left only for a cheaper candidate. Without the cost test
+  // a held port at cost 1 would send packets onto a sleeping candidate.
+  assign divert_o   = steer && (min_over || (hold_q[min_idx] && !min_below && min_dearer));
+  assign pick_o     = cheap_pick;
 
   // --------------------------------------------------------------------------
   // Hysteresis

@@ -177,7 +177,8 @@ module tb_adapt;
     min_cost = adapt_min_bad ? 0 : cost_of(adapt_status[min_idx], adapt_cfg);
     over     = min_cost > 2 * cheap + int'(adapt_cfg.divert_threshold);
     below    = min_cost < int'(adapt_cfg.return_threshold);
-    divert   = any && !adapt_ordered && !adapt_min_bad && (over || (adapt_hold[min_idx] && !below));
+    divert   = any && !adapt_ordered && !adapt_min_bad &&
+        (over || (adapt_hold[min_idx] && !below && min_cost > cheap));
 
     if (adapt_divert !== divert) begin
       fail($sformatf(
@@ -285,8 +286,12 @@ module tb_adapt;
     // Hysteresis holds until the cost falls below 2
     adapt_status[0] = make_status(5, 0, SleepAwake, 1'b0);
     adapt_case("held", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0);
+    adapt_status[0] = make_status(3, 0, SleepAwake, 1'b0);
+    adapt_case("held, no dearer than the candidate", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0);
+    adapt_status[1] = make_status(1, 0, SleepAwake, 1'b0);
     adapt_status[0] = make_status(2, 0, SleepAwake, 1'b0);
     adapt_case("held at the return threshold", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0);
+    adapt_status[1] = make_status(3, 0, SleepAwake, 1'b0);
     adapt_case("held, no candidate", 0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0);
     adapt_case("held, ordered", 0, 1'b1, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0);
     adapt_status[0] = make_status(15, 0, SleepAwake, 1'b0);
@@ -340,6 +345,30 @@ module tb_adapt;
       adapt_status[0] = make_status(0, 0, SleepAwake, 1'b0);
       adapt_case("release after wake cost", 0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0);
     end
+    // A held port cheaper than a sleeping or shed candidate stays minimal.
+    adapt_cfg = AdaptCfgReset;
+    adapt_status[1] = make_status(0, 0, SleepAwake, 1'b0);
+    adapt_status[0] = make_status(15, 0, SleepAwake, 1'b0);
+    adapt_case("hold set", 0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0);
+    adapt_status[1] = make_status(0, 0, SleepAsleep, 1'b0);
+    adapt_status[0] = make_status(1, 0, SleepAwake, 1'b0);
+    adapt_case("held, m 1, c 24", 0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0);
+    adapt_status[1] = make_status(15, 0, SleepAwake, 1'b0);
+    adapt_status[0] = make_status(3, 0, SleepAwake, 1'b0);
+    adapt_case("held, m 3, c 15", 0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0);
+    adapt_status[1] = make_status(0, 0, SleepAwake, 1'b1);
+    adapt_case("held, m 3, shed candidate", 0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0);
+    adapt_status[1] = make_status(2, 0, SleepAwake, 1'b0);
+    adapt_case("held, m 3, c 2", 0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0);
+    adapt_status[0] = make_status(0, 0, SleepAwake, 1'b0);
+    adapt_case("release at reset settings", 0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0);
+    adapt_cfg = '{
+        hint_weight: 4'd2,
+        divert_threshold: 8'd3,
+        return_threshold: 8'd2,
+        wake_cost: 8'd40
+    };
+
     // A shed or sleeping candidate is no cheaper than its wake cost.
     adapt_status[0] = make_status(15, 7, SleepAwake, 1'b0);
     adapt_status[1] = make_status(0, 0, SleepAwake, 1'b1);
