@@ -531,28 +531,20 @@ module elh_route #(
     end
 
     // ------------------------------------------------------------------------
-    // Candidate 2, awake global port
+    // Candidate 2, global port state
     // ------------------------------------------------------------------------
-    // A fresh draw replaces the slot whenever it passes, so the slot holds a
-    // uniform choice among the passing ports.
-    logic                glob_q;
-    logic [PortIdxW-1:0] glob_port_q;
-    logic [PortIdxW-1:0] glob_draw;
-    logic                glob_draw_awake;
-    logic                glob_draw_ok;
-
-    assign glob_draw = lfsr_q[LfsrW-1-:PortIdxW];
-    assign glob_draw_awake = status_i[glob_draw].sleep == SleepAwake && !status_i[glob_draw].shed;
-    assign glob_draw_ok = 32'(glob_draw) < P && port_cfg_i[glob_draw].role == RoleGlobal &&
-                          glob_draw_awake;
+    // Only the packet-independent part is kept per port. The far group is a
+    // configuration register and is read where it is.
+    logic [P-1:0] glob_ok_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        glob_q      <= 1'b0;
-        glob_port_q <= '0;
-      end else if (glob_draw_ok) begin
-        glob_q      <= 1'b1;
-        glob_port_q <= glob_draw;
+        glob_ok_q <= '0;
+      end else begin
+        for (int unsigned p = 0; p < P; p++) begin
+          glob_ok_q[p] <= port_cfg_i[p].role == RoleGlobal && status_i[p].sleep == SleepAwake &&
+                          !status_i[p].shed && 32'(port_cfg_i[p].far_group) < Groups;
+        end
       end
     end
 
@@ -565,8 +557,6 @@ module elh_route #(
     logic                  cand_read_draw_q;
     logic [ GroupIdxW-1:0] cand_read_draw_idx_q;
     logic [ PortWidth-1:0] cand_read_draw_port_q;
-    logic                  cand_read_glob_q;
-    logic [  PortIdxW-1:0] cand_read_glob_port_q;
 
     always_ff @(posedge clk) begin
       if (lookup_valid_i) begin
@@ -576,44 +566,77 @@ module elh_route #(
         cand_read_draw_q      <= slot_usable && slot_hit_q;
         cand_read_draw_idx_q  <= slot_idx_q;
         cand_read_draw_port_q <= slot_port_q;
-        cand_read_glob_q      <= glob_q;
-        cand_read_glob_port_q <= glob_port_q;
+      end
+    end
+
+    // ------------------------------------------------------------------------
+    // Candidate 2, passing ports
+    // ------------------------------------------------------------------------
+    logic [  ClassW-1:0] glob_class  [P];
+    logic [       P-1:0] glob_pass;
+    logic [       P-1:0] glob_below;
+    logic [       P-1:0] glob_upper;
+    logic [       P-1:0] glob_search;
+    logic [       P-1:0] glob_first;
+    logic [PortIdxW-1:0] glob_pick;
+    logic [PortIdxW-1:0] glob_next_q;
+    logic                cand_ok     [2];
+
+    for (genvar p = 0; p < P; p++) begin : g_glob
+      assign glob_class[p] = offset_class(cand_read_dest_q, port_cfg_i[p].far_group);
+      assign glob_pass[p]  = glob_ok_q[p] && class_awake_i[glob_class[p]] &&
+                             port_cfg_i[p].far_group != cand_read_dest_q;
+    end
+
+    // Round robin from the port after the last one offered
+    assign glob_below  = (P'(1) << glob_next_q) - P'(1);
+    assign glob_upper  = glob_pass & ~glob_below;
+    assign glob_search = |glob_upper ? glob_upper : glob_pass;
+    assign glob_first  = glob_search & (~glob_search + P'(1));
+
+    always_comb begin
+      glob_pick = '0;
+      for (int unsigned p = 0; p < P; p++) begin
+        if (glob_first[p]) begin
+          glob_pick = glob_pick | PortIdxW'(p);
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        glob_next_q <= PortIdxW'(Port % P);
+      end else if (read_valid_q && cand_ok[1]) begin
+        glob_next_q <= 32'(glob_pick) == P - 1 ? '0 : glob_pick + 1'b1;
       end
     end
 
     // ------------------------------------------------------------------------
     // Candidate checks
     // ------------------------------------------------------------------------
-    logic                   glob_awake;
-    role_e                  glob_role;
-    logic  [GroupWidth-1:0] glob_far;
+    logic  [    ClassW-1:0] draw_class;
     logic                   cand_found  [2];
     logic  [ PortWidth-1:0] cand_port   [2];
     logic  [GroupWidth-1:0] cand_inter  [2];
     role_e                  cand_role   [2];
     logic  [  LevelWidth:0] cand_level  [2];
-    logic  [    ClassW-1:0] cand_class  [2];
-    logic                   cand_ok     [2];
     logic                   cand_valid_q[2];
     logic  [ PortWidth-1:0] cand_port_q [2];
     logic  [   VcWidth-1:0] cand_vc_q   [2];
     logic  [GroupWidth-1:0] cand_inter_q[2];
 
-    assign glob_awake = status_i[cand_read_glob_port_q].sleep == SleepAwake &&
-                        !status_i[cand_read_glob_port_q].shed;
-    assign glob_role = port_cfg_i[cand_read_glob_port_q].role;
-    assign glob_far = port_cfg_i[cand_read_glob_port_q].far_group;
+    assign draw_class = offset_class(cand_read_dest_q, cand_inter[0]);
 
     // The row index is the first hop's group offset, so its low bits give
     // the class of the global link that leaves this group toward I.
-    assign cand_found[0] = cand_read_draw_q && class_awake_i[ClassW'(cand_read_draw_idx_q)];
+    assign cand_found[0] = cand_read_draw_q && class_awake_i[ClassW'(cand_read_draw_idx_q)] &&
+                           class_awake_i[draw_class] && cand_inter[0] != cand_read_dest_q;
     assign cand_port[0] = cand_read_draw_port_q;
     assign cand_inter[0] = index_group(own_i.own_group, cand_read_draw_idx_q);
 
-    assign cand_found[1] = cand_read_glob_q && glob_awake && glob_role == RoleGlobal &&
-                           32'(glob_far) < Groups;
-    assign cand_port[1] = PortWidth'(cand_read_glob_port_q);
-    assign cand_inter[1] = glob_far;
+    assign cand_found[1] = |glob_pass;
+    assign cand_port[1] = PortWidth'(glob_pick);
+    assign cand_inter[1] = port_cfg_i[glob_pick].far_group;
 
     for (genvar k = 0; k < 2; k++) begin : g_check
       assign cand_role[k] = 32'(cand_port[k]) >= P ? RoleUnused :
@@ -621,10 +644,8 @@ module elh_route #(
       assign cand_level[k] = (LevelWidth + 1)'(read_vc_q[LevelWidth-1:0]) +
                              (LevelWidth + 1)'(cand_role[k] == RoleGlobal) +
                              (LevelWidth + 1)'(cand_read_local_q && cand_role[k] == RoleLocal);
-      assign cand_class[k] = offset_class(cand_read_dest_q, cand_inter[k]);
       assign cand_ok[k] = cand_read_eligible_q && cand_found[k] && cand_role[k] != RoleUnused &&
-                          cand_inter[k] != cand_read_dest_q && !cand_level[k][LevelWidth] &&
-                          class_awake_i[cand_class[k]];
+                          !cand_level[k][LevelWidth];
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -705,9 +726,15 @@ module elh_route #(
     a_slot_current :
     assert property (@(posedge clk) disable iff (!rst_n)
         g_nonmin.slot_q |-> g_nonmin.slot_copy_q == active_q);
-    a_glob_in_range :
+    a_glob_next_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(g_nonmin.glob_next_q) < P);
+    a_glob_one_pick :
+    assert property (@(posedge clk) disable iff (!rst_n) g_nonmin.cand_found[1] |-> $onehot(
+        g_nonmin.glob_first
+    ));
+    a_glob_pick_passes :
     assert property (@(posedge clk) disable iff (!rst_n)
-        g_nonmin.glob_q |-> 32'(g_nonmin.glob_port_q) < P);
+        g_nonmin.cand_found[1] |-> g_nonmin.glob_pass[g_nonmin.glob_pick]);
     for (genvar k = 0; k < 2; k++) begin : g_cand
       a_cand_with_result :
       assert property (@(posedge clk) disable iff (!rst_n)

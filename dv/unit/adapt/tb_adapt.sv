@@ -172,11 +172,11 @@ module tb_adapt;
     any     = adapt_cand[0].valid || adapt_cand[1].valid;
     for (int k = 0; k < 2; k++)
     cost[k] = cost_of(adapt_status[int'(adapt_cand[k].port)], adapt_cfg);
-    pick     = adapt_cand[1].valid && (!adapt_cand[0].valid || cost[1] < cost[0]);
-    cheap    = pick ? cost[1] : cost[0];
+    pick = adapt_cand[1].valid && (!adapt_cand[0].valid || cost[1] < cost[0]);
+    cheap = pick ? cost[1] : cost[0];
     min_cost = adapt_min_bad ? 0 : cost_of(adapt_status[min_idx], adapt_cfg);
-    over     = min_cost > 2 * cheap + int'(adapt_cfg.divert_threshold);
-    below    = min_cost < int'(adapt_cfg.return_threshold);
+    over = min_cost > 2 * cheap + int'(adapt_cfg.divert_threshold);
+    below = min_cost < int'(adapt_cfg.return_threshold);
     divert   = any && !adapt_ordered && !adapt_min_bad &&
         (over || (adapt_hold[min_idx] && !below && min_cost > cheap));
 
@@ -434,6 +434,7 @@ module tb_adapt;
     role_e arrival;
     bit    group_kind;
     int    version;
+    bit    glob_any;
   } lookup_t;
 
   entry_t  table_model        [   2] [Rows];
@@ -451,6 +452,7 @@ module tb_adapt;
   int      port_hits          [   P];
   bit      expect_glob = 1'b0;
   bit      expect_draw = 1'b0;
+  int      no_glob_count = 0;
   int      lookup_count = 0;
   int      result_count = 0;
 
@@ -468,6 +470,17 @@ module tb_adapt;
 
   function automatic bit awake_unshed(status_t status);
     return status.sleep == SleepAwake && !status.shed;
+  endfunction
+
+  // A global port that candidate 2 may offer toward dest
+  function automatic bit glob_passes(int port, int dest);
+    return port_role[port] == RoleGlobal && awake_unshed(route_status[port]) && far_group[port] <
+        G && far_group[port] != dest && class_awake[offset_class(dest, far_group[port])];
+  endfunction
+
+  function automatic bit glob_any(int dest);
+    for (int p = 0; p < P; p++) if (glob_passes(p, dest)) return 1'b1;
+    return 1'b0;
   endfunction
 
   function automatic int cand_level(int in_level, role_e arrival, role_e out_role);
@@ -501,7 +514,8 @@ module tb_adapt;
              "candidate %0d in shed offset class %0d", k + 1, offset_class(look.dest, inter)));
       end
       if (k == 0 && !class_awake[group_index(inter)%GlobalSlots]) begin
-        fail($sformatf("candidate 1 with shed first-hop class %0d", group_index(inter) % GlobalSlots));
+        fail($sformatf("candidate 1 with shed first-hop class %0d", group_index(inter) % GlobalSlots
+             ));
       end
       out_role = role_of(port);
       if (out_role == RoleUnused)
@@ -540,6 +554,8 @@ module tb_adapt;
       eligible_count++;
       if (expect_draw && !cand[0].valid) fail("candidate 1 missing with a full slot");
       if (expect_glob && !cand[1].valid) fail("candidate 2 missing");
+      if (look.glob_any && !cand[1].valid) fail("candidate 2 missing while a global port passes");
+      if (!look.glob_any) no_glob_count++;
     end
     if (look.group_kind) begin
       entry_t entry = table_entry(look, group_index(look.dest));
@@ -569,6 +585,7 @@ module tb_adapt;
         look.copy = active_copy;
         look.version = version;
         look.group_kind = look.dest != OwnGroup && !lookup_hdr.nonmin;
+        look.glob_any = glob_any(look.dest);
         look.eligible   = Cfg.en_nonminimal && look.level == 0 && !lookup_hdr.nonmin &&
             !lookup_hdr.ordered && look.dest != OwnGroup &&
             (look.arrival == RoleEndpoint || look.arrival == RoleLocal);
@@ -635,6 +652,7 @@ module tb_adapt;
         6: entry = make_entry(1'b1, 4);
         7: entry = make_entry(1'b1, 5);
         8: entry = make_entry(chance(70), rand_below(P + 4));
+        9: entry = make_entry(1'b1, i >= 4 && i < 16 ? i : 3);
         default: entry = make_entry(1'b1, 4 + i % 6);
       endcase
       tbl_wr = '{valid: 1'b1, tbl: TableGroup, index: TableIdxWidth'(i), entry: entry};
@@ -701,6 +719,7 @@ module tb_adapt;
     found = '{0, 0};
     for (int b = 0; b < Bins; b++) group_bin[b] = 0;
     for (int p = 0; p < P; p++) port_hits[p] = 0;
+    no_glob_count = 0;
   endfunction
 
   function automatic void expect_share(string label, int count, int total, int low, int high);
@@ -840,6 +859,64 @@ module tb_adapt;
     class_awake = '1;
   endtask
 
+  // Consolidated router: global port p leads to group offset p, classes 8 to
+  // 15 are shed, and only ports 4 to 7 are awake.
+  task automatic test_route_consolidated();
+    int dest;
+    int passing;
+    if (P < 16) fail("preset has too few ports for this case");
+    for (int p = 0; p < P; p++) begin
+      port_role[p] = p == 3 ? RoleLocal : p < 4 ? RoleEndpoint : p < 16 ? RoleGlobal : RoleUnused;
+      far_group[p] = (OwnGroup + 1 + p) % G;
+      route_status[p] = p < 8 ? make_status(0, 0, SleepAwake, 1'b0) :
+          make_status(0, 0, p % 2 == 0 ? SleepAsleep : SleepAwake, 1'b1);
+    end
+    class_awake = 16'h00FF;
+    load_table(9);
+    repeat (3) @(negedge clk);
+
+    // Every destination offset, each once
+    clear_stats();
+    for (int offset = 0; offset < Rows; offset++) begin
+      send_head(1'b1, rand_below(4), (OwnGroup + 1 + offset) % G);
+    end
+    drain();
+    if (no_glob_count == 0 || found[1] == 0) fail("passing and failing cases not both seen");
+    for (int p = 8; p < 16; p++) begin
+      if (port_hits[p] != 0) fail($sformatf("candidate 2 on shed port %0d", p));
+    end
+
+    // Offsets 8 to 15 have a shed minimal port, and offset 15 only one detour.
+    if (role_of(
+            int'(table_model[active_copy][15].port)
+        ) != RoleGlobal || awake_unshed(
+            route_status[int'(table_model[active_copy][15].port)]
+        )) begin
+      fail("test setup: minimal port of offset 15 is not a shed global port");
+    end
+    for (int offset = 8; offset < 16; offset++) begin
+      dest = (OwnGroup + 1 + offset) % G;
+      clear_stats();
+      for (int n = 0; n < 400; n++) send_head(1'b1, rand_below(4), dest);
+      drain();
+      if (found[1] != eligible_count) begin
+        fail($sformatf("offset %0d: candidate 2 on %0d of %0d", offset, found[1], eligible_count));
+      end
+      passing = 0;
+      for (int p = 0; p < P; p++) passing += int'(glob_passes(p, dest));
+      if (offset == 15 && !(passing == 1 && glob_passes(7, dest)))
+        fail("model: offset 15 needs port 7");
+      for (int p = 0; p < P; p++) begin
+        if (glob_passes(p, dest)) begin
+          expect_share($sformatf("offset %0d port %0d", offset, p), port_hits[p], found[1],
+                       100 / passing - 5, 100 / passing + 5);
+        end
+      end
+    end
+    default_roles();
+    class_awake = '1;
+  endtask
+
   // Candidate 2 only among awake, unshed global ports, uniformly
   task automatic test_route_global();
     load_table(0);
@@ -950,18 +1027,19 @@ module tb_adapt;
     @(negedge clk);
 
     case (test_name)
-      "adapt_directed": test_adapt_directed();
-      "adapt_random":   test_adapt_random(40000, 1'b0);
-      "adapt_reset":    test_adapt_random(20000, 1'b1);
-      "route_eligible": test_route_eligible();
-      "route_draw":     test_route_draw();
-      "route_discard":  test_route_discard();
-      "route_first_hop": test_route_first_hop();
-      "route_global":   test_route_global();
-      "route_swap":     test_route_swap();
-      "route_busy":     test_route_busy();
-      "route_levels":   test_route_levels();
-      default:          fail("unknown test");
+      "adapt_directed":     test_adapt_directed();
+      "adapt_random":       test_adapt_random(40000, 1'b0);
+      "adapt_reset":        test_adapt_random(20000, 1'b1);
+      "route_eligible":     test_route_eligible();
+      "route_draw":         test_route_draw();
+      "route_discard":      test_route_discard();
+      "route_first_hop":    test_route_first_hop();
+      "route_global":       test_route_global();
+      "route_consolidated": test_route_consolidated();
+      "route_swap":         test_route_swap();
+      "route_busy":         test_route_busy();
+      "route_levels":       test_route_levels();
+      default:              fail("unknown test");
     endcase
 
     if (checks == 0) fail("nothing checked");
