@@ -388,36 +388,51 @@ and discards a read still in flight, so every packet is routed by one table
 version. The background copy after a swap keeps the read port busy, so no
 candidate 1 is offered until STATUS bit 1 clears.
 
-Candidate 2 is one of this router's global ports. Every cycle the port draws
-a port number at random, and a draw that names a port of role global whose
-status word shows it awake and not shed replaces the held port. An eligible
-packet is offered the held port, with the far-end group of that port
-(PORT_FAR) as its intermediate group. Over time every passing port is
-offered equally often.
+Candidate 2 is one of this router's global ports, with the far-end group of
+that port (PORT_FAR) as its intermediate group. In the cycle after the
+packet's lookup, every port is tested at once, and a port passes when
 
-A candidate is offered only when it passes every check below. The checks
-are made in the cycle after the packet's lookup, with the status words,
-port roles and offset classes of that cycle.
+* its role is global, its status word shows it awake and not shed, and
+  PORT_FAR is below the number of groups, all as seen in the lookup cycle,
+* PORT_FAR differs from the destination group, and
+* the onward offset class of PORT_FAR (below) is awake.
 
-* I differs from the destination group.
-* Candidate 1: the table entry is valid.
-* Candidate 2: the port still has role global and its status word still
-  shows it awake and not shed, and PORT_FAR is below the number of groups.
+The packet is offered the first passing port at or above a round-robin
+pointer, wrapping at the last port. The pointer starts at the number of the
+input port after a core reset and moves to the port after the one offered
+each time candidate 2 is offered. While the set of passing ports stays the
+same, each of them is offered in turn. Candidate 2 is offered whenever a
+port passes, unless the output checks below fail.
+
+Both candidates must also pass the checks below, which are made in the
+cycle after the packet's lookup with the port roles and offset classes of
+that cycle.
+
+* Candidate 1: the table entry is valid, I differs from the destination
+  group, and both offset classes of I are awake.
 * The port number is below the number of ports and its role is not unused.
 * The output level (Section 8.4) is at most 3.
-* The offset class of the onward hop is awake.
 
-The offset class of a candidate is
+An intermediate group I has two offset classes. The first-hop class
+((I - own_group - 1) mod groups) mod 16 is the class of the global link
+that leaves this group toward I, and it equals the group-table row of I
+modulo 16. The onward class
 
     k = ((d - I - 1) mod groups) mod 16
 
-where d is the destination group. It is the class of the global link that
+where d is the destination group, is the class of the global link that
 leaves group I toward d. Every router sheds global ports in the same order
 of offset class (Section 11.3), and the power controller reports which of the
-16 classes are awake, so a packet is never sent through an intermediate group
-whose onward link is shed. The level check never discards an eligible
-packet, because such a packet arrives at level 0 and leaves at level 2 or
-below.
+16 classes are awake, so a diverted packet never crosses a global link whose
+class is shed. The level check never discards an eligible packet, because
+such a packet arrives at level 0 and leaves at level 2 or below.
+
+In the following example the router is in group g, global port p leads to
+group g + 1 + p for p = 4 to 15, and classes 8 to 15 are shed, so only ports
+4 to 7 are awake. A packet for group g + 16 has the shed port 15 as its
+minimal port. The onward classes of ports 4 to 7 toward it are 10, 9, 8 and
+7, so port 7 is offered on every such packet. For group g + 9, ports 4 to 7
+all pass and are offered in turn.
 
 8.4 Output VC
 -------------
@@ -468,7 +483,14 @@ packet is set to the packet's output VC.
 ------------
 
 Two packets that enter on the same port and VC and leave on the same port
-leave in the order in which they entered. Flits of one packet leave in order
+and output VC leave in the order in which they entered. Packets that leave on
+different output VCs of one port are not ordered, because each output VC
+waits for its own credits. A diverted packet can leave on a local port one
+level above a packet whose minimal port it is, so the two can be reordered.
+Ordered packets always take their minimal route, whose output level depends
+only on the input level and the role of the output port, so two ordered
+packets that enter on one port and VC and leave on one port are always
+ordered. Flits of one packet leave in order
 and contiguously on their output VC: no other packet's flit is sent on that
 output VC between the head and the tail of a packet. Packets on different
 VCs, or from different input ports, may be interleaved in any order.
