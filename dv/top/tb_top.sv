@@ -780,6 +780,7 @@ module tb_top;
     run_cycles(cycles);
     generate_all(1'b0);
     wait_quiet(60000);
+    $display("routes: %0d minimal, %0d diverted", env.minimal_count, env.diverted_count);
     if (env.flits_out < longint'(cycles))
       env.fail($sformatf("only %0d flits delivered", env.flits_out));
   endtask
@@ -1104,6 +1105,9 @@ module tb_top;
       reg_read(reg_addr(RegPortFar, port), old_value);
       new_value = old_value ^ 32'h155;
 
+      // Packets routed while the abandoned write may land can see either far group
+      if (round % 2 == 0) env.far_alt[port] = int'(new_value[9:0]);
+
       // Abandoned access
       fork
         begin
@@ -1137,6 +1141,10 @@ module tb_top;
       reg_read(reg_addr(RegPortFar, port), data);
       if (data !== old_value && !(round % 2 == 0 && data === new_value)) begin
         env.fail($sformatf("PORT_FAR[%0d] reads %08h after the abandoned write", port, data));
+      end
+      if (data !== old_value) begin
+        env.far_alt[port]   = env.far_group[port];
+        env.far_group[port] = int'(data[9:0]);
       end
       run_cycles(200);
     end
@@ -1513,6 +1521,20 @@ module tb_top;
     end
     wait_all(filler, 20000, "filler");
 
+    // A stopped link model may still drain up to two flits on saved tokens, so
+    // once the fill is in, three more flits go on level 2 from global ports,
+    // off the flow's input VC, and take whatever room those tokens made.
+    foreach (local_ports[i]) begin
+      for (int k = 0; k < 3; k++) begin
+        void'(fixed_packet(global_ports[k%global_ports.size()], local_ports[i], 2, 1));
+      end
+    end
+    foreach (global_ports[i]) begin
+      if (global_ports[i] == minimal) continue;
+      for (int k = 0; k < 3; k++) void'(fixed_packet(minimal, global_ports[i], 1, 1));
+    end
+    run_cycles(200);
+
     // Minimal port congested: full, then draining at a quarter of line rate
     env.drain_num[minimal] = 0;
     filler.delete();
@@ -1663,6 +1685,7 @@ module tb_top;
       end
     end
     foreach (hint_force[p]) hint_force[p] = -1;
+    wait_quiet(3000);
     $display("hint_move: port %0d took %0d, %0d and %0d of %0d packets (hint 0, 7, 0)", minimal,
              on_minimal[0], on_minimal[1], on_minimal[2], Count);
     if (on_minimal[0] != Count)
@@ -1799,6 +1822,9 @@ module tb_top;
     watchdog_cycles = 400000;
     env = new(test_name);
     env.verbose = $test$plusargs("verbose");
+
+    // Diagnostic only: order owed to ordered packets alone, as in the architecture
+    env.order_all = !$test$plusargs("order_ordered_only");
 
     // Assert both resets as edges, because the flops start from random
     // values and their asynchronous reset acts on an edge in simulation
