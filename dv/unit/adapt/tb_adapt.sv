@@ -864,6 +864,7 @@ module tb_adapt;
   task automatic test_route_consolidated();
     int dest;
     int passing;
+    int shed_min;
     if (P < 16) fail("preset has too few ports for this case");
     for (int p = 0; p < P; p++) begin
       port_role[p] = p == 3 ? RoleLocal : p < 4 ? RoleEndpoint : p < 16 ? RoleGlobal : RoleUnused;
@@ -887,11 +888,8 @@ module tb_adapt;
     end
 
     // Offsets 8 to 15 have a shed minimal port, and offset 15 only one detour.
-    if (role_of(
-            int'(table_model[active_copy][15].port)
-        ) != RoleGlobal || awake_unshed(
-            route_status[int'(table_model[active_copy][15].port)]
-        )) begin
+    shed_min = int'(table_model[active_copy][15].port);
+    if (role_of(shed_min) != RoleGlobal || awake_unshed(route_status[shed_min])) begin
       fail("test setup: minimal port of offset 15 is not a shed global port");
     end
     for (int offset = 8; offset < 16; offset++) begin
