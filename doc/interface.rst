@@ -823,8 +823,8 @@ port of the router falls in it. A shed port is marked in its status word,
 so the adaptive stage costs it at the wake cost and moves adaptive traffic
 off it, and it sleeps once idle. Traffic that must use it (ordered, above
 level 0 or minimal only) still selects it and wakes it. The input ports
-receive ``class_awake``, one bit per class, and draw intermediate groups
-only where the onward class is awake.
+receive ``class_awake``, one bit per class, and offer only candidates whose
+first-hop and onward classes are awake (Section 8.3).
 
 11.4 Clock gates
 ----------------
