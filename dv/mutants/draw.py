@@ -214,7 +214,7 @@ TESTS = [
     ("elh_vc_buf", "gate|early|clk_on", "dv/unit/vc_buf", "+test=gating +seed=6"),
     ("elh_vc_buf", "", "dv/unit/vc_buf", "+test=random +seed=1"),
     ("elh_adapt", "", "dv/unit/adapt", "+test=adapt_random +seed=1"),
-    ("elh_pwr_bank", "", "dv/unit/in_port", "+test=bank_power +seed=22"),
+    ("elh_pwr_bank", "", "dv/unit/in_port", "+test=bank_margin +seed=20"),
     ("elh_pwr", "shed|restore|class|window|flits", "dv/unit/pwr", "+test=shed +seed=6"),
     ("elh_pwr", "", "dv/unit/pwr", "+test=random +seed=1"),
     ("elh_col|elh_out_port", "sleep|link_asleep", "dv/unit/output", "+test=sleep +seed=8"),
