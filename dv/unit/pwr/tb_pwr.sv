@@ -161,6 +161,8 @@ module tb_pwr;
   int unsigned blocked_wait     [          P];
   int unsigned worst_blocked;
   int unsigned sel_next         [          P];
+  bit          saturated;
+  int unsigned restore_wakes;
 
   function automatic int unsigned class_of(int unsigned far_group, int unsigned own_group);
     int signed offset;
@@ -377,6 +379,23 @@ module tb_pwr;
         pwr_cfg.idle_time = 30;
         cycle_limit       = 30_000;
       end
+      "saturate": begin
+        // eight global ports full for one window of 9000 cycles
+        pwr_cfg.window     = 9000;
+        pwr_cfg.shed_below = 20000;
+        ready_pct          = 100;
+        grant_pct          = 100;
+        max_delay          = 0;
+        cycle_limit        = 12_000;
+      end
+      "restore": begin
+        // long wakes after a restore of a sleeping port
+        ready_pct   = 100;
+        grant_pct   = 100;
+        max_delay   = 0;
+        wake_max    = 200;
+        cycle_limit = 8_000;
+      end
       "random": begin
         pwr_cfg.idle_time = IdleWidth'(10 + rand32() % 60);
         pwr_cfg.window    = WindowWidth'(4 + rand32() % 60);
@@ -409,6 +428,8 @@ module tb_pwr;
     races            = 0;
     worst_wake_start = 0;
     worst_blocked    = 0;
+    saturated        = 1'b0;
+    restore_wakes    = 0;
     for (int p = 0; p < P; p++) begin
       held[p]            = 1'b0;
       link_timer[p]      = 0;
@@ -542,6 +563,11 @@ module tb_pwr;
     end
   endtask
 
+  // Keeps a port's column buffer full
+  task automatic feed(int unsigned input_port, int unsigned port);
+    if (selected[port] - delivered[port] < 4) select(input_port, port, MaxPacketFlits);
+  endtask
+
   task automatic drive_next();
     bit used_input[P];
     bit do_grant;
@@ -595,6 +621,27 @@ module tb_pwr;
         // low, high, middle and low load on the global ports
         for (int p = FirstGlobal; p < P; p++) begin
           select_permille[p] = cycle < 6000 ? 2 : cycle < 14000 ? 60 : cycle < 20000 ? 15 : 1;
+        end
+      end
+      "saturate": begin
+        if (m_flits == 65535) saturated = 1'b1;
+        if (cycle < 9100) begin
+          for (int p = FirstGlobal; p < P; p++) begin
+            feed(p - FirstGlobal, p);
+            used_input[p-FirstGlobal] = 1'b1;
+          end
+        end
+      end
+      "restore": begin
+        // load on the last two global ports only, after the shed
+        for (int p = FirstGlobal; p < P; p++) begin
+          if (m_restore[p] && m_req[p]) restore_wakes++;
+        end
+        if (cycle >= 1500 && cycle < 3000) begin
+          feed(0, P - 2);
+          feed(1, P - 1);
+          used_input[0] = 1'b1;
+          used_input[1] = 1'b1;
         end
       end
       default: ;
@@ -656,8 +703,9 @@ module tb_pwr;
           ack_model[p]  = 1'b1;
           link_timer[p] = wake_max;
         end else if (link_timer[p] == 0) begin
-          ack_model[p]  = 1'b1;
-          link_timer[p] = rand32() % (wake_max + 1);
+          ack_model[p] = 1'b1;
+          link_timer[p] = test_name == "restore" ? wake_max / 2 + rand32() % (wake_max / 2 + 1) :
+              rand32() % (wake_max + 1);
         end else begin
           link_timer[p]--;
         end
@@ -692,6 +740,8 @@ module tb_pwr;
     if (test_name == "shed" && cycle < 26000) all_done = 1'b0;
     if (test_name == "parallel" && cycle < 2000) all_done = 1'b0;
     if (test_name == "burst" && cycle < 3100) all_done = 1'b0;
+    if (test_name == "saturate" && cycle < 9100) all_done = 1'b0;
+    if (test_name == "restore" && cycle < 3000) all_done = 1'b0;
     if (test_name == "race" && races < 3) all_done = 1'b0;
     if (test_name == "entry" && races < 1) all_done = 1'b0;
 
@@ -746,6 +796,13 @@ module tb_pwr;
             end
           end
         end
+      end
+      "saturate": begin
+        if (!saturated) fail("the window count never saturated");
+        if (shed_events != 0) fail($sformatf("%0d shed steps after a full window", shed_events));
+      end
+      "restore": begin
+        if (restore_wakes == 0) fail("no restore woke a sleeping port");
       end
       default: ;
     endcase
