@@ -158,28 +158,40 @@ and likewise for the others.
    ``ELH_NO_SLEEP``        tests_no_sleep      regs, pairs, random, no_sleep
    ======================  ==================  =============================================
 
-4. Planned Cases
-================
+4. Power Tests
+==============
 
-The cases below belong to units that are not built yet. Each becomes a
-directed test when its unit lands.
+The power tests below run on the mid preset in ``make test``. The link model
+of every port answers sleep requests after an entry time E and wakes after a
+wake time W, both drawn per port, and checks the handshake rules of the
+specification at the pins. Bank and clock-enable figures are read through
+the power state signals of the specification's test hooks.
 
-.. table:: Table 4. Planned cases
+.. table:: Table 4. Top-level power tests
 
-   ======  ====================================================================================
-   Case    Test
-   ======  ====================================================================================
-   R1      one bank awake and backed up, a second bank woken, traffic pauses, then a burst at
-           line rate: the empty bank is not shut down while the awake banks hold less than the
-           wake margin, and no credited flit is refused
-   R3      two sleeping ports of one tile column, three ordered nine-flit packets on one input
-           VC (two to the first port, one to the second): the last packet waits at most one
-           wake time plus 64 cycles
-   R4      10 % load with half the global ports shed, including transit packets that arrive on
-           global ports at level 1: at most 8 of 16 global ports stay awake
-   R5      one bank awake after a quiet period, then line-rate traffic with every output free:
-           the queue stays below one packet and the latency at the zero-load figure
-   UC3     10 % load power case with its bank and clock-enable figures
-   UC4     wake of a sleeping port, with a header racing the sleep request and a wake during
-           sleep entry
-   ======  ====================================================================================
+   ==============  ===========================================================================
+   Test            Checks
+   ==============  ===========================================================================
+   power_regs      PWR reset values from the register map, a PWR_IDLE write and read-back
+   idle_sleep      every used port asks to sleep between the idle time and the idle time plus
+                   64 cycles after its last flit, and wakes within W plus 64 cycles
+   sleep_race      a header in the cycle the request rises and one cycle later, E of 200:
+                   the wait stays within W plus 64
+   wake_in_entry   headers 1, 100 and 196 cycles into an entry of 200 cycles: the wait stays
+                   within W plus 64
+   column_wake     two sleeping ports of one tile column, three ordered nine-flit packets on
+                   one input VC: the last packet waits at most W plus 64
+   load_step       a step from 10 % load to line rate: shed ports are awake within the
+                   windows of the classes shed plus W plus 64
+   wake_random     bursty traffic with random E and W and cables of 20 to 170 cycles: the
+                   wait bound, no loss, no flit while a lane sleeps
+   low_load        use case 3 with transit packets on global ports: bank-cycles in shutdown at
+                   least 60 %, row-buffer clock enables off at least 50 %, on average at most
+                   half of the global ports awake, delivered equals offered
+   no_sleep        a build without port sleep never raises a sleep request
+   ==============  ===========================================================================
+
+The in_port bench holds the bank power cases: bank_margin (review case R1),
+bank_return (R5), bank_power (bank-cycles in shutdown at 10 % load) and
+read_rate. The pwr bench checks elh_pwr against a cycle model of its
+slices and consolidation.
