@@ -9,8 +9,11 @@ They then cross a tiled switch of 8 by 8 subswitches, one row bus per tile
 row and one set of column channels per output. Configuration and route table
 updates go through an APB4 port.
 
-This release routes every packet on its minimal route. Adaptive routing, the
-power controller and the error block are not built yet (Section 5).
+Packets take their minimal route or, when the adaptive stage finds the
+minimal port congested, one of two non-minimal candidates. Idle egress lanes
+sleep through a handshake with the link layer, global ports are consolidated
+at low load, and input-buffer banks and buffer clocks follow the traffic. The
+error block and the per-port counters are not built yet (Section 5).
 
 ## 1. Block diagram
 
@@ -33,6 +36,7 @@ switch. Credits run against every arrow that carries flits.
       +-----------------------+                       +-----------------------+
 
       APB4 ---> elh_csr: registers, route table writes and swaps
+      elh_pwr:  port sleep and wake, consolidation of global ports
 ```
 
 ## 2. Features
@@ -44,19 +48,33 @@ The features below are in the RTL and covered by `make test`.
 - Header check with drops for malformed headers, headless flits, flits without
   a credit, and a poisoned ninth flit for over-long packets.
 - A 384-flit input buffer per port in four one-port banks with SECDED,
-  per-VC linked lists, one reserved entry per VC and write priority over reads.
+  per-VC linked lists, one reserved entry per VC and write priority over
+  reads. Route results sit in one RAM beside each bank.
 - Group, router and endpoint tables with active and shadow copies, atomic swap
   and background copy-back, and a table sweep after core reset.
+- Adaptive routing: a prefetched intermediate group and an awake global port
+  as non-minimal candidates, a UGAL choice on backlog and neighbour hints
+  with hysteresis, VC levels that rise at every global hop, and ordered
+  packets kept on their minimal route.
+- Port sleep with drain before sleep, withdrawal of a request when traffic
+  returns, wake started by the route result, and consolidation of global
+  ports by offset class. The handshake is model-checked in Murphi
+  (`make model`).
+- Input-buffer banks shut down and woken by free space and read pressure,
+  and row and column buffers that gate their own clocks.
 - Single-bit errors corrected; double-bit errors end their packet with a
   poisoned tail, a header error gives a rebuilt one-flit poisoned packet.
-- Row buses, subswitches with a two-stage age-aware allocator, column
-  channels, output arbitration, output VC allocation and credit loops that
-  follow one credit rule, with clock gates on row and column buffers.
+- Row buses, subswitches with a two-stage age-aware allocator that retries on
+  another channel after a loss, column channels with one read port per
+  buffer, output arbitration, output VC allocation and credit loops that
+  follow one credit rule.
 - APB4 register block with a clock-domain bridge that survives a reset of
-  either domain alone, and a C register header (`sw/elh_regs.h`).
-- Reduced builds without non-minimal routing, port sleep or counters
-  (`ELH_NO_NONMIN`, `ELH_NO_SLEEP`, `ELH_NO_COUNTERS`) pass lint. Their
-  features are not built yet, so they are the same design as the default.
+  either domain alone, adaptive and power settings, and a C register header
+  (`sw/elh_regs.h`).
+- Reduced builds without non-minimal routing (`ELH_NO_NONMIN`) or port sleep
+  (`ELH_NO_SLEEP`) drop that logic and run their own test lists. The build
+  without counters (`ELH_NO_COUNTERS`) passes lint and is the same design as
+  the default, because the counters are not built yet.
 
 The ports and registers are specified in `doc/interface.rst`, the tests in
 `doc/test_plan.rst` and the plan review in `doc/design_review.rst`.
@@ -74,6 +92,7 @@ The following targets are provided.
 | `make test`      | Unit testbenches and the mid-preset top-level testbench in Verilator                  |
 | `make mutants`   | The 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each against its test        |
 | `make measure`   | Top-level measurements on the full preset (`PRESET=mid` for the mid preset)           |
+| `make model`     | Murphi model of the sleep handshake (`dv/model/sleep.m`), outside CI                  |
 | `make synth`     | Synthesis and slow-corner timing of every unit of the full preset (Section 6.2)       |
 | `make pnr`       | Layout of the mid-preset units and their sign-off checks (Section 6.3)                |
 | `make clean`     | Removes `build/`                                                                      |
