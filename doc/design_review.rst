@@ -228,8 +228,8 @@ Review of the Adaptive, Power and Allocator Changes
 ===================================================
 
 The adaptive stage, the power controller, the subswitch allocator that
-retries on another channel and the two-cycle output arbitration changed the
-plan. They were reviewed from the requirements and the specification alone,
+retries on another channel and a proposed two-cycle output arbitration
+changed the plan. They were reviewed from the requirements and the specification alone,
 and the review found the cases in the following table.
 
 .. list-table::
@@ -249,7 +249,7 @@ and the review found the cases in the following table.
      - Serious
      - Candidate 2 is chosen among the global ports that pass every check
        for the packet, including its onward class.
-     - adapt route_global; top low_load
+     - adapt route_consolidated; top low_load
    * - C2
      - Candidate 1 checks only the onward class. A packet diverted through a
        local port reaches a router whose minimal port toward the
@@ -257,13 +257,15 @@ and the review found the cases in the following table.
      - Serious
      - Candidate 1 also requires that the class of its first global hop is
        awake.
-     - adapt route_discard
+     - adapt route_first_hop
    * - C3
      - With the output arbitration over two cycles, a header that slips two
        cycles behind writes to its only awake bank takes 19 cycles at zero
        load, above the 18-cycle limit.
      - Serious
-     - PENDING
+     - The output arbitration stays in one cycle in this release, so the
+       zero-load path is 16 cycles on the mid preset. A later split must
+       recover the cycle elsewhere.
      - top latency; make measure latency_sample
    * - C4
      - The register map and C header gave reset values of ADAPT and PWR_SHED

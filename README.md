@@ -122,47 +122,47 @@ by the top-level testbench on lines that start with `MEASURE`.
 ## 4. Results
 
 The figures below were measured on this release. The targets are those of
-the requirements, for the full preset.
+the requirements, for the full preset. The full-preset simulation runs of
+`make measure` were not made on this release, so use cases 1 and 2 and the
+full-preset latency have no figure here (Section 5).
 
-| Figure                                   | Target                  | Measured                | Run                        |
-|------------------------------------------|-------------------------|-------------------------|----------------------------|
-| Zero-load latency, every port pair, mid  | at most 18 cycles       | 15 cycles (worst pair)  | `make test` (top latency)  |
-| Zero-load latency, full preset, sample   | at most 18 cycles       | 15 cycles, 1 of 3 fails | `make measure`             |
-| Throughput, uniform, 4-flit packets      | at least 95% of offered | 95.52%                  | `make measure`             |
-| Throughput, uniform, 9-flit packets      | at least 92% of offered | 91.65%, missed          | `make measure`             |
-| Throughput, 4-flit packets, mid preset   | none for mid            | 97.60%                  | `make measure PRESET=mid`  |
-| Throughput, 9-flit packets, mid preset   | none for mid            | 90.73%                  | `make measure PRESET=mid`  |
-| Mutants killed                           | 30, at most 2 waived    | 28 killed, 2 waived     | `make mutants`             |
+| Figure                                          | Target                     | Measured                     | Run                              |
+|-------------------------------------------------|----------------------------|------------------------------|----------------------------------|
+| Zero-load latency, every port pair, mid         | at most 18 cycles          | 16 cycles (worst pair)       | `make test` (top latency)        |
+| Wait for a sleeping port, random wake times     | at most W + 64 cycles      | met                          | `make test` (top wake_random)    |
+| Wait with a header racing the sleep request     | at most W + 64 cycles      | met                          | `make test` (top sleep_race)     |
+| Wait with two sleeping ports in one column      | at most W + 64 cycles      | met                          | `make test` (top column_wake)    |
+| Input-buffer bank-cycles in shutdown, 10 % load | at least 60 %              | 68.4 % (one port)            | `make test` (in_port bank_power) |
+| Sleep handshake model                           | no error, no deadlock      | 506 states, no error         | `make model`                     |
+| Mutants killed                                  | every row, at most 2 waived| 33 killed, 2 waived of 35    | `make mutants`                   |
 
-The full-preset figures come from the testbench and test list of
-`make measure`, built from this release's RTL. That build predates a change
-to the testbench's reset check, so it was run from zero initial state instead
-of random initial state. The figures without a target are given for
-reference. The throughput runs
-offer line rate (one flit per 1.7 cycles) on every port with uniform
-destinations and 20-cycle cables, and count delivered flits over a window of
-4,000 cycles after 1,500 cycles of warm-up.
+The zero-load figure includes the cycle added when the input port reports
+its route selection from a flop. The bank figure is measured on one input
+port in its own testbench at 10.1 % of line rate. The mutant table holds the
+30 rows of the first draw less one whose line is gone, and six rows drawn for
+the power controller, the bank power slice, the adaptive choice and the
+input port.
 
 ## 5. Known issues
 
 Each line names a missing part, a missed target or a known weakness, with its
-reason.
+reason. Failing tests are also listed in `dv/known_issues.txt`.
 
-- Adaptive routing (elh_adapt) is not built, so every packet takes its minimal route and use cases 2 and 5 (non-minimal latency) are not measured.
-- The power controller (elh_pwr) is not built, so ports never sleep, every bank stays awake and clock gates follow buffer activity only; use cases 3 and 4 are not measured and review cases R1, R3, R4 and R5 wait for it.
 - The error block (elh_err) and the per-port counters are not built: drop and ECC events stay inside the input ports, irq is tied low and their register ranges answer PSLVERR.
-- No formal proofs (`make formal`) and no Murphi model of the sleep handshake (`make model`) exist yet.
-- Coverage (`make coverage`) is not collected.
-- `make synth` fails at 333 MHz in `elh_col` (-1911.9 ps from `egress_ready_i`) and `elh_in_port` (-636.6 ps from `status_i` to `sel_o`), stops on the memory limit in `elh_in_port` and cannot read `elh_top` with its units as black boxes (Section 6.3). Only `elh_out_port` has been laid out (Section 6.4).
-- Accepted throughput with 9-flit packets on the full preset is 91.65% of offered, below the 92% target (`make measure`, test throughput9); the 4-flit figure meets its target with little margin. Head-of-line blocking in the input VC queues behind a congested row buffer is the likely limit, and it has not been worked on yet.
-- On the full preset the zero-load latency test fails with seed 21 (`make measure`, test latency_sample): a packet from port 57 on VC 4 to destination group 512 is taken at ingress and never leaves within 500 cycles. Seeds 24 and 25 pass with a worst latency of 15 cycles, and every port pair passes on the mid preset. The cause is not found yet; until it is, this is a known hang or loss.
-- CI takes well over the ten-minute aim. Its last measured run took 33 min 28 s on a shared 8-core machine without the top-level testbench, which did not build (Section 6.5), so the 30-minute aim is not shown to be met. Mutant builds are the longest part.
-- The full preset's simulation model is about 1.4 GB of C++ and takes about 30 minutes to build on 7 cores, so `make measure` is not part of CI.
-- A row buffer loses one cycle at a packet boundary on one VC, so a stream of one-flit packets on a single VC moves at half a flit per cycle.
-- With one bank awake, writes have priority and reads get at most about half of the cycles; the power controller must wake a second bank under load (review case R5).
+- Use case 2 misses its target on the mid preset: the congestion test accepted 45.47 % of offered against 80 % in a diagnostic run (`make test`, top congestion). The adaptive stage does not move enough traffic off the slow global port; the cause is not found yet.
+- Use case 3 is not shown: on the mid preset no global port was shed and asleep at 10 % load by cycle 34,551 (`make test`, top load_step), so consolidation and the restore after a load step (review DR13) are not shown at the top level. The low_load test had not finished its run on this release when this list was written.
+- The entry-wake test fails: a packet to a sleeping port waited 158 cycles beyond zero load against W + 64 = 98 (`make test`, top wake_in_entry). Whether the wake or the bound the test takes is at fault is not found yet.
+- With one bank awake, line-rate writes leave reads under half the cycles until a second bank has woken, so a header waits up to 14 cycles against the zero-load 7 of the input port (`make test`, in_port bank_return, review case R5).
+- The full-preset runs of `make measure` (use cases 1 and 2, the latency sample and the 170-cycle cable runs) were not made on this release. The last full-preset figures, from an earlier release, were 95.52 % with 4-flit and 91.65 % with 9-flit packets, and a packet from port 57 to group 512 that was never delivered with seed 21. A mid-preset test with the same traits (top group_ends) passes, so that loss is not shown to be fixed.
+- The zero-load latency of a non-minimal route is not measured: the latency test diverts no packet.
+- A backed-up VC takes the whole shared part of a row buffer, which leaves the other VCs of that input one entry per credit loop. This limits 9-flit throughput; the mid preset gives about 91 %.
+- `make synth` fails at 333 MHz in `elh_col` (-1911.9 ps from `egress_ready_i` through the output arbitration and the read multiplexer), stops on the memory limit in `elh_in_port` and cannot read `elh_top` with its units as black boxes (Section 6.3). The `elh_in_port` path from `status_i` to `sel_o` (-636.6 ps) now ends at a flop and has not been synthesized again. Only `elh_out_port` has been laid out (Section 6.4).
+- The candidate checks of elh_route (a first-one search over every port) have not been synthesized, and elh_route.sv and elh_in_port.sv are past the 600-line split guideline.
+- No formal proofs (`make formal`) exist yet, and coverage (`make coverage`) is not collected.
+- The Murphi model leaves out several VCs, the other ports, a core reset during the handshake and wake times above five cycles (specification, section 10.4).
 - Age stamps are 10 bits, so the oldest-first preference is only defined while the waiting packets arrived within 512 cycles of each other; it affects fairness, never correctness.
-- `out_valid` is gated combinationally by `out_sleep_ack`, a pin-to-pin path that needs an input-to-output constraint in synthesis.
 - Mutants m013 and m015 survive and are waived as equivalent by reasoning, without an eqy proof (`dv/mutants/waivers.txt`).
+- CI_TIME_LINE
 
 ## 6. Synthesis and layout
 
