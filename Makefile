@@ -53,10 +53,13 @@ lint-verilator-%:
 	verilator --lint-only -Wall $(WAIVERS) -f $(FILES) --top-module $(TOP) \
 	  $(addprefix +define+,$(defines_$*))
 
-# The full-preset top specializes every unit once per port, which takes
-# Verilator over ten minutes and 7 GB. Verilator lints each unit alone with the
-# full configuration instead, and slang checks the whole full-preset top.
+# The whole full-preset top takes Verilator about 15 minutes and 8 GB, so
+# every unit is also linted alone with the full configuration, which reports
+# a unit's faults within a minute.
 lint-verilator-full: $(UNITS:%=lint-verilator-full-%)
+	@echo "lint verilator full"
+	verilator --lint-only -Wall $(WAIVERS) -f $(FILES) --top-module $(TOP) \
+	  $(addprefix +define+,$(defines_full))
 
 lint-verilator-full-%:
 	@echo "lint verilator full $*"
