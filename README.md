@@ -282,12 +282,13 @@ out at the formal preset instead. These are `elh_in_port`, `elh_sub` and
 `elh_col`, chosen from their full-preset sizes (Section 6.3), because their
 mid-preset sizes have not been synthesized yet.
 
-One unit was laid out on this release, `elh_out_port` at the mid preset. The
-flow ran by hand on two cores (`NUM_CORES=2`) from the same configuration and
-SDC on a copy of the RTL in which `elh_out_port` is the same as in this
-release, followed by the checks and the reset test of `make pnr`. The
-`make pnr` target itself has not been run from start to end. The table gives
-the figures.
+One unit was laid out, `elh_out_port` at the mid preset, from the RTL of
+the previous release. The flow ran by hand on two cores (`NUM_CORES=2`) from
+the same configuration and SDC, followed by the checks and the reset test of
+`make pnr`. `elh_out_port` has changed since (`out_valid` now leaves from a
+flop and the sleep gate moved into the grant), so the figures below describe
+its earlier version and the layout must be run again. The `make pnr` target
+itself has not been run from start to end.
 
 | Figure                              | Result                        |
 |-------------------------------------|-------------------------------|
@@ -300,9 +301,9 @@ the figures.
 | Reset test, synthesized and routed netlist | PASS and PASS          |
 | Flow run time                       | 46 min (38 min of detailed routing) |
 
-The worst setup path is the input-to-output path from `out_sleep_ack_i` to
-`out_valid_o`. The hold margin at BC is below 1 ps, so any change to the unit
-needs the layout checked again. No other unit has been laid out yet.
+In that version the worst setup path was the input-to-output path from
+`out_sleep_ack_i` to `out_valid_o`, which the current RTL no longer has. The
+hold margin at BC was below 1 ps. No other unit has been laid out yet.
 
 ### 6.5 Continuous integration time
 
