@@ -87,7 +87,7 @@ the ports behave as follows.
    out_valid             low                                         flits as credits allow
    out_sleep_req         low                                         Section 10
    PREADY / PSLVERR      every access completes with PSLVERR         normal accesses
-   irq                   low                                         low in this release
+   irq                   low                                         low, no error block yet
    ====================  ==========================================  ============================
 
 A core reset empties every buffer, clears every register of the core domain
@@ -171,7 +171,7 @@ The global signals are listed below.
    PREADY    out    1      APB4 ready
    PRDATA    out    32     APB4 read data
    PSLVERR   out    1      APB4 error
-   irq       out    1      interrupt, low in this release
+   irq       out    1      interrupt, low while no error block is built
    ========  =====  =====  ===================================================
 
 4.3 Handshakes
@@ -985,16 +985,19 @@ the make target that measured each.
    =======================================================  ===========  ==================
    zero-load latency, header in to header out, minimal      <= 18        make measure,
    route (cycles)                                                        make test (mid)
-   zero-load latency, non-minimal route (cycles)            <= 20        not built
+   zero-load latency, non-minimal route (cycles)            <= 20        no test yet
    accepted throughput, uniform load at line rate, 4-flit   >= 95 %      make measure
    packets, full preset
    accepted throughput, same with 9-flit packets            >= 92 %      make measure
-   accepted throughput, half of traffic to one remote       >= 80 %      not built
-   group drained at a quarter of line rate
-   input-buffer bank-cycles in shutdown at 10 % load        >= 60 %      not built
-   row-buffer clock enables off at 10 % load                >= 50 %      not built
-   global ports awake at 10 % load                          <= 8 of 16   not built
-   wait of a packet bound for a sleeping port               <= W + 64    not built
+   accepted throughput, half of traffic to one remote       >= 80 %      make measure,
+   group drained at a quarter of line rate                               make test (mid)
+   input-buffer bank-cycles in shutdown at 10 % load        >= 60 %      make measure,
+                                                                         make test (mid)
+   row-buffer clock enables off at 10 % load                >= 50 %      make measure,
+                                                                         make test (mid)
+   global ports awake at 10 % load                          <= 8 of 16   make measure,
+                                                                         make test (mid)
+   wait of a packet bound for a sleeping port               <= W + 64    make test
    =======================================================  ===========  ==================
 
 Latency is counted from the cycle in which a head flit is taken at ingress to
