@@ -162,7 +162,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - With one bank awake, line-rate writes leave reads under half the cycles until a second bank has woken, so a header waits up to 14 cycles against the zero-load 7 of the input port (`make test`, in_port bank_return, review case R5).
 - The full-preset runs of `make measure` (use cases 1, 2 and 3, the latency sample and the 170-cycle cable runs) were not made on this release. The last full-preset figures, from an earlier release, were 95.52 % with 4-flit and 91.65 % with 9-flit packets, and a packet from port 57 to group 512 that was never delivered with seed 21. A mid-preset test with the same traits (top group_ends) passes, so that loss is not shown to be fixed.
 - The zero-load latency of a non-minimal route is not measured: the latency test diverts no packet.
-- A backed-up VC takes the whole shared part of a row buffer, which leaves the other VCs of that input one entry per credit loop. This limits 9-flit throughput; the mid preset gives about 91 %.
+- A backed-up VC takes the whole shared part of a row buffer, which leaves the other VCs of that input one entry per credit loop. This limits 9-flit throughput, which was about 91 % on the mid preset (`make measure PRESET=mid`, throughput9, four seeds).
 - `make synth` fails at 333 MHz in `elh_col` (-1911.9 ps from `egress_ready_i` through the output arbitration and the read multiplexer), stops on the memory limit in `elh_in_port` and cannot read `elh_top` with its units as black boxes (Section 6.3). The `elh_in_port` path from `status_i` to `sel_o` (-636.6 ps) now ends at a flop and has not been synthesized again. Only `elh_out_port` has been laid out (Section 6.4).
 - The candidate checks of elh_route (a first-one search over every port) have not been synthesized, and elh_route.sv and elh_in_port.sv are past the 600-line split guideline.
 - No formal proofs (`make formal`) exist yet, and coverage (`make coverage`) is not collected.
