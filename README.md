@@ -139,15 +139,15 @@ full-preset latency have no figure here (Section 5).
 | Input-buffer bank-cycles in shutdown, one port  | at least 60 %              | 68.4 %                       | `make test` (in_port bank_power) |
 | Accepted throughput under congestion, mid       | at least 80 %              | 45.14 %, missed              | `make test` (top congestion)     |
 | Sleep handshake model                           | no error, no deadlock      | 506 states, no error         | `make model`                     |
-| Mutants killed                                  | every row, at most 2 waived| 33 killed, 2 waived of 35    | `make mutants`                   |
+| Mutants killed                                  | every row, at most 2 waived| 34 killed, 2 waived of 36    | `make mutants`                   |
 
 The 10 % load figures come from 50,000 cycles of the mid preset, which has
 three global ports, with transit packets on the global ports. The
 requirements state use case 3 over 200,000 cycles of the full preset with 16
 global ports, which was not run. The bank figure is measured on one input
 port in its own testbench at 10.1 % of line rate. The mutant table holds the
-30 rows of the first draw less one whose line is gone, and six rows drawn for
-the power controller, the bank power slice, the adaptive choice and the
+30 rows of the first draw less one whose line is gone, and seven rows drawn
+for the power controller, the bank power slice, the adaptive choice and the
 input port.
 
 ## 5. Known issues
