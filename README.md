@@ -132,6 +132,7 @@ full-preset latency have no figure here (Section 5).
 | Wait for a sleeping port, random wake times     | at most W + 64 cycles      | met                          | `make test` (top wake_random)    |
 | Wait with a header racing the sleep request     | at most W + 64 cycles      | met                          | `make test` (top sleep_race)     |
 | Wait with two sleeping ports in one column      | at most W + 64 cycles      | met                          | `make test` (top column_wake)    |
+| Restore of shed ports after a load step, mid    | awake within the bound     | 1,132 cycles, bound 3,436    | `make test` (top load_step)      |
 | Accepted of offered at 10 % load, mid           | equal to offered           | 99.98 %                      | `make test` (top low_load)       |
 | Input-buffer bank-cycles in shutdown, 10 %, mid | at least 60 %              | 75.00 %                      | `make test` (top low_load)       |
 | Row-buffer clock enables off, 10 %, mid         | at least 50 %              | 92.67 %                      | `make test` (top low_load)       |
@@ -157,7 +158,6 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 
 - The error block (elh_err) and the per-port counters are not built: drop and ECC events stay inside the input ports, irq is tied low and their register ranges answer PSLVERR.
 - Use case 2 misses its target on the mid preset: the congestion test accepts 45.14 % of offered against 80 % (`make test`, top congestion). The adaptive stage does not move enough traffic off the slow global port; the cause is not found yet.
-- The load-step test fails: on the mid preset no global port was shed and asleep at 10 % load by cycle 34,551 (`make test`, top load_step), so the restore after a load step (review DR13) is not shown at the top level, although low_load sheds ports at the same load with its own settings.
 - The entry-wake test fails: a packet to a sleeping port waited 158 cycles beyond zero load against W + 64 = 98 (`make test`, top wake_in_entry). Whether the wake or the bound the test takes is at fault is not found yet.
 - With one bank awake, line-rate writes leave reads under half the cycles until a second bank has woken, so a header waits up to 14 cycles against the zero-load 7 of the input port (`make test`, in_port bank_return, review case R5).
 - The full-preset runs of `make measure` (use cases 1, 2 and 3, the latency sample and the 170-cycle cable runs) were not made on this release. The last full-preset figures, from an earlier release, were 95.52 % with 4-flit and 91.65 % with 9-flit packets, and a packet from port 57 to group 512 that was never delivered with seed 21. A mid-preset test with the same traits (top group_ends) passes, so that loss is not shown to be fixed.
@@ -169,7 +169,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - The Murphi model leaves out several VCs, the other ports, a core reset during the handshake and wake times above five cycles (specification, section 10.4).
 - Age stamps are 10 bits, so the oldest-first preference is only defined while the waiting packets arrived within 512 cycles of each other; it affects fairness, never correctness.
 - Mutants m013 and m015 survive and are waived as equivalent by reasoning, without an eqy proof (`dv/mutants/waivers.txt`).
-- CI_TIME_LINE
+- CI misses the ten-minute aim: `.ci/run` takes about 27 minutes on 8 cores (Section 6.5), and a 2-core machine will take longer. The whole full-preset Verilator lint (15 minutes, 8 GB) and the 50,000-cycle low-load test are the longest single jobs.
 
 ## 6. Synthesis and layout
 
@@ -307,14 +307,11 @@ hold margin at BC was below 1 ps. No other unit has been laid out yet.
 
 ### 6.5 Continuous integration time
 
-`.ci/run` was measured once on this branch, in a fresh clone with an empty
-`HOME`, under `nice` on the 8-core machine while other builds shared it (load
-average about 14). It took 33 min 28 s. The mutant pool then had half of the
-cores; it now has one job per core, which has not been measured. The run is
-not complete. The top-level testbench of this release does not build
-(Verilator stops on width warnings in `dv/top` and on a port that
-`elh_top` connects and `elh_in_port` no longer has), so the measurement leaves
-out the top-level compile and its 15 tests, and the CSR unit tests failed on
-changed reset values. The reduced-build top-level lists did not exist yet. The mutants took most of the time, 6 minutes for the
-baseline builds and 23 minutes for the 27 mutant builds that ran. The full
-preset's lint and elaboration took under a minute.
+`.ci/run` was measured on this release in a fresh clone with an empty `HOME`
+on an 8-core machine with no other load. It took 26 min 54 s and ended with
+151 passed, 0 failed and 3 known issues. `make -k -j 8` runs lint,
+elaboration, tests and mutants side by side. The mutants take about 12
+minutes, the Verilator lint of the whole full-preset top about 15 minutes on
+one core with 8 GB, and the three top-level models (mid, `ELH_NO_NONMIN` and
+`ELH_NO_SLEEP`) about 8 minutes to build before their tests run. CI stops a
+run at 120 minutes.
