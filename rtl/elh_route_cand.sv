@@ -149,19 +149,31 @@ module elh_route_cand #(
   end
 
   // --------------------------------------------------------------------------
-  // Candidate 2, global port state
+  // Candidate 2, per-port terms at lookup
   // --------------------------------------------------------------------------
-  // Only the packet-independent part is kept per port. The far group is a
-  // configuration register and is read where it is.
+  // Every term that needs the port configuration is settled in the lookup
+  // cycle, so the read cycle only selects class_awake_i and searches. The
+  // port configuration is a register input and too late to also carry the
+  // offset class arithmetic and the search in one cycle.
   logic [P-1:0] glob_ok_q;
+  logic [ClassW-1:0] glob_class_q[P];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       glob_ok_q <= '0;
-    end else begin
+    end else if (lookup_valid_i) begin
       for (int unsigned p = 0; p < P; p++) begin
         glob_ok_q[p] <= port_cfg_i[p].role == RoleGlobal && status_i[p].sleep == SleepAwake &&
-                        !status_i[p].shed && 32'(port_cfg_i[p].far_group) < Groups;
+                        !status_i[p].shed && 32'(port_cfg_i[p].far_group) < Groups &&
+                        port_cfg_i[p].far_group != lookup_hdr_i.group;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup_valid_i) begin
+      for (int unsigned p = 0; p < P; p++) begin
+        glob_class_q[p] <= offset_class(lookup_hdr_i.group, port_cfg_i[p].far_group);
       end
     end
   end
@@ -190,7 +202,6 @@ module elh_route_cand #(
   // --------------------------------------------------------------------------
   // Candidate 2, passing ports
   // --------------------------------------------------------------------------
-  logic [  ClassW-1:0] glob_class  [P];
   logic [       P-1:0] glob_pass;
   logic [       P-1:0] glob_below;
   logic [       P-1:0] glob_upper;
@@ -201,9 +212,7 @@ module elh_route_cand #(
   logic                cand_ok     [2];
 
   for (genvar p = 0; p < P; p++) begin : g_glob
-    assign glob_class[p] = offset_class(cand_read_dest_q, port_cfg_i[p].far_group);
-    assign glob_pass[p]  = glob_ok_q[p] && class_awake_i[glob_class[p]] &&
-                           port_cfg_i[p].far_group != cand_read_dest_q;
+    assign glob_pass[p] = glob_ok_q[p] && class_awake_i[glob_class_q[p]];
   end
 
   // Round robin from the port after the last one offered
