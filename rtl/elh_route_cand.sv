@@ -74,6 +74,28 @@ module elh_route_cand #(
     return ClassW'(offset);
   endfunction
 
+  // Lowest set bit, through a log-depth prefix OR rather than a carry chain
+  function automatic logic [P-1:0] first_one(logic [P-1:0] bits);
+    logic [P-1:0] seen;
+    seen = bits;
+    for (int unsigned shift = 1; shift < P; shift = shift * 2) begin
+      seen = seen | (seen << shift);
+    end
+    return bits & ~(seen << 1);
+  endfunction
+
+  // Index of a one-hot vector
+  function automatic logic [PortIdxW-1:0] encode(logic [P-1:0] onehot);
+    logic [PortIdxW-1:0] index;
+    index = '0;
+    for (int unsigned p = 0; p < P; p++) begin
+      if (onehot[p]) begin
+        index = index | PortIdxW'(p);
+      end
+    end
+    return index;
+  endfunction
+
   // --------------------------------------------------------------------------
   // Random source
   // --------------------------------------------------------------------------
@@ -202,31 +224,40 @@ module elh_route_cand #(
   // --------------------------------------------------------------------------
   // Candidate 2, passing ports
   // --------------------------------------------------------------------------
-  logic [       P-1:0] glob_pass;
-  logic [       P-1:0] glob_below;
-  logic [       P-1:0] glob_upper;
-  logic [       P-1:0] glob_search;
-  logic [       P-1:0] glob_first;
-  logic [PortIdxW-1:0] glob_pick;
-  logic [PortIdxW-1:0] glob_next_q;
-  logic                cand_ok     [2];
+  logic                  glob_pass_any;
+  logic [         P-1:0] glob_pass;
+  logic [         P-1:0] glob_below;
+  logic [         P-1:0] glob_upper;
+  logic [         P-1:0] glob_first;
+  logic [         P-1:0] glob_after;
+  logic [  PortIdxW-1:0] glob_pick;
+  logic [  PortIdxW-1:0] glob_next;
+  logic [  PortIdxW-1:0] glob_next_q;
+  logic [GroupWidth-1:0] glob_far;
+  role_e                 glob_role;
+  logic                  cand_ok      [2];
 
   for (genvar p = 0; p < P; p++) begin : g_glob
     assign glob_pass[p] = glob_ok_q[p] && class_awake_i[glob_class_q[p]];
   end
 
-  // Round robin from the port after the last one offered
-  assign glob_below  = (P'(1) << glob_next_q) - P'(1);
-  assign glob_upper  = glob_pass & ~glob_below;
-  assign glob_search = |glob_upper ? glob_upper : glob_pass;
-  assign glob_first  = glob_search & (~glob_search + P'(1));
+  // Round robin from the port after the last one offered. Both searches run
+  // side by side and the pick selects the far group and role one-hot, so no
+  // encoded index sits on the path to the candidate registers.
+  assign glob_pass_any = |glob_pass;
+  assign glob_below    = (P'(1) << glob_next_q) - P'(1);
+  assign glob_upper    = glob_pass & ~glob_below;
+  assign glob_first    = |glob_upper ? first_one(glob_upper) : first_one(glob_pass);
+  assign glob_after    = {glob_first[P-2:0], glob_first[P-1]};
+  assign glob_pick     = encode(glob_first);
+  assign glob_next     = encode(glob_after);
 
   always_comb begin
-    glob_pick = '0;
+    glob_far  = '0;
+    glob_role = RoleUnused;
     for (int unsigned p = 0; p < P; p++) begin
-      if (glob_first[p]) begin
-        glob_pick = glob_pick | PortIdxW'(p);
-      end
+      glob_far  = glob_far | (glob_first[p] ? port_cfg_i[p].far_group : '0);
+      glob_role = role_e'(glob_role | (glob_first[p] ? port_cfg_i[p].role : RoleUnused));
     end
   end
 
@@ -234,7 +265,7 @@ module elh_route_cand #(
     if (!rst_n) begin
       glob_next_q <= PortIdxW'(Port % P);
     end else if (read_valid_i && cand_ok[1]) begin
-      glob_next_q <= 32'(glob_pick) == P - 1 ? '0 : glob_pick + 1'b1;
+      glob_next_q <= glob_next;
     end
   end
 
@@ -261,13 +292,15 @@ module elh_route_cand #(
   assign cand_port[0] = cand_read_draw_port_q;
   assign cand_inter[0] = index_group(own_group_i, cand_read_draw_idx_q);
 
-  assign cand_found[1] = |glob_pass;
+  assign cand_found[1] = glob_pass_any;
   assign cand_port[1] = PortWidth'(glob_pick);
-  assign cand_inter[1] = port_cfg_i[glob_pick].far_group;
+  assign cand_inter[1] = glob_far;
+
+  assign cand_role[0] = 32'(cand_port[0]) >= P ? RoleUnused :
+                        port_cfg_i[cand_port[0][PortIdxW-1:0]].role;
+  assign cand_role[1] = glob_role;
 
   for (genvar k = 0; k < 2; k++) begin : g_check
-    assign cand_role[k] = 32'(cand_port[k]) >= P ? RoleUnused :
-                          port_cfg_i[cand_port[k][PortIdxW-1:0]].role;
     assign cand_level[k] = (LevelWidth + 1)'(read_vc_i[LevelWidth-1:0]) +
                            (LevelWidth + 1)'(cand_role[k] == RoleGlobal) +
                            (LevelWidth + 1)'(cand_read_local_q && cand_role[k] == RoleLocal);
@@ -319,6 +352,10 @@ module elh_route_cand #(
   assert property (@(posedge clk) disable iff (!rst_n) cand_found[1] |-> $onehot(glob_first));
   a_glob_pick_passes :
   assert property (@(posedge clk) disable iff (!rst_n) cand_found[1] |-> glob_pass[glob_pick]);
+  a_glob_far_of_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cand_found[1] |-> glob_far == port_cfg_i[glob_pick].far_group &&
+                      glob_role == port_cfg_i[glob_pick].role);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
