@@ -224,18 +224,18 @@ module elh_route_cand #(
   // --------------------------------------------------------------------------
   // Candidate 2, passing ports
   // --------------------------------------------------------------------------
-  logic                  glob_pass_any;
-  logic [         P-1:0] glob_pass;
-  logic [         P-1:0] glob_below;
-  logic [         P-1:0] glob_upper;
-  logic [         P-1:0] glob_first;
-  logic [         P-1:0] glob_after;
-  logic [  PortIdxW-1:0] glob_pick;
-  logic [  PortIdxW-1:0] glob_next;
-  logic [  PortIdxW-1:0] glob_next_q;
-  logic [GroupWidth-1:0] glob_far;
-  role_e                 glob_role;
-  logic                  cand_ok      [2];
+  logic                   glob_pass_any;
+  logic  [         P-1:0] glob_pass;
+  logic  [         P-1:0] glob_below;
+  logic  [         P-1:0] glob_upper;
+  logic  [         P-1:0] glob_first;
+  logic  [         P-1:0] glob_after;
+  logic  [  PortIdxW-1:0] glob_pick;
+  logic  [  PortIdxW-1:0] glob_next;
+  logic  [  PortIdxW-1:0] glob_next_q;
+  logic  [GroupWidth-1:0] glob_far;
+  role_e                  glob_role;
+  logic                   cand_ok       [2];
 
   for (genvar p = 0; p < P; p++) begin : g_glob
     assign glob_pass[p] = glob_ok_q[p] && class_awake_i[glob_class_q[p]];
