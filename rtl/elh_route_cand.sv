@@ -173,10 +173,9 @@ module elh_route_cand #(
   // --------------------------------------------------------------------------
   // Candidate 2, per-port terms at lookup
   // --------------------------------------------------------------------------
-  // Every term that needs the port configuration is settled in the lookup
-  // cycle, so the read cycle only selects class_awake_i and searches. The
-  // port configuration is a register input and too late to also carry the
-  // offset class arithmetic and the search in one cycle.
+  // The port configuration terms are registered in the lookup cycle. The
+  // configuration arrives too late to also carry the offset class arithmetic
+  // and the search in the read cycle.
   logic [P-1:0] glob_ok_q;
   logic [ClassW-1:0] glob_class_q[P];
 
