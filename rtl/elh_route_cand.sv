@@ -228,9 +228,7 @@ module elh_route_cand #(
   logic  [         P-1:0] glob_below;
   logic  [         P-1:0] glob_upper;
   logic  [         P-1:0] glob_first;
-  logic  [         P-1:0] glob_after;
   logic  [  PortIdxW-1:0] glob_pick;
-  logic  [  PortIdxW-1:0] glob_next;
   logic  [  PortIdxW-1:0] glob_next_q;
   logic  [GroupWidth-1:0] glob_far;
   role_e                  glob_role;
@@ -247,9 +245,7 @@ module elh_route_cand #(
   assign glob_below    = (P'(1) << glob_next_q) - P'(1);
   assign glob_upper    = glob_pass & ~glob_below;
   assign glob_first    = |glob_upper ? first_one(glob_upper) : first_one(glob_pass);
-  assign glob_after    = {glob_first[P-2:0], glob_first[P-1]};
   assign glob_pick     = encode(glob_first);
-  assign glob_next     = encode(glob_after);
 
   always_comb begin
     glob_far  = '0;
@@ -264,7 +260,7 @@ module elh_route_cand #(
     if (!rst_n) begin
       glob_next_q <= PortIdxW'(Port % P);
     end else if (read_valid_i && cand_ok[1]) begin
-      glob_next_q <= glob_next;
+      glob_next_q <= 32'(glob_pick) == P - 1 ? '0 : glob_pick + 1'b1;
     end
   end
 
