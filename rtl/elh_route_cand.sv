@@ -256,6 +256,9 @@ module elh_route_cand #(
     end
   end
 
+  // The pointer moves by an increment of the pick. Yosys takes a pointer
+  // loaded from an encoded one-hot for a state machine, and its extraction
+  // over 64 control inputs does not finish.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       glob_next_q <= PortIdxW'(Port % P);
