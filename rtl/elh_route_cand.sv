@@ -74,28 +74,6 @@ module elh_route_cand #(
     return ClassW'(offset);
   endfunction
 
-  // Lowest set bit, through a log-depth prefix OR rather than a carry chain
-  function automatic logic [P-1:0] first_one(logic [P-1:0] bits);
-    logic [P-1:0] seen;
-    seen = bits;
-    for (int unsigned shift = 1; shift < P; shift = shift * 2) begin
-      seen = seen | (seen << shift);
-    end
-    return bits & ~(seen << 1);
-  endfunction
-
-  // Index of a one-hot vector
-  function automatic logic [PortIdxW-1:0] encode(logic [P-1:0] onehot);
-    logic [PortIdxW-1:0] index;
-    index = '0;
-    for (int unsigned p = 0; p < P; p++) begin
-      if (onehot[p]) begin
-        index = index | PortIdxW'(p);
-      end
-    end
-    return index;
-  endfunction
-
   // --------------------------------------------------------------------------
   // Random source
   // --------------------------------------------------------------------------
@@ -173,9 +151,9 @@ module elh_route_cand #(
   // --------------------------------------------------------------------------
   // Candidate 2, per-port terms at lookup
   // --------------------------------------------------------------------------
-  // The port configuration terms are registered in the lookup cycle. The
-  // configuration arrives too late to also carry the offset class arithmetic
-  // and the search in the read cycle.
+  // The destination-dependent terms of every port are registered in the
+  // lookup cycle, so the read cycle only looks up the awake classes and
+  // searches.
   logic [P-1:0] glob_ok_q;
   logic [ClassW-1:0] glob_class_q[P];
 
@@ -202,75 +180,107 @@ module elh_route_cand #(
   // --------------------------------------------------------------------------
   // Read stage
   // --------------------------------------------------------------------------
+  logic                  draw_dest_ok;
+  logic [GroupWidth-1:0] draw_inter;
   logic                  cand_read_eligible_q;
   logic                  cand_read_local_q;
-  logic [GroupWidth-1:0] cand_read_dest_q;
   logic                  cand_read_draw_q;
-  logic [ GroupIdxW-1:0] cand_read_draw_idx_q;
+  logic [    ClassW-1:0] cand_read_draw_first_q;
+  logic [    ClassW-1:0] cand_read_draw_onward_q;
+  logic [GroupWidth-1:0] cand_read_draw_inter_q;
   logic [ PortWidth-1:0] cand_read_draw_port_q;
 
+  assign draw_inter   = index_group(own_group_i, slot_idx_q);
+  assign draw_dest_ok = draw_inter != lookup_hdr_i.group;
+
+  // The row index is the first hop's group offset, so its low bits give
+  // the class of the global link that leaves this group toward I.
   always_ff @(posedge clk) begin
     if (lookup_valid_i) begin
-      cand_read_eligible_q  <= eligible;
-      cand_read_local_q     <= arrival_role == RoleLocal;
-      cand_read_dest_q      <= lookup_hdr_i.group;
-      cand_read_draw_q      <= slot_usable && slot_hit_q;
-      cand_read_draw_idx_q  <= slot_idx_q;
-      cand_read_draw_port_q <= slot_port_q;
+      cand_read_eligible_q    <= eligible;
+      cand_read_local_q       <= arrival_role == RoleLocal;
+      cand_read_draw_q        <= slot_usable && slot_hit_q && draw_dest_ok;
+      cand_read_draw_first_q  <= ClassW'(slot_idx_q);
+      cand_read_draw_onward_q <= offset_class(lookup_hdr_i.group, draw_inter);
+      cand_read_draw_inter_q  <= draw_inter;
+      cand_read_draw_port_q   <= slot_port_q;
     end
   end
 
   // --------------------------------------------------------------------------
-  // Candidate 2, passing ports
+  // Candidate 2, round-robin search
   // --------------------------------------------------------------------------
-  logic                   glob_pass_any;
-  logic  [         P-1:0] glob_pass;
-  logic  [         P-1:0] glob_below;
-  logic  [         P-1:0] glob_upper;
-  logic  [         P-1:0] glob_first;
-  logic  [  PortIdxW-1:0] glob_pick;
-  logic  [  PortIdxW-1:0] glob_next_q;
-  logic  [GroupWidth-1:0] glob_far;
-  role_e                  glob_role;
-  logic                   cand_ok       [2];
+  localparam int unsigned Leaves = 1 << PortIdxW;
+
+  typedef struct packed {
+    logic                  upper;
+    logic                  any;
+    logic [PortIdxW-1:0]   port;
+    logic [GroupWidth-1:0] far_group;
+  } glob_pick_t;
+
+  // Lower ports win with a pass at or above the pointer, or with any pass
+  // while the upper ports have none at or above it
+  function automatic glob_pick_t pick_merge(glob_pick_t lower, glob_pick_t higher);
+    glob_pick_t node;
+    node       = lower.upper || (lower.any && !higher.upper) ? lower : higher;
+    node.upper = lower.upper || higher.upper;
+    node.any   = lower.any || higher.any;
+    return node;
+  endfunction
+
+  logic       [       P-1:0] glob_pass;
+  logic       [       P-1:0] glob_upper;
+  logic       [       P-1:0] glob_skip_q;
+  logic       [       P-1:0] glob_skip_next;
+  glob_pick_t                glob_node     [Leaves];
+  glob_pick_t                glob_pick;
+  logic                      cand_ok       [2];
 
   for (genvar p = 0; p < P; p++) begin : g_glob
     assign glob_pass[p] = glob_ok_q[p] && class_awake_i[glob_class_q[p]];
   end
 
-  // Round robin from the port after the last one offered. Both searches run
-  // side by side and the pick selects the far group and role one-hot, so no
-  // encoded index sits on the path to the candidate registers.
-  assign glob_pass_any = |glob_pass;
-  assign glob_below    = (P'(1) << glob_next_q) - P'(1);
-  assign glob_upper    = glob_pass & ~glob_below;
-  assign glob_first    = |glob_upper ? first_one(glob_upper) : first_one(glob_pass);
-  assign glob_pick     = encode(glob_first);
+  assign glob_upper = glob_pass & ~glob_skip_q;
 
+  // The search is a tree of two-way picks, which keeps the late awake
+  // classes within a few levels of the candidate registers. A prefix OR
+  // and a one-hot select took longer than the cycle at the full preset.
   always_comb begin
-    glob_far  = '0;
-    glob_role = RoleUnused;
-    for (int unsigned p = 0; p < P; p++) begin
-      glob_far  = glob_far | (glob_first[p] ? port_cfg_i[p].far_group : '0);
-      glob_role = role_e'(glob_role | (glob_first[p] ? port_cfg_i[p].role : RoleUnused));
+    for (int unsigned n = 0; n < Leaves; n++) begin
+      glob_node[n] = '0;
+      if (n < P) begin
+        glob_node[n].upper     = glob_upper[n];
+        glob_node[n].any       = glob_pass[n];
+        glob_node[n].port      = PortIdxW'(n);
+        glob_node[n].far_group = port_cfg_i[n].far_group;
+      end
+    end
+    for (int unsigned width = Leaves / 2; width > 0; width = width / 2) begin
+      for (int unsigned n = 0; n < width; n++) begin
+        glob_node[n] = pick_merge(glob_node[2*n], glob_node[2*n+1]);
+      end
     end
   end
 
-  // The pointer moves by an increment of the pick. Yosys takes a pointer
-  // loaded from an encoded one-hot for a state machine, and its extraction
-  // over 64 control inputs does not finish.
+  assign glob_pick = glob_node[0];
+
+  // The pointer is held as the mask of ports below it. An offer moves it
+  // past the pick, and a pick of the last port masks every port, which
+  // searches from port 0 as a wrapped pointer would.
+  assign glob_skip_next = (P'(2) << glob_pick.port) - P'(1);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      glob_next_q <= PortIdxW'(Port % P);
+      glob_skip_q <= (P'(1) << (Port % P)) - P'(1);
     end else if (read_valid_i && cand_ok[1]) begin
-      glob_next_q <= 32'(glob_pick) == P - 1 ? '0 : glob_pick + 1'b1;
+      glob_skip_q <= glob_skip_next;
     end
   end
 
   // --------------------------------------------------------------------------
   // Candidate checks
   // --------------------------------------------------------------------------
-  logic  [    ClassW-1:0] draw_class;
   logic                   cand_found  [2];
   logic  [ PortWidth-1:0] cand_port   [2];
   logic  [GroupWidth-1:0] cand_inter  [2];
@@ -281,22 +291,20 @@ module elh_route_cand #(
   logic  [   VcWidth-1:0] cand_vc_q   [2];
   logic  [GroupWidth-1:0] cand_inter_q[2];
 
-  assign draw_class = offset_class(cand_read_dest_q, cand_inter[0]);
-
-  // The row index is the first hop's group offset, so its low bits give
-  // the class of the global link that leaves this group toward I.
-  assign cand_found[0] = cand_read_draw_q && class_awake_i[ClassW'(cand_read_draw_idx_q)] &&
-                         class_awake_i[draw_class] && cand_inter[0] != cand_read_dest_q;
+  assign cand_found[0] = cand_read_draw_q && class_awake_i[cand_read_draw_first_q] &&
+                         class_awake_i[cand_read_draw_onward_q];
   assign cand_port[0] = cand_read_draw_port_q;
-  assign cand_inter[0] = index_group(own_group_i, cand_read_draw_idx_q);
-
-  assign cand_found[1] = glob_pass_any;
-  assign cand_port[1] = PortWidth'(glob_pick);
-  assign cand_inter[1] = glob_far;
-
+  assign cand_inter[0] = cand_read_draw_inter_q;
   assign cand_role[0] = 32'(cand_port[0]) >= P ? RoleUnused :
                         port_cfg_i[cand_port[0][PortIdxW-1:0]].role;
-  assign cand_role[1] = glob_role;
+
+  assign cand_found[1] = glob_pick.any;
+  assign cand_port[1] = PortWidth'(glob_pick.port);
+  assign cand_inter[1] = glob_pick.far_group;
+  // Every passing port was global in the lookup cycle. The configuration
+  // only changes by register writes, which may take effect a cycle late, so
+  // the pick keeps that role and its level check cannot fail.
+  assign cand_role[1] = RoleGlobal;
 
   for (genvar k = 0; k < 2; k++) begin : g_check
     assign cand_level[k] = (LevelWidth + 1)'(read_vc_i[LevelWidth-1:0]) +
@@ -344,16 +352,21 @@ module elh_route_cand #(
   assert property (@(posedge clk) disable iff (!rst_n) slot_fill |-> !slot_q);
   a_slot_current :
   assert property (@(posedge clk) disable iff (!rst_n) slot_q |-> slot_copy_q == active_i);
-  a_glob_next_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(glob_next_q) < P);
-  a_glob_one_pick :
-  assert property (@(posedge clk) disable iff (!rst_n) cand_found[1] |-> $onehot(glob_first));
+  a_glob_skip_from_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) (glob_skip_q & (glob_skip_q + 1'b1)) == '0);
+  a_glob_pick_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    glob_pick.upper == |glob_upper && glob_pick.any == |glob_pass);
   a_glob_pick_passes :
-  assert property (@(posedge clk) disable iff (!rst_n) cand_found[1] |-> glob_pass[glob_pick]);
+  assert property (@(posedge clk) disable iff (!rst_n) cand_found[1] |-> glob_pass[glob_pick.port]);
+  a_glob_pick_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cand_found[1] |-> (|glob_upper ? glob_upper[glob_pick.port] &&
+                                     (glob_upper & ((P'(1) << glob_pick.port) - 1'b1)) == '0 :
+                                     (glob_pass & ((P'(1) << glob_pick.port) - 1'b1)) == '0));
   a_glob_far_of_pick :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cand_found[1] |-> glob_far == port_cfg_i[glob_pick].far_group &&
-                      glob_role == port_cfg_i[glob_pick].role);
+    cand_found[1] |-> glob_pick.far_group == port_cfg_i[glob_pick.port].far_group);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
