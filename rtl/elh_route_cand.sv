@@ -357,6 +357,9 @@ module elh_route_cand #(
   a_glob_pick_flags :
   assert property (@(posedge clk) disable iff (!rst_n)
     glob_pick.upper == |glob_upper && glob_pick.any == |glob_pass);
+  a_glob_skip_moves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_valid_i && cand_ok[1] |=> glob_skip_q == ~({P{1'b1}} << (32'($past(glob_pick.port)) + 1)));
   a_glob_pick_passes :
   assert property (@(posedge clk) disable iff (!rst_n) cand_found[1] |-> glob_pass[glob_pick.port]);
   a_glob_pick_first :
