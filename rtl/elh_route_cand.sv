@@ -229,13 +229,13 @@ module elh_route_cand #(
     return node;
   endfunction
 
-  logic       [       P-1:0] glob_pass;
-  logic       [       P-1:0] glob_upper;
-  logic       [       P-1:0] glob_skip_q;
-  logic       [       P-1:0] glob_skip_next;
-  glob_pick_t                glob_node     [Leaves];
-  glob_pick_t                glob_pick;
-  logic                      cand_ok       [2];
+  logic       [P-1:0] glob_pass;
+  logic       [P-1:0] glob_upper;
+  logic       [P-1:0] glob_skip_q;
+  logic       [P-1:0] glob_skip_next;
+  glob_pick_t         glob_node      [Leaves];
+  glob_pick_t         glob_pick;
+  logic               cand_ok        [     2];
 
   for (genvar p = 0; p < P; p++) begin : g_glob
     assign glob_pass[p] = glob_ok_q[p] && class_awake_i[glob_class_q[p]];
@@ -243,9 +243,9 @@ module elh_route_cand #(
 
   assign glob_upper = glob_pass & ~glob_skip_q;
 
-  // The search is a tree of two-way picks, which keeps the late awake
-  // classes within a few levels of the candidate registers. A prefix OR
-  // and a one-hot select took longer than the cycle at the full preset.
+  // The search is a tree of two-way picks, so the awake classes, which
+  // arrive late in the cycle, pass few logic levels to the candidate and
+  // pointer registers.
   always_comb begin
     for (int unsigned n = 0; n < Leaves; n++) begin
       glob_node[n] = '0;
@@ -301,9 +301,9 @@ module elh_route_cand #(
   assign cand_found[1] = glob_pick.any;
   assign cand_port[1] = PortWidth'(glob_pick.port);
   assign cand_inter[1] = glob_pick.far_group;
-  // Every passing port was global in the lookup cycle. The configuration
-  // only changes by register writes, which may take effect a cycle late, so
-  // the pick keeps that role and its level check cannot fail.
+  // A passing port was global in the lookup cycle, and a register write is
+  // allowed to take effect a cycle late, so the pick is taken as global and
+  // its role and level checks always pass.
   assign cand_role[1] = RoleGlobal;
 
   for (genvar k = 0; k < 2; k++) begin : g_check
@@ -343,6 +343,10 @@ module elh_route_cand #(
 `ifndef SYNTHESIS
   // The reset also disables the checks, which is not a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
+  logic [P-1:0] glob_skip_after;
+
+  assign glob_skip_after = ~({P{1'b1}} << (32'(glob_pick.port) + 1));
+
   initial begin
     assert (GlobalSlots == (1 << $clog2(GlobalSlots)))
     else $fatal(1, "elh_route_cand: offset classes must be a power of two");
@@ -359,7 +363,9 @@ module elh_route_cand #(
     glob_pick.upper == |glob_upper && glob_pick.any == |glob_pass);
   a_glob_skip_moves :
   assert property (@(posedge clk) disable iff (!rst_n)
-    read_valid_i && cand_ok[1] |=> glob_skip_q == ~({P{1'b1}} << (32'($past(glob_pick.port)) + 1)));
+    read_valid_i && cand_ok[1] |=> glob_skip_q == $past(
+      glob_skip_after
+  ));
   a_glob_pick_passes :
   assert property (@(posedge clk) disable iff (!rst_n) cand_found[1] |-> glob_pass[glob_pick.port]);
   a_glob_pick_first :
