@@ -409,8 +409,10 @@ same, each of them is offered in turn. Candidate 2 is offered whenever a
 port passes, unless the output checks below fail.
 
 Both candidates must also pass the checks below, which are made in the
-cycle after the packet's lookup with the port roles and offset classes of
-that cycle.
+cycle after the packet's lookup with the offset classes of that cycle.
+Candidate 1 is checked with the port roles of that cycle. Candidate 2 is
+checked with the roles of the lookup cycle, so a role written between the
+two cycles takes effect for candidate 2 from the next packet on.
 
 * Candidate 1: the table entry is valid, I differs from the destination
   group, and both offset classes of I are awake.
