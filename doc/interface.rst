@@ -904,6 +904,35 @@ level 0 or minimal only) still selects it and wakes it. The input ports
 receive ``class_awake``, one bit per class, and offer only candidates whose
 first-hop and onward classes are awake (Section 8.3).
 
+The number of unshed global ports reaches ``awake_global_min`` and the shed
+ports stay asleep at low load only when the router is wired as in a
+dragonfly, which has two properties.
+
+* The global ports lie in distinct offset classes. Router r of a group has
+  its global ports at group offsets 16r + 1 to 16r + 16, one in each class.
+* The group table leads to a global port only for the group at its far end.
+  Every other group is reached through a local port toward the router that
+  holds its link.
+
+With this wiring and ``awake_global_min`` at least half of the global ports,
+an eligible packet whose minimal port is shed is always offered a candidate 2
+with an awake onward class. Only traffic that must use a shed port then
+reaches it.
+
+Global ports that share a class are shed in the same window, and shedding
+stops before a class whose ports would leave fewer than ``awake_global_min``
+unshed, so more ports than the minimum stay unshed. For example, with four
+global ports in classes 15, 14, 14 and 13 and a minimum of 2, only class 15
+is shed and three ports stay unshed. When the group table leads to a shed
+port for a group other than its far end, an eligible packet for that group
+can find no candidate with awake classes. It takes its minimal port and wakes
+it, so the port stays awake while such packets arrive within the idle time.
+
+The shed count is not recomputed when PORT_CFG, PORT_FAR or OWN change. A
+port whose class is already shed is shed at once, and a change can leave
+fewer than ``awake_global_min`` ports unshed until a window above
+``restore_above`` restores a class.
+
 11.4 Clock gates
 ----------------
 

@@ -212,7 +212,9 @@ wake time W, both drawn per port, and checks the handshake rules of the
 specification at the pins. A test may set a new W while a lane sleeps. The
 wake then uses the W in force when the request falls, and the wait bound is
 checked against that W. Bank and clock-enable figures are read through the
-power state signals of the specification's test hooks.
+power state signals of the specification's test hooks. The power tests wire
+the router as a dragonfly (Section 11.3 of the specification), with the
+global ports in classes 15 down, and print the role plan on MEASURE lines.
 
 .. table:: Table 4. Top-level power tests
 
@@ -235,6 +237,8 @@ power state signals of the specification's test hooks.
    low_load        use case 3 with transit packets on global ports: bank-cycles in shutdown at
                    least 60 %, row-buffer clock enables off at least 50 %, on average at most
                    half of the global ports awake, delivered equals offered
+   shed_classes    global ports in classes 15, 14, 14 and 13: shedding stops after class 15
+                   with three ports unshed, and goes on to the minimum once the class is split
    no_sleep        a build without port sleep never raises a sleep request
    ==============  ===========================================================================
 

@@ -135,21 +135,62 @@ task automatic set_idle(int idle);
   elh_tb_sleep_pkg::idle_time = idle;
 endtask
 
-// Global ports face distinct offset classes from 15 down, the order in which
+// Dragonfly wiring, with the offset classes from 15 down in the order in which
 // consolidation sheds them, so a few windows reach the awake minimum
 task automatic power_boot(int idle);
-  int rank;
-  boot();
-  rank = 0;
-  for (int p = 0; p < P; p++) begin
-    if (env.role[p] != RoleGlobal) continue;
-    env.far_group[p] = (env.own_group + 1 + (GlobalSlots - 1 - rank % GlobalSlots)) % NumGroups;
-    reg_write(reg_addr(RegPortFar, p), 32'(env.far_group[p]) << fld(FldFarGroup));
-    rank++;
-  end
+  boot(-1, 0, RoleUnused, 1'b1);
   power_program(idle, PwrWindowReset, ShedPerGlobal * global_count(),
                 RestorePerGlobal * global_count(), awake_limit());
+  print_role_plan();
 endtask
+
+// Offset class of a global port, as consolidation computes it
+function automatic int port_class(int port);
+  return ((env.far_group[port] - env.own_group - 1 + NumGroups) % NumGroups) % GlobalSlots;
+endfunction
+
+function automatic void print_role_plan();
+  int members[GlobalSlots];
+  string text;
+  foreach (members[k]) members[k] = 0;
+  for (int p = 0; p < P; p++) begin
+    if (env.role[p] != RoleGlobal) continue;
+    members[port_class(p)]++;
+    $display("MEASURE global_port %0d far_group %0d class %0d", p, env.far_group[p], port_class(p));
+  end
+  text = "";
+  for (int k = GlobalSlots - 1; k >= 0; k--) text = {text, $sformatf(" %0d", members[k])};
+  $display("MEASURE global_ports_per_class 15 down to 0:%s, own group %0d", text, env.own_group);
+endfunction
+
+// Packets delivered on shed ports since a cycle, by the way they got there
+function automatic void print_shed_traffic(longint since);
+  int minimal[P];
+  int diverted[P];
+  int committed[P];
+  elh_tb_packet pkt;
+  for (int p = 0; p < P; p++) begin
+    minimal[p]   = 0;
+    diverted[p]  = 0;
+    committed[p] = 0;
+  end
+  foreach (env.pkts[id]) begin
+    pkt = env.pkts[id];
+    if (!pkt.delivered_head || pkt.t_out / ClkPeriod < since) continue;
+    if (pkt.diverted) diverted[pkt.out_port]++;
+    else minimal[pkt.out_port]++;
+    if (pkt.in_vc % NumLevels != 0 || pkt.taken[0].data[HdrOrderedBit] ||
+        env.role[pkt.src] == RoleGlobal)
+      committed[pkt.out_port]++;
+  end
+  $display("MEASURE classes_shed %0d", classes_shed());
+  for (int p = 0; p < P; p++) begin
+    if (env.role[p] != RoleGlobal) continue;
+    $display(
+        "MEASURE global_port %0d class %0d shed %0d packets minimal %0d diverted %0d committed %0d",
+        p, port_class(p), port_shed(p), minimal[p], diverted[p], committed[p]);
+  end
+endfunction
 
 // ----------------------------------------------------------------------------
 // Pin monitor for the measurement window
@@ -638,7 +679,8 @@ task automatic test_low_load(int cycles);
   real bank_off;
   real row_off;
   real awake;
-  int  slept;
+  int slept;
+  longint start;
   watchdog_cycles = longint'(cycles) + 200000;
   power_boot(PwrIdleReset);
   set_load(LowLoadNum, LowLoadDen);
@@ -648,9 +690,11 @@ task automatic test_low_load(int cycles);
   run_cycles(Warmup);
   power_window_clear();
   power_window_on = 1'b1;
+  start = $time / ClkPeriod;
   run_cycles(cycles);
   power_window_on = 1'b0;
   power_gen_on = 1'b0;
+  print_shed_traffic(start);
 
   // Figures
   offered = real'(env.active_count()) * real'(cycles) * real'(LowLoadNum) / real'(LowLoadDen);
@@ -691,6 +735,89 @@ task automatic test_low_load(int cycles);
     env.fail($sformatf("input-buffer bank-cycles in shutdown %0.2f%%, at least 60%%", bank_off));
   if (row_off < 50.0)
     env.fail($sformatf("row-buffer clock enables off %0.2f%%, at least 50%%", row_off));
+endtask
+
+// Shed count that the consolidation rule gives for the global ports' classes
+function automatic int expected_shed(int awake_min);
+  int members[GlobalSlots];
+  int unshed;
+  int count;
+  foreach (members[k]) members[k] = 0;
+  unshed = 0;
+  for (int p = 0; p < P; p++) begin
+    if (env.role[p] != RoleGlobal) continue;
+    members[port_class(p)]++;
+    unshed++;
+  end
+  count = 0;
+  for (int k = GlobalSlots - 1; k >= 0; k--) begin
+    if (unshed - members[k] < awake_min) break;
+    unshed -= members[k];
+    count++;
+  end
+  return count;
+endfunction
+
+task automatic set_port_class(int port, int class_index);
+  env.far_group[port] = (env.own_group + 1 + class_index) % NumGroups;
+  reg_write(reg_addr(RegPortFar, port), 32'(env.far_group[port]) << fld(FldFarGroup));
+endtask
+
+task automatic check_shed(string plan, int awake_min);
+  int expected;
+  int unshed;
+  int port_class_now;
+  bit shed_now;
+  expected = expected_shed(awake_min);
+  unshed   = 0;
+  for (int p = 0; p < P; p++) begin
+    if (env.role[p] != RoleGlobal) continue;
+    port_class_now = port_class(p);
+    shed_now = port_shed(p);
+    if (!shed_now) unshed++;
+    if (shed_now != (port_class_now >= GlobalSlots - expected)) begin
+      env.fail($sformatf(
+               "%s: port %0d of class %0d has shed %0d with %0d classes shed",
+               plan,
+               p,
+               port_class_now,
+               shed_now,
+               expected
+               ));
+    end
+  end
+  $display("MEASURE shed_classes %s: %0d classes shed, expected %0d, %0d global ports unshed",
+           plan, classes_shed(), expected, unshed);
+  if (classes_shed() != expected)
+    env.fail($sformatf("%s: %0d classes shed, expected %0d", plan, classes_shed(), expected));
+endtask
+
+// Two global ports in one offset class hold the shed count above the minimum
+// until the class is split
+task automatic test_shed_classes();
+  localparam int Window = 64;
+  localparam int Settle = 24 * Window;
+  int globals[$];
+  int awake_min;
+  boot(-1, 0, RoleGlobal);
+  ports_of(RoleGlobal, globals);
+  if (globals.size() < 4) env.fail("fewer than four global ports");
+  awake_min = (globals.size() + 1) / 2;
+
+  // Classes 15, 14, 14, 13, then one a port further down
+  foreach (globals[i]) begin
+    set_port_class(globals[i], i < 2 ? GlobalSlots - 1 - i : GlobalSlots - i);
+  end
+  power_program(PwrIdleReset, Window, 1, 16'hFFFF, awake_min);
+  print_role_plan();
+  run_cycles(Settle);
+  check_shed("colliding", awake_min);
+
+  // Split the class and the shedding goes on to the minimum
+  set_port_class(globals[2], GlobalSlots - 1 - globals.size());
+  print_role_plan();
+  run_cycles(Settle);
+  check_shed("distinct", awake_min);
 endtask
 
 // Use case 4: random wake times, bursts separated by idle gaps
@@ -756,6 +883,7 @@ task automatic run_power_test(string name);
     "column_wake":   test_column_wake();
     "load_step":     test_load_step();
     "low_load":      test_low_load(cycles);
+    "shed_classes":  test_shed_classes();
     "wake_random":   test_wake_random(cycles);
     "no_sleep":      test_no_sleep();
     default:         env.fail($sformatf("unknown test %s", name));

@@ -431,7 +431,10 @@ module tb_top;
   // Roles, far groups and tables. Every global port faces its own remote group
   // and the group table leads there; further groups go to global and local
   // ports, and fill raises the number of valid group entries toward every group.
-  task automatic program_router(int own_group = -1, int fill = 0, role_e spare_role = RoleUnused);
+  // With dragonfly set, the global ports face group offsets 17 to 32 in falling order, one
+  // offset class each, and the group table leads to a global port only for its own far group.
+  task automatic program_router(int own_group = -1, int fill = 0, role_e spare_role = RoleUnused,
+                                bit dragonfly = 1'b0);
     int endpoint_ports[$];
     int local_ports[$];
     int global_ports[$];
@@ -439,6 +442,8 @@ module tb_top;
     bit used[int];
     int index;
     int valid;
+    int wanted;
+    int rank;
     logic [31:0] data;
 
     env.own_group  = own_group >= 0 ? own_group : env.rand_range(0, NumGroups - 1);
@@ -449,13 +454,32 @@ module tb_top;
       env.role[p]      = p == P - 1 ? spare_role : default_role(p);
       env.allowance[p] = env.rand_range(0, 383);
     end
+
+    // +global_ports=N turns local ports into global ones, from the highest, until N are global
+    if ($value$plusargs("global_ports=%d", wanted)) begin
+      ports_of(RoleGlobal, global_ports);
+      for (int p = P - 1; p >= 0 && global_ports.size() < wanted; p--) begin
+        if (env.role[p] != RoleLocal) continue;
+        env.role[p] = RoleGlobal;
+        global_ports.push_back(p);
+      end
+    end
     ports_of(RoleEndpoint, endpoint_ports);
     ports_of(RoleLocal, local_ports);
     ports_of(RoleGlobal, global_ports);
     used[env.group_index(env.own_group)] = 1'b1;
+    rank = 0;
     for (int p = 0; p < P; p++) begin
-      if (env.role[p] == RoleGlobal) env.far_group[p] = env.index_group(free_index(used));
-      else env.far_group[p] = env.rand_range(0, NumGroups - 1);
+      if (env.role[p] == RoleGlobal && dragonfly) begin
+        index = GlobalSlots + GlobalSlots - 1 - rank % GlobalSlots;
+        used[index] = 1'b1;
+        env.far_group[p] = env.index_group(index);
+        rank++;
+      end else if (env.role[p] == RoleGlobal) begin
+        env.far_group[p] = env.index_group(free_index(used));
+      end else begin
+        env.far_group[p] = env.rand_range(0, NumGroups - 1);
+      end
       reg_write(reg_addr(RegPortCfg, p), (32'(env.role[p]) << fld(FldRole
                 )) | (32'(env.allowance[p]) << fld(FldAllowance)));
       reg_write(reg_addr(RegPortFar, p), 32'(env.far_group[p]) << fld(FldFarGroup));
@@ -468,11 +492,14 @@ module tb_top;
       if (r != env.own_router) table_write(1, r, entry_of(local_ports[r%local_ports.size()]));
     end
 
-    // Groups: the far group of each global port, then more through global and local ports
+    // Groups: the far group of each global port, then more through global and local ports.
+    // A dragonfly reaches every other group through the router that holds its link.
     foreach (global_ports[g])
       table_write(0, env.group_index(env.far_group[global_ports[g]]), entry_of(global_ports[g]));
-    for (int g = 0; g < global_ports.size() * 2; g++)
-      table_write(0, free_index(used), entry_of(global_ports[g%global_ports.size()]));
+    for (int g = 0; g < global_ports.size() * 2; g++) begin
+      if (dragonfly) table_write(0, free_index(used), entry_of(local_ports[g%local_ports.size()]));
+      else table_write(0, free_index(used), entry_of(global_ports[g%global_ports.size()]));
+    end
     for (int g = 0; g < global_ports.size() * 3; g++)
       table_write(0, free_index(used), entry_of(local_ports[g%local_ports.size()]));
     valid  = global_ports.size() * 6;
@@ -510,11 +537,12 @@ module tb_top;
     env.nonmin_allowed = data[fld(FldBuildNonmin)] && !$test$plusargs("expect_minimal");
   endtask
 
-  task automatic boot(int own_group = -1, int fill = 0, role_e spare_role = RoleUnused);
+  task automatic boot(int own_group = -1, int fill = 0, role_e spare_role = RoleUnused,
+                      bit dragonfly = 1'b0);
     reset_all();
     wait_core_ready();
     read_build();
-    program_router(own_group, fill, spare_role);
+    program_router(own_group, fill, spare_role, dragonfly);
   endtask
 
   // Ports stay awake for the whole test, so neither latency nor the adaptive
