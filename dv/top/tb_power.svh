@@ -808,7 +808,7 @@ task automatic test_shed_classes();
   foreach (globals[i]) begin
     set_port_class(globals[i], i < 2 ? GlobalSlots - 1 - i : GlobalSlots - i);
   end
-  power_program(PwrIdleReset, Window, 1, 16'hFFFF, awake_min);
+  power_program(PwrIdleReset, Window, 1, 65535, awake_min);
   print_role_plan();
   run_cycles(Settle);
   check_shed("colliding", awake_min);
