@@ -79,6 +79,7 @@ The testbenches below are run by ``make test``.
    csr          elh_csr, elh_apb_bridge            reset values, access errors, waits on copy busy,
                                                    table read, core reset in an access, APB reset in an
                                                    access, abandoned write after an APB reset
+   err          elh_err                            see Table 5
    top          elh_top                            see Table 2
    ===========  =================================  =====================================================
 
@@ -242,3 +243,45 @@ The in_port bench holds the bank power cases: bank_margin (review case R1),
 bank_return (R5), bank_power (bank-cycles in shutdown at 10 % load) and
 read_rate. The pwr bench checks elh_pwr against a cycle model of its
 slices and consolidation.
+
+5. Error Block Tests
+====================
+
+The err bench checks ``elh_err`` on the mid preset against a cycle model of
+Section 9 of the specification. Every cycle the cause bits, the four
+captures and ``irq`` are compared with the model. The phase of the watchdog
+tick cannot be seen at the pins, so the model keeps every phase as a
+hypothesis and drops those that the status contradicts. A test fails when
+none is left. The first tick of a stall arms the count without raising it,
+which gives the time window of Section 9.2. A tick while the port sleeps may
+or may not arm it, and the model keeps both readings.
+
+The block takes its events one cycle late and its VC and sleep inputs two
+cycles late, and the model applies the same stages. The explicit window
+checks allow these 2 cycles beyond (limit + 1) times 2^shift. New watchdog
+settings are written with every VC idle for 4 cycles before and after the
+write, except in the test of a settings change, which checks only the window
+from the write.
+
+.. table:: Table 5. Error block tests
+
+   ========  ===========================================================================
+   Test      Checks
+   ========  ===========================================================================
+   watchdog  single stalls on random ports and VCs with limits 1 to 7 and shifts 0 to 8
+             inside the time window, one event a stall, a new event after a move. VCs
+             that move or leave the head never fire. A stall held in each sleep state
+             does not count, and short awake spells add up. Simultaneous stalls capture
+             the lowest port. Limit 0 never fires, a change of limit or shift restarts
+             the count and an enable write does not. Random stalls and sleeps follow
+   captures  dense and sparse events from every port, many ports in one cycle, random
+             clears. Every cause bit and capture, the lowest port, clear over set
+   irq       enable masks and clears changing every few cycles with sparse events and
+             watchdog stalls: ``irq`` follows the status and the enable one cycle later
+   random    events, clears, enables, stalls, sleeps and watchdog settings mixed, with a
+             core reset in mid-test under traffic (two seeds)
+   ========  ===========================================================================
+
+Mutants m041 and m042 of ``dv/mutants/mutants.tsv`` are run by the watchdog
+test of this bench, which builds in about a minute.
+

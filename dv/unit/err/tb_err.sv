@@ -24,16 +24,16 @@ module tb_err;
   // --------------------------------------------------------------------------
   // Clock and DUT
   // --------------------------------------------------------------------------
-  logic                                 clk;
-  logic                                 rst_n;
-  err_cfg_t                             err_cfg;
-  logic                 [NumCauses-1:0] clear;
-  in_event_t                            events     [P];
-  logic                 [   NumVcs-1:0] vc_queued  [P];
-  logic                 [   NumVcs-1:0] vc_moved   [P];
-  sleep_e                               port_sleep [P];
-  err_status_t                          status;
-  logic                                 irq;
+  logic                        clk;
+  logic                        rst_n;
+  err_cfg_t                    err_cfg;
+  logic        [NumCauses-1:0] clear;
+  in_event_t                   events    [P];
+  logic        [   NumVcs-1:0] vc_queued [P];
+  logic        [   NumVcs-1:0] vc_moved  [P];
+  sleep_e                      port_sleep[P];
+  err_status_t                 status;
+  logic                        irq;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -68,7 +68,7 @@ module tb_err;
   bit          clear_engine_on;
   bit          vc_engine_on;
   bit          sleep_engine_on;
-  int unsigned event_permille   [NumCauses];
+  int unsigned event_permille      [NumCauses];
   int unsigned clear_set_permille;
   int unsigned clear_idle_permille;
   int unsigned enable_permille;
@@ -110,24 +110,24 @@ module tb_err;
   ecc_capture_t                   m_corrected;
   ecc_capture_t                   m_uncorrected;
   route_capture_t                 m_route;
-  bit                             m_known          [NumCaptured];
+  bit                             m_known       [NumCaptured];
   bit                             m_irq;
 
   // The block takes its events one cycle late and its VC and sleep inputs
   // two cycles late, so the model sees them through the same stages. The
   // specification fixes neither latency inside the router.
-  in_event_t                      d_events         [P];
-  logic           [   NumVcs-1:0] d_queued         [P];
-  logic           [   NumVcs-1:0] d_moved          [P];
-  sleep_e                         d_sleep          [P];
-  logic           [   NumVcs-1:0] d1_queued        [P];
-  logic           [   NumVcs-1:0] d1_moved         [P];
-  sleep_e                         d1_sleep         [P];
+  in_event_t                      d_events      [          P];
+  logic           [   NumVcs-1:0] d_queued      [          P];
+  logic           [   NumVcs-1:0] d_moved       [          P];
+  sleep_e                         d_sleep       [          P];
+  logic           [   NumVcs-1:0] d1_queued     [          P];
+  logic           [   NumVcs-1:0] d1_moved      [          P];
+  sleep_e                         d1_sleep      [          P];
 
   // Coverage of the capture rules
-  int unsigned                    multi_capture    [NumCauses];
-  int unsigned                    set_clear_meet   [NumCauses];
-  int unsigned                    events_seen      [NumCauses];
+  int unsigned                    multi_capture [  NumCauses];
+  int unsigned                    set_clear_meet[  NumCauses];
+  int unsigned                    events_seen   [  NumCauses];
   int unsigned                    irq_rises;
   int unsigned                    irq_falls;
   int unsigned                    irq_masked;
@@ -144,20 +144,20 @@ module tb_err;
   int unsigned                    wd_shift;
   int unsigned                    residues;
   bit                             wd_uncertain;
-  bit                             h_alive          [NumHyps];
-  bit                             h_cause          [NumHyps];
-  bit                             h_valid          [NumHyps];
-  bit                             h_known          [NumHyps];
-  int unsigned                    h_port           [NumHyps];
-  logic           [   NumVcs-1:0] h_vcs            [NumHyps];
-  int unsigned                    vc_gen           [NumWatched];
-  int unsigned                    e_gen            [NumEntries];
-  int unsigned                    e_count          [NumEntries];
-  bit                             e_armed          [NumEntries];
-  bit                             e_fired          [NumEntries];
-  bit                             fire_any         [NumModes];
-  int unsigned                    fire_port        [NumModes];
-  logic           [   NumVcs-1:0] fire_vcs         [NumModes];
+  bit                             h_alive       [    NumHyps];
+  bit                             h_cause       [    NumHyps];
+  bit                             h_valid       [    NumHyps];
+  bit                             h_known       [    NumHyps];
+  int unsigned                    h_port        [    NumHyps];
+  logic           [   NumVcs-1:0] h_vcs         [    NumHyps];
+  int unsigned                    vc_gen        [ NumWatched];
+  int unsigned                    e_gen         [ NumEntries];
+  int unsigned                    e_count       [ NumEntries];
+  bit                             e_armed       [ NumEntries];
+  bit                             e_fired       [ NumEntries];
+  bit                             fire_any      [   NumModes];
+  int unsigned                    fire_port     [   NumModes];
+  logic           [   NumVcs-1:0] fire_vcs      [   NumModes];
   int unsigned                    wd_rises;
 
   task automatic wd_restart(bit zero);
@@ -165,7 +165,8 @@ module tb_err;
     bit          found;
     wd_limit = 32'(err_cfg.wd_limit);
     wd_shift = 32'(err_cfg.wd_shift);
-    if (wd_shift > MaxShift) fail($sformatf("shift %0d is above the bench's %0d", wd_shift, MaxShift));
+    if (wd_shift > MaxShift)
+      fail($sformatf("shift %0d is above the bench's %0d", wd_shift, MaxShift));
     residues = 1 << wd_shift;
     found = 1'b0;
     template_hyp = 0;
@@ -319,6 +320,18 @@ module tb_err;
     end
   endtask
 
+  function automatic string wd_arming();
+    bit strict;
+    bit lenient;
+    strict  = 1'b0;
+    lenient = 1'b0;
+    for (int h = 0; h < NumHyps; h++) begin
+      if (h_alive[h] && h < MaxResidues) strict = 1'b1;
+      if (h_alive[h] && h >= MaxResidues) lenient = 1'b1;
+    end
+    return strict && lenient ? "not resolved" : lenient ? "seen" : "never seen";
+  endfunction
+
   function automatic int unsigned wd_alive();
     int unsigned count;
     count = 0;
@@ -336,10 +349,10 @@ module tb_err;
     m_route       = '0;
     for (int k = 0; k < NumCaptured; k++) m_known[k] = 1'b1;
     for (int p = 0; p < P; p++) begin
-      d_events[p] = '0;
-      d_queued[p] = '0;
-      d_moved[p]  = '0;
-      d_sleep[p]  = SleepAwake;
+      d_events[p]  = '0;
+      d_queued[p]  = '0;
+      d_moved[p]   = '0;
+      d_sleep[p]   = SleepAwake;
       d1_queued[p] = '0;
       d1_moved[p]  = '0;
       d1_sleep[p]  = SleepAwake;
@@ -378,14 +391,24 @@ module tb_err;
       if (ev.ecc_corrected) begin
         multi[CauseEccCorrected] |= set[CauseEccCorrected];
         if (!set[CauseEccCorrected]) begin
-          new_corrected = '{valid: 1'b1, port: PortWidth'(p), bank: ev.ecc_bank, addr: ev.ecc_addr};
+          new_corrected = '{
+              valid: 1'b1,
+              port: PortWidth'(p),
+              bank: ev.ecc_bank,
+              addr: ev.ecc_addr
+          };
         end
         set[CauseEccCorrected] = 1'b1;
       end
       if (ev.ecc_uncorrected) begin
         multi[CauseEccUncorrected] |= set[CauseEccUncorrected];
         if (!set[CauseEccUncorrected]) begin
-          new_uncorrected = '{valid: 1'b1, port: PortWidth'(p), bank: ev.ecc_bank, addr: ev.ecc_addr};
+          new_uncorrected = '{
+              valid: 1'b1,
+              port: PortWidth'(p),
+              bank: ev.ecc_bank,
+              addr: ev.ecc_addr
+          };
         end
         set[CauseEccUncorrected] = 1'b1;
       end
@@ -461,15 +484,23 @@ module tb_err;
       fail($sformatf("%s valid %0b, model %0b", name, seen.valid, want.valid));
     end
     if ((want.valid || known) && seen !== want) begin
-      fail($sformatf("%s port %0d bank %0d addr %0d, model port %0d bank %0d addr %0d", name,
-                     seen.port, seen.bank, seen.addr, want.port, want.bank, want.addr));
+      fail($sformatf(
+           "%s port %0d bank %0d addr %0d, model port %0d bank %0d addr %0d",
+           name,
+           seen.port,
+           seen.bank,
+           seen.addr,
+           want.port,
+           want.bank,
+           want.addr
+           ));
     end
   endtask
 
   task automatic check_outputs();
     if (status.cause[CauseWatchdog-1:0] !== m_cause[CauseWatchdog-1:0]) begin
-      fail($sformatf("cause bits %b, model %b", status.cause[CauseWatchdog-1:0],
-                     m_cause[CauseWatchdog-1:0]));
+      fail($sformatf(
+           "cause bits %b, model %b", status.cause[CauseWatchdog-1:0], m_cause[CauseWatchdog-1:0]));
     end
     check_ecc(status.corrected, m_corrected, m_known[0], "ECC_CAPTURE");
     check_ecc(status.uncorrected, m_uncorrected, m_known[1], "DBE_CAPTURE");
@@ -505,9 +536,9 @@ module tb_err;
     VcFlicker
   } vc_mode_e;
 
-  vc_mode_e    vc_mode    [P] [NumVcs];
-  int unsigned vc_left    [P] [NumVcs];
-  int unsigned sleep_left [P];
+  vc_mode_e    vc_mode   [P] [NumVcs];
+  int unsigned vc_left   [P] [NumVcs];
+  int unsigned sleep_left[P];
 
   task automatic event_engine();
     in_event_t ev;
@@ -741,7 +772,8 @@ module tb_err;
       next_cycle();
     end
     if (cycle - start < low) begin
-      fail($sformatf("%s: watchdog event after %0d cycles, earliest %0d", what, cycle - start, low));
+      fail($sformatf("%s: watchdog event after %0d cycles, earliest %0d", what, cycle - start, low
+           ));
     end
   endtask
 
@@ -755,8 +787,15 @@ module tb_err;
   task automatic check_wd_capture(int unsigned port, logic [NumVcs-1:0] vcs, string what);
     if (!status.watchdog.valid || 32'(status.watchdog.port) != port ||
         !vcs[status.watchdog.vc]) begin
-      fail($sformatf("%s: WD_CAPTURE valid %0b port %0d vc %0d, expected port %0d vcs %b", what,
-                     status.watchdog.valid, status.watchdog.port, status.watchdog.vc, port, vcs));
+      fail($sformatf(
+           "%s: WD_CAPTURE valid %0b port %0d vc %0d, expected port %0d vcs %b",
+           what,
+           status.watchdog.valid,
+           status.watchdog.port,
+           status.watchdog.vc,
+           port,
+           vcs
+           ));
     end
   endtask
 
@@ -764,16 +803,16 @@ module tb_err;
   // Watchdog test
   // ==========================================================================
   task automatic test_watchdog();
-    int unsigned limit;
-    int unsigned shift;
-    int unsigned period;
-    int unsigned port;
-    int unsigned vc;
-    int unsigned start;
-    int unsigned lowest;
-    int unsigned interval    [NumVcs];
-    int unsigned last_move   [NumVcs];
-    int unsigned ports       [3];
+    int unsigned              limit;
+    int unsigned              shift;
+    int unsigned              period;
+    int unsigned              port;
+    int unsigned              vc;
+    int unsigned              start;
+    int unsigned              lowest;
+    int unsigned              interval   [NumVcs];
+    int unsigned              last_move  [NumVcs];
+    int unsigned              ports      [     3];
     logic        [NumVcs-1:0] lowest_vcs;
 
     err_cfg.irq_enable = NumCauses'(1) << CauseWatchdog;
@@ -806,8 +845,8 @@ module tb_err;
 
     // VCs that move or leave the head often enough never fire
     for (int n = 0; n < 3; n++) begin
-      limit = 2 + rand32() % 4;
-      shift = 2 + rand32() % 4;
+      limit  = 2 + rand32() % 4;
+      shift  = 2 + rand32() % 4;
       period = window_cycles(limit, shift);
       set_watchdog(limit, shift);
       clear_watchdog();
@@ -843,10 +882,10 @@ module tb_err;
     // Pauses: a long sleep holds the count, in each sleep state
     for (int n = 0; n < 6; n++) begin
       sleep_e pause;
-      limit = 2 + rand32() % 5;
-      shift = 1 + rand32() % 5;
+      limit  = 2 + rand32() % 5;
+      shift  = 1 + rand32() % 5;
       period = window_cycles(limit + 1, shift);
-      pause = n % 3 == 0 ? SleepEntering : n % 3 == 1 ? SleepAsleep : SleepWaking;
+      pause  = n % 3 == 0 ? SleepEntering : n % 3 == 1 ? SleepAsleep : SleepWaking;
       set_watchdog(limit, shift);
       clear_watchdog();
       port = rand32() % P;
@@ -1099,8 +1138,12 @@ module tb_err;
         end
         for (int k = 0; k < CauseWatchdog; k++) begin
           if (multi_capture[k] < 20 || set_clear_meet[k] < 20) begin
-            fail($sformatf("cause %0d: %0d captures among several ports, %0d set-clear meetings",
-                           k, multi_capture[k], set_clear_meet[k]));
+            fail($sformatf(
+                 "cause %0d: %0d captures among several ports, %0d set-clear meetings",
+                 k,
+                 multi_capture[k],
+                 set_clear_meet[k]
+                 ));
           end
         end
       end
@@ -1118,8 +1161,12 @@ module tb_err;
         for (int k = 0; k < CauseWatchdog; k++) event_permille[k] = 2;
         run(60_000);
         if (irq_rises < 500 || irq_falls < 500 || irq_masked < 500) begin
-          fail($sformatf("irq rose %0d and fell %0d times, masked in %0d cycles", irq_rises,
-                         irq_falls, irq_masked));
+          fail($sformatf(
+               "irq rose %0d and fell %0d times, masked in %0d cycles",
+               irq_rises,
+               irq_falls,
+               irq_masked
+               ));
         end
         if (wd_rises < 50) fail($sformatf("only %0d watchdog events", wd_rises));
       end
@@ -1148,9 +1195,11 @@ module tb_err;
 
     $display("stats: %0d cycles, %0d watchdog events, %0d phases left (limit %0d, shift %0d)",
              cycle, wd_rises, wd_alive(), wd_limit, wd_shift);
-    $display("stats: captures among several ports %0d %0d %0d %0d, set-clear meetings %0d %0d %0d %0d",
-             multi_capture[0], multi_capture[1], multi_capture[2], multi_capture[3],
-             set_clear_meet[0], set_clear_meet[1], set_clear_meet[2], set_clear_meet[3]);
+    $display("stats: arming on a tick while paused %s", wd_arming());
+    $display(
+        "stats: captures among several ports %0d %0d %0d %0d, set-clear meetings %0d %0d %0d %0d",
+        multi_capture[0], multi_capture[1], multi_capture[2], multi_capture[3], set_clear_meet[0],
+        set_clear_meet[1], set_clear_meet[2], set_clear_meet[3]);
     $display("stats: irq rose %0d, fell %0d, masked %0d, resets %0d", irq_rises, irq_falls,
              irq_masked, resets_done);
     $display("PASS %s", test_name);
