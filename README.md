@@ -192,7 +192,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - Review case R5 misses after two attempts: with one bank awake, line-rate writes leave reads under half the cycles until a second bank has woken, so a header waits up to 14 cycles against the zero-load 7 of the input port (`make test`, in_port bank_return). The second header arrives about 15 cycles after the first flit, before a 16-cycle bank wake can end. Waking on any blocked read gave 12 cycles but broke the R1 margin test, and waking on the first queued flit gave 11 cycles but lowered bank shutdown to 59.3 %.
 - With one input-buffer bank awake, trains of 9-flit packets at line rate take up to 21 cycles from header in to header out, on minimal and on diverted routes, against 18 and 20 (a train figure of the same run reads up to 24) (`make test`, top latency_paced, review case C3). Most trains start at 15 or 16 cycles and rise to 24 as later packets wait behind the writes, and the first packet of three steered trains already took 21 cycles. With the bank margin raised to 255, which keeps three banks awake, the same trains take at most 15 cycles.
 - Use case 3 was not run on the full preset over 200,000 cycles, which would take about three hours on the full-preset model of `make measure`. A 50,000-cycle run of the same test on the full preset (`low_load +seed=51 +cycles=50000`, earlier RTL) failed: 9.00 of the 15 global ports of its role plan stayed awake on average against 8, while 75.00 % of bank-cycles were in shutdown, 96.22 % of row-buffer clock enables were off, 100.00 % of offered traffic was accepted and every port slept at least once. The consolidation stops one port above the limit on this role plan; the cause is not found yet.
-- `make synth` misses 333 MHz in `elh_in_port` after two attempts: -123.1 ps at 19 endpoints from `port_cfg_i` into the candidate search of `elh_route` (Section 6.3). The units `elh_sub`, `elh_out_port`, `elh_row` and `elh_pwr` were not synthesized again on this release, and their figures are those of the previous release, whose RTL of those units is unchanged except for the output arbiter's neighbours.
+- `make synth` was not run again on this release for the units `elh_sub`, `elh_out_port`, `elh_row` and `elh_pwr`, whose figures are those of the previous release, whose RTL of those units is unchanged except for the output arbiter's neighbours.
 - Layout: `make pnr` ends `elh_out_port` (mid) with a hold slack of -0.5 ps at the fast corner after routing, and a hold margin of 5 ps at clock tree synthesis ran out of buffers, so no unit passes sign-off yet. The error block, the status unit and the units at reduced size were not laid out, and `elh_err` and `elh_status` have no netlist reset test yet, so `make pnr` fails on them.
 - The counter read path takes up to about 260 core cycles on the full preset, within the 400 the specification allows, and the counter sweeper reads or writes its RAM in every cycle.
 - The routed-packet term of the backlog counts four flits for every packet, so long packets are under-counted. An assertion catches the count going below zero, but not a count that drifts upward.
@@ -266,7 +266,7 @@ leave out the top's own logic.
 
 | Unit           | Cells   | Macros | Area (um2) | Setup WNS (ps) | Failing ends | Instances | Total cells |
 |----------------|--------:|-------:|-----------:|---------------:|-------------:|----------:|------------:|
-| `elh_in_port`  | 111,245 | 26     | 24,025.3   | -123.1         | 19           | 64        | 7,119,680   |
+| `elh_in_port`  | 108,523 | 26     | 23,831.2   | +158.6         | 0            | 64        | 6,945,472   |
 | `elh_sub`      | 331,996 | 0      | 41,772.7   | +671.9         | 0            | 64        | 21,247,744  |
 | `elh_col`      | 268,932 | 0      | 36,435.6   | +573.7         | 0            | 64        | 17,211,648  |
 | `elh_out_port` | 5,892   | 0      | 863.7      | +1125.0        | 0            | 64        | 377,088     |
@@ -275,7 +275,7 @@ leave out the top's own logic.
 | `elh_pwr`      | 53,013  | 0      | 6,877.5    | +943.8         | 0            | 1         | 53,013      |
 | `elh_err`      | 35,042  | 0      | 5,115.0    | +1567.8        | 0            | 1         | 35,042      |
 | `elh_status`   | 38,059  | 0      | 4,952.8    | +774.6         | 0            | 1         | 38,059      |
-| Total          |         | 1,672  | 6,724,711  |                |              |           | 46,714,525  |
+| Total          |         | 1,672  | 6,712,289  |                |              |           | 46,540,317  |
 
 A unit's cells include its macros. The `elh_col` row was measured again by
 `make synth UNIT=elh_col PRESET=full` after its output arbitration was
@@ -296,14 +296,13 @@ cannot be read with its units as black boxes, because its units take
 box with a type parameter, and reading it with the units elaborated needs the
 17 GB noted above.
 
-One unit misses 333 MHz. In `elh_in_port` every failing path starts at
-`port_cfg_i`, the port roles and far groups, and ends in the candidate stage
-of `elh_route` after the search over every port. The worst ends are
-`glob_next_q` (-123.1 ps), `cand_valid_q` (-111.7 ps), `cand_inter_q` and
-`cand_vc_q` (-59.8 ps), 19 endpoints in all. Registering the per-port terms
-of the search in the lookup cycle reached -83.3 ps in one run, but the
-version with a faster search was not synthesized to the end, so it is not
-in this release.
+Every unit meets 333 MHz. The `elh_in_port` row was measured again by
+`make synth UNIT=elh_in_port PRESET=full` after the candidate 2 search of
+`elh_route` was rebuilt. The terms of each port that depend on the
+destination are registered in the lookup cycle (320 flops per input port),
+and the read cycle searches with a tree of two-way picks from a pointer held
+as a mask. The worst path now runs from `status_i` into the queue front
+(+158.6 ps), and the worst path inside `elh_route` has +560.6 ps.
 
 The next-pointer and queue-front arrays of `elh_in_port` are declared per
 bank (1,632 and 864 bits each), so the unit is synthesized with the memory
