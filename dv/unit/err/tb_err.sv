@@ -710,8 +710,18 @@ module tb_err;
   // Cycle loop
   // --------------------------------------------------------------------------
   // The inputs of a cycle are final when this is called. The DUT takes them
-  // at the rising edge, and the outputs are compared at the falling edge.
+  // at the rising edge, and the outputs are compared at the falling edge. The
+  // step runs in its own process, so the model and the checks are compiled
+  // once and not into every test that calls next_cycle.
+  bit   step_request;
+  event step_done;
+
   task automatic next_cycle();
+    step_request = 1'b1;
+    @(step_done);
+  endtask
+
+  task automatic cycle_step();
     bit irq_before;
     bit wd_before;
     irq_before = irq;
@@ -728,6 +738,15 @@ module tb_err;
     if (!irq && |status.cause) irq_masked++;
     background_stimulus();
   endtask
+
+  initial begin : cycle_process
+    forever begin
+      wait (step_request);
+      step_request = 1'b0;
+      cycle_step();
+      ->step_done;
+    end
+  end
 
   task automatic run(int unsigned cycles);
     repeat (cycles) next_cycle();
