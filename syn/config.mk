@@ -73,3 +73,14 @@ export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
 export TNS_END_PERCENT    = 100
 
+# ----------------------------------------------------------------------------
+# Timing repair
+# ----------------------------------------------------------------------------
+
+# Hold at BC ended up to 2.5 ps short after detailed routing when every
+# stage repaired to zero slack. A 5 ps margin at the clock tree stage, where
+# over a thousand endpoints still fail hold, runs into the resizer's buffer
+# limit, so the margin is applied only to the repair on global-route
+# parasitics, which has just the last few picoseconds left to fix.
+export ELH_GRT_HOLD_MARGIN  = 4
+export PRE_GLOBAL_ROUTE_TCL = $(ELH_SYN_DIR)/grt_hold.tcl
