@@ -18,6 +18,8 @@ module elh_out_port_gate_tb;
   logic [      7:0] vc_credit_ok;
   logic             egress_ready;
   logic             out_valid;
+  logic             sent;
+  logic             sent_tail;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [FlitW-1:0] out_flit;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -27,7 +29,7 @@ module elh_out_port_gate_tb;
   logic [      9:0] status;
   logic             drained;
   int               errors;
-  logic [     51:0] control;
+  logic [     53:0] control;
 
   // Idle inputs
   assign grant_flit = '0;
@@ -50,8 +52,11 @@ module elh_out_port_gate_tb;
       .out_crd_valid_i(1'b0),
       .out_crd_vc_i   (3'd0),
       .out_hint_i     (3'd0),
-      .out_sleep_req_i(1'b0),
-      .out_sleep_ack_i(1'b0),
+      .sent_o         (sent),
+      .sent_tail_o    (sent_tail),
+      .block_i        (1'b0),
+      .sleep_i        (2'd0),
+      .shed_i         (1'b0),
       .in_crd_i       (4'd0),
       .hint_i         (3'd0),
       .in_crd_valid_o (in_crd_valid),
@@ -86,6 +91,8 @@ module elh_out_port_gate_tb;
         vc_credit_ok,
         egress_ready,
         out_valid,
+        sent,
+        sent_tail,
         in_crd_valid,
         in_crd_vc,
         in_hint,
