@@ -77,10 +77,10 @@ export TNS_END_PERCENT    = 100
 # Timing repair
 # ----------------------------------------------------------------------------
 
-# Hold at BC ended up to 2.5 ps short after detailed routing when every
-# stage repaired to zero slack. A 5 ps margin at the clock tree stage, where
-# over a thousand endpoints still fail hold, runs into the resizer's buffer
-# limit, so the margin is applied only to the repair on global-route
-# parasitics, which has just the last few picoseconds left to fix.
-export ELH_GRT_HOLD_MARGIN  = 4
+# The clock tree stage repairs hold to zero slack. Detailed routing then took
+# up to 5.4 ps off the hold slack estimated on global-route parasitics at BC
+# (elh_pwr at the mid preset), so the repair after global routing keeps a
+# 10 ps margin. The same margin at the clock tree stage, where over a
+# thousand endpoints still fail hold, runs into the resizer's buffer limit.
+export ELH_GRT_HOLD_MARGIN  = 10
 export PRE_GLOBAL_ROUTE_TCL = $(ELH_SYN_DIR)/grt_hold.tcl
