@@ -80,7 +80,8 @@ export TNS_END_PERCENT    = 100
 # The clock tree stage repairs hold to zero slack. Detailed routing then took
 # up to 5.4 ps off the hold slack estimated on global-route parasitics at BC
 # (elh_pwr at the mid preset), so the repair after global routing keeps a
-# 10 ps margin. The same margin at the clock tree stage, where over a
-# thousand endpoints still fail hold, runs into the resizer's buffer limit.
+# 10 ps margin. The clock tree stage keeps no margin, because it starts with
+# over a thousand failing endpoints and a 5 ps margin there ran out of hold
+# buffers in an earlier layout.
 export ELH_GRT_HOLD_MARGIN  = 10
 export PRE_GLOBAL_ROUTE_TCL = $(ELH_SYN_DIR)/grt_hold.tcl
