@@ -77,11 +77,11 @@ export TNS_END_PERCENT    = 100
 # Timing repair
 # ----------------------------------------------------------------------------
 
-# The clock tree stage repairs hold to zero slack. Detailed routing then took
-# up to 5.4 ps off the hold slack estimated on global-route parasitics at BC
-# (elh_pwr at the mid preset), so the repair after global routing keeps a
-# 10 ps margin. The clock tree stage keeps no margin, because it starts with
-# over a thousand failing endpoints and a 5 ps margin there ran out of hold
-# buffers in an earlier layout.
+# The clock tree stage repairs hold to zero slack. From global routing to the
+# routed netlist the worst hold slack at BC then fell by up to 8 ps (elh_pwr
+# at the mid preset), so the repair after global routing keeps a 10 ps
+# margin. The clock tree stage keeps none, because it starts with hundreds of
+# failing endpoints and a 5 ps margin there ran out of hold buffers in an
+# earlier layout.
 export ELH_GRT_HOLD_MARGIN  = 10
 export PRE_GLOBAL_ROUTE_TCL = $(ELH_SYN_DIR)/grt_hold.tcl

@@ -319,35 +319,54 @@ the same configuration and SDC, checks that every net is routed, that the
 router leaves no DRC violation and that no setup or hold slack is negative at
 WC or BC (`syn/pnr_check.tcl`), and runs the netlist's reset test in Icarus.
 That test (`syn/gate_<unit>.sv`) starts the synthesized and the routed netlist
-from X, holds reset for four cycles and checks that every control output is
-known for the next twenty. A unit without such a test fails `make pnr`.
-Units past 40,000 cells at the mid preset are listed in `PNR_REDUCED` and laid
-out at the formal preset instead. These are `elh_in_port`, `elh_sub` and
-`elh_col`, chosen from their full-preset sizes (Section 6.3). Of these, only
-`elh_col` has been synthesized at the mid preset, with 134,425 cells.
+from X, holds reset for four cycles and checks every control output for the
+next twenty cycles. Tests exist for `elh_out_port`, `elh_pwr`, `elh_err` and
+`elh_status`, and a unit without one fails `make pnr`. The tests of
+`elh_err`, `elh_status` and `elh_pwr` also compare the outputs with the values
+that idle inputs must give (zero, the column counts, every drained port
+entering sleep). Units past 40,000 cells at the mid preset are listed in
+`PNR_REDUCED` and laid out at the formal preset instead. These are
+`elh_in_port`, `elh_sub` and `elh_col`, chosen from their full-preset sizes
+(Section 6.3). Of these, only `elh_col` has been synthesized at the mid
+preset, with 134,425 cells.
 
-One unit was laid out, `elh_out_port` at the mid preset, from the RTL of
-the previous release. The flow ran by hand on two cores (`NUM_CORES=2`) from
-the same configuration and SDC, followed by the checks and the reset test of
-`make pnr`. `elh_out_port` has changed since (`out_valid` now leaves from a
-flop and the sleep gate moved into the grant), so the figures below describe
-its earlier version and the layout must be run again. The `make pnr` target
-itself has not been run from start to end.
+Hold is repaired twice. The clock tree stage repairs it to zero slack, and
+the repair on global-route parasitics keeps a margin of 10 ps
+(`ELH_GRT_HOLD_MARGIN` in `syn/config.mk`, applied by `syn/grt_hold.tcl`).
+From global routing to the routed netlist the worst BC hold slack fell by
+3 to 8 ps. With a 4 ps margin `elh_out_port` ended at +0.7 ps and
+`elh_pwr` at -1.3 ps. The clock and the SDC are the same as for synthesis.
+The worst hold paths are short flop-to-flop paths at BC, where the 50 ps
+clock uncertainty also applies.
 
-| Figure                              | Result                        |
-|-------------------------------------|-------------------------------|
-| Cells, without fill and tap cells   | 7,010                         |
-| Cell area                           | 969.5 um2 (46% of a 2,122 um2 core) |
-| Unrouted nets                       | 0                             |
-| Router DRC violations               | 0                             |
-| Worst setup slack, WC and BC        | +1052.1 ps and +1105.9 ps     |
-| Worst hold slack, WC and BC         | +13.7 ps and +0.9 ps          |
-| Reset test, synthesized and routed netlist | PASS and PASS          |
-| Flow run time                       | 46 min (38 min of detailed routing) |
+The figures below were measured on this release by
+`make pnr UNIT=elh_out_port` and `make pnr UNIT=elh_pwr`, each with
+`NUM_CORES=2`, one after the other. Both units pass.
 
-In that version the worst setup path was the input-to-output path from
-`out_sleep_ack_i` to `out_valid_o`, which the current RTL no longer has. The
-hold margin at BC was below 1 ps. No other unit has been laid out yet.
+| Figure                                     | `elh_out_port`                      | `elh_pwr`                           |
+|--------------------------------------------|-------------------------------------|-------------------------------------|
+| Cells, without fill and tap cells          | 7,818                               | 11,184                              |
+| Cell area                                  | 1,028.0 um2                         | 1,366.3 um2                         |
+| Core area                                  | 2,119.2 um2                         | 2,954.0 um2                         |
+| Hold buffers, clock tree and global route  | 602 and 839                         | 1,112 and 56                        |
+| Unrouted nets                              | 0                                   | 0                                   |
+| Router DRC violations                      | 0                                   | 0                                   |
+| Worst setup slack, WC and BC               | +1052.8 ps and +1104.0 ps           | +1231.3 ps and +1679.8 ps           |
+| Worst hold slack, WC and BC                | +16.4 ps and +5.9 ps                | +31.7 ps and +2.1 ps                |
+| Reset test, synthesized and routed netlist | PASS and PASS                       | PASS and PASS                       |
+| Run time                                   | 22 min (15 min of detailed routing) | 26 min (18 min of detailed routing) |
+| Peak memory                                | 2.8 GB (detailed routing)           | 3.7 GB (detailed routing)           |
+
+The worst BC hold path of `elh_out_port` is a counter bit of
+`u_far_credit.occupancy_o` fed back through one XOR gate. In `elh_pwr` it
+runs from `global_q[8]` through one gate into `shed_q[8]`.
+
+The reset tests of `elh_err` and `elh_status` were run only on the netlists
+of `make synth UNIT=elh_err PRESET=mid` (9,186 cells) and
+`make synth UNIT=elh_status PRESET=mid` (4,553 cells), and both pass. These
+two units, `elh_row`, `elh_csr` and the reduced units have not been laid
+out, and `elh_in_port`, `elh_sub`, `elh_col`, `elh_row` and `elh_csr` have
+no reset test yet, so a full `make pnr` still fails.
 
 ### 6.5 Continuous integration time
 
