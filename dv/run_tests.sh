@@ -24,9 +24,10 @@ reduced=0
 figures=0
 jobs=${JOBS:-$(($(nproc) - 1))}
 timeout_seconds=900
-# The generated C++ of the top level is large, so it is split into many groups
-# and compiled without optimization, which builds several times faster. The
-# top level gets every core for its compile, a unit testbench two.
+# The generated C++ of the top level is large, so it is split into many
+# groups. The top level gets every core for its compile, a unit testbench two.
+# Verilator's gate optimization is turned off because it took nine of the ten
+# minutes of the top level's conversion and did not make its tests faster.
 cores=${BUILD_CORES:-$(nproc)}
 seed=1
 known_file=dv/known_issues.txt
@@ -90,17 +91,17 @@ fi
 # Job pool
 # ----------------------------------------------------------------------------
 
-running=0
-pool_wait() {
-  while ((running >= jobs)); do
-    wait -n
-    running=$((running - 1))
-  done
-}
-pool_drain() {
-  wait
-  running=0
-}
+# A pipe holds one token per free job slot, so the builds and the tests of all
+# models share one pool and a model's tests start as soon as it is built.
+pool_pipe=$(mktemp -u)
+mkfifo "$pool_pipe"
+exec {pool_fd}<>"$pool_pipe"
+rm -f "$pool_pipe"
+for ((slot = 0; slot < jobs; slot++)); do
+  printf x >&"$pool_fd"
+done
+acquire() { read -r -n 1 -u "$pool_fd" _; }
+release() { printf x >&"$pool_fd"; }
 
 # ----------------------------------------------------------------------------
 # Models
@@ -129,7 +130,6 @@ add_model() {
   done
 }
 
-# The top level goes first, as it takes longest to build and to run.
 ordered_dirs=()
 for dir in "${bench_dirs[@]}"; do
   [[ ${dir%/} == dv/top ]] && ordered_dirs+=("${dir%/}")
@@ -138,37 +138,51 @@ for dir in "${bench_dirs[@]}"; do
   [[ ${dir%/} == dv/top ]] || ordered_dirs+=("${dir%/}")
 done
 
+# Top-level models go first, as they take longest to build and to run.
 for dir in "${ordered_dirs[@]}"; do
   list=$dir/tests.txt
   [[ $dir == dv/top ]] && list=$dir/$top_list
   add_model "$tag" "$dir" "$list" "${defines[*]}"
+  # Reduced builds run their own top-level list, where one exists.
+  if ((reduced)) && [[ $dir == dv/top ]]; then
+    for build in no_nonmin no_sleep no_counters; do
+      list=dv/top/tests_$build.txt
+      [[ -f $list ]] && add_model "$build" dv/top "$list" "+define+ELH_${build^^}"
+    done
+  fi
 done
 
-# Reduced builds run their own top-level list, where one exists.
-if ((reduced)); then
-  for build in no_nonmin no_sleep no_counters; do
-    list=dv/top/tests_$build.txt
-    [[ -f $list ]] && add_model "$build" dv/top "$list" "+define+ELH_${build^^}"
-  done
-fi
-
 # ----------------------------------------------------------------------------
-# Build
+# Build and run
 # ----------------------------------------------------------------------------
 
 build_model() {
   local model=$1 out=$2
-  local bench=${model_bench[$model]} dir=${model_dir[$model]} threads=2
+  local bench=${model_bench[$model]} dir=${model_dir[$model]} threads=2 opt=-O0 big
   local -a model_define_args=()
   read -ra model_define_args <<<"${model_defines[$model]}"
-  [[ $dir == dv/top ]] && threads=$top_threads
+  [[ $dir == dv/top ]] && threads=$top_threads && opt=-O1
   rm -rf "$out/obj"
   mkdir -p "$out"
-  verilator --binary --assert --timing -j "$threads" --output-groups $((4 * threads)) \
+  verilator --cc --exe --main --assert --timing -j "$threads" --output-groups $((4 * threads)) -fno-gate \
     --x-assign unique --x-initial unique \
     --Mdir "$out/obj" -o sim --top-module "$bench" \
-    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-    "${model_define_args[@]}" syn/lint_waivers.vlt -f "$dir/tb.f" >"$out/build.log" 2>&1
+    "${model_define_args[@]}" syn/lint_waivers.vlt -f "$dir/tb.f" >"$out/build.log" 2>&1 || return 1
+
+  # Per-file flags. The top level's tests run five times faster at -O1, but
+  # the testbench's initial process becomes one function of about 25 MB that
+  # gcc takes over half an hour to optimize, so files past 8 MB stay at -O0
+  # and include the precompiled header's source.
+  {
+    echo "OPT_FAST = $opt"
+    echo "OPT_SLOW = -O0"
+    echo "OPT_GLOBAL = $opt"
+    while IFS= read -r big; do
+      echo "${big%.cpp}.o: OPT_FAST = -O0"
+      echo "${big%.cpp}.o: VK_PCH_I_FAST = -include V${bench}__pch.h"
+    done < <(find "$out/obj" -maxdepth 1 -name '*.cpp' ! -name '*__Slow*' -size +8M -printf '%f\n')
+  } >"$out/obj/opt.mk"
+  make -C "$out/obj" -j "$threads" -f "V$bench.mk" -f opt.mk sim >>"$out/build.log" 2>&1
 }
 
 # Several top-level models build at once, so they split the cores.
@@ -178,27 +192,6 @@ for model in "${models[@]}"; do
 done
 top_threads=$((cores / (top_models > 0 ? top_models : 1)))
 ((top_threads >= 2)) || top_threads=2
-
-for model in "${models[@]}"; do
-  [[ -n ${model_error[$model]:-} ]] && continue
-  echo "build $model"
-  pool_wait
-  build_model "$model" "$build_root/$model" &
-  running=$((running + 1))
-done
-pool_drain
-
-for model in "${models[@]}"; do
-  [[ -n ${model_error[$model]:-} ]] && continue
-  if [[ ! -x $build_root/$model/obj/sim ]]; then
-    model_error[$model]="build failed, see $build_root/$model/build.log"
-    tail -n 20 "$build_root/$model/build.log" >&2
-  fi
-done
-
-# ----------------------------------------------------------------------------
-# Run
-# ----------------------------------------------------------------------------
 
 # Verdict of one test, written as "PASS" or "FAIL <reason>" to its result file.
 # Exactly one line starting with PASS or FAIL must appear, and a PASS counts
@@ -227,13 +220,22 @@ run_test() {
   fi
 }
 
-declare -A test_count=()
-for model in "${models[@]}"; do
-  [[ -f ${model_list[$model]} ]] || continue
-  out=$build_root/$model
+# One model's build and then its tests in list order, each test taking a slot
+# of the pool. A failed build fails every test of its list.
+run_model() {
+  local model=$1 out=$build_root/$1 index=0 line args unparsed arg
+  local -a argv
+  if [[ -z ${model_error[$model]:-} ]]; then
+    acquire
+    build_model "$model" "$out"
+    release
+    if [[ ! -x $out/obj/sim ]]; then
+      model_error[$model]="build failed, see $out/build.log"
+      tail -n 20 "$out/build.log" >&2
+    fi
+  fi
   rm -rf "$out/run"
   mkdir -p "$out/run"
-  index=0
   while IFS= read -r line || [[ -n $line ]]; do
     [[ $line =~ ^[[:space:]]*(#|$) ]] && continue
     index=$((index + 1))
@@ -249,14 +251,31 @@ for model in "${models[@]}"; do
     elif ((unparsed)); then
       echo "FAIL unparsed line in ${model_list[$model]}" >"$out/run/$index.result"
     else
-      pool_wait
-      run_test "$out/obj/sim" "$out/run/$index.log" "$out/run/$index.result" "${argv[@]}" &
-      running=$((running + 1))
+      acquire
+      { run_test "$out/obj/sim" "$out/run/$index.log" "$out/run/$index.result" "${argv[@]}"; release; } &
     fi
   done <"${model_list[$model]}"
-  test_count[$model]=$index
+  echo "$index" >"$out/run/count"
+  wait
+}
+
+for model in "${models[@]}"; do
+  [[ -f ${model_list[$model]} ]] || continue
+  echo "build $model"
+  mkdir -p "$build_root/$model"
+  run_model "$model" &
+  # Give each model a moment to take its slot, so the pool serves models in order
+  sleep 0.2
 done
-pool_drain
+wait
+
+declare -A test_count=()
+for model in "${models[@]}"; do
+  [[ -f ${model_list[$model]} ]] || continue
+  count_file=$build_root/$model/run/count
+  test_count[$model]=0
+  [[ -f $count_file ]] && test_count[$model]=$(<"$count_file")
+done
 
 # ----------------------------------------------------------------------------
 # Report
@@ -285,7 +304,8 @@ for model in "${models[@]}"; do
   for ((index = 1; index <= test_count[$model]; index++)); do
     args=$(<"$out/run/$index.args")
     key="$name $args"
-    result=$(<"$out/run/$index.result")
+    result="FAIL no result"
+    [[ -f $out/run/$index.result ]] && result=$(<"$out/run/$index.result")
     if [[ $result == PASS ]]; then
       if [[ -n ${known_reason[$key]:-} ]]; then
         printf '%-6s %s (listed as a known issue, now passes)\n' PASS "$key"

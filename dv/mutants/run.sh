@@ -167,7 +167,7 @@ build_bench() {
   bench=tb_$(basename "$dir")
   (
     cd "$copy" &&
-      verilator --binary --assert --timing -j 2 --output-groups 8 \
+      verilator --binary --assert --timing -j 2 --output-groups 8 -fno-gate \
         --x-assign unique --x-initial unique \
         --Mdir obj -o sim --top-module "$bench" \
         -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
