@@ -409,8 +409,10 @@ same, each of them is offered in turn. Candidate 2 is offered whenever a
 port passes, unless the output checks below fail.
 
 Both candidates must also pass the checks below, which are made in the
-cycle after the packet's lookup with the port roles and offset classes of
-that cycle.
+cycle after the packet's lookup with the offset classes of that cycle.
+Candidate 1 is checked with the port roles of that cycle. Candidate 2 is
+checked with the roles of the lookup cycle, so a role written between the
+two cycles takes effect for candidate 2 from the next packet on.
 
 * Candidate 1: the table entry is valid, I differs from the destination
   group, and both offset classes of I are awake.
@@ -903,6 +905,35 @@ off it, and it sleeps once idle. Traffic that must use it (ordered, above
 level 0 or minimal only) still selects it and wakes it. The input ports
 receive ``class_awake``, one bit per class, and offer only candidates whose
 first-hop and onward classes are awake (Section 8.3).
+
+The number of unshed global ports reaches ``awake_global_min`` and the shed
+ports stay asleep at low load only when the router is wired as in a
+dragonfly, which has two properties.
+
+* The global ports lie in distinct offset classes. Router r of a group has
+  its global ports at group offsets 16r + 1 to 16r + 16, one in each class.
+* The group table leads to a global port only for the group at its far end.
+  Every other group is reached through a local port toward the router that
+  holds its link.
+
+With this wiring and ``awake_global_min`` at least half of the global ports,
+an eligible packet whose minimal port is shed is always offered a candidate 2
+with an awake onward class. Only traffic that must use a shed port then
+reaches it.
+
+Global ports that share a class are shed in the same window, and shedding
+stops before a class whose ports would leave fewer than ``awake_global_min``
+unshed, so more ports than the minimum stay unshed. For example, with four
+global ports in classes 15, 14, 14 and 13 and a minimum of 2, only class 15
+is shed and three ports stay unshed. When the group table leads to a shed
+port for a group other than its far end, an eligible packet for that group
+can find no candidate with awake classes. It takes its minimal port and wakes
+it, so the port stays awake while such packets arrive within the idle time.
+
+The shed count is not recomputed when PORT_CFG, PORT_FAR or OWN change. A
+port whose class is already shed is shed at once, and a change can leave
+fewer than ``awake_global_min`` ports unshed until a window above
+``restore_above`` restores a class.
 
 11.4 Clock gates
 ----------------

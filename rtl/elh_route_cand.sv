@@ -149,19 +149,30 @@ module elh_route_cand #(
   end
 
   // --------------------------------------------------------------------------
-  // Candidate 2, global port state
+  // Candidate 2, per-port terms at lookup
   // --------------------------------------------------------------------------
-  // Only the packet-independent part is kept per port. The far group is a
-  // configuration register and is read where it is.
+  // The destination-dependent terms of every port are registered in the
+  // lookup cycle, so the read cycle only looks up the awake classes and
+  // searches.
   logic [P-1:0] glob_ok_q;
+  logic [ClassW-1:0] glob_class_q[P];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       glob_ok_q <= '0;
-    end else begin
+    end else if (lookup_valid_i) begin
       for (int unsigned p = 0; p < P; p++) begin
         glob_ok_q[p] <= port_cfg_i[p].role == RoleGlobal && status_i[p].sleep == SleepAwake &&
-                        !status_i[p].shed && 32'(port_cfg_i[p].far_group) < Groups;
+                        !status_i[p].shed && 32'(port_cfg_i[p].far_group) < Groups &&
+                        port_cfg_i[p].far_group != lookup_hdr_i.group;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup_valid_i) begin
+      for (int unsigned p = 0; p < P; p++) begin
+        glob_class_q[p] <= offset_class(lookup_hdr_i.group, port_cfg_i[p].far_group);
       end
     end
   end
@@ -169,70 +180,107 @@ module elh_route_cand #(
   // --------------------------------------------------------------------------
   // Read stage
   // --------------------------------------------------------------------------
+  logic                  draw_dest_ok;
+  logic [GroupWidth-1:0] draw_inter;
   logic                  cand_read_eligible_q;
   logic                  cand_read_local_q;
-  logic [GroupWidth-1:0] cand_read_dest_q;
   logic                  cand_read_draw_q;
-  logic [ GroupIdxW-1:0] cand_read_draw_idx_q;
+  logic [    ClassW-1:0] cand_read_draw_first_q;
+  logic [    ClassW-1:0] cand_read_draw_onward_q;
+  logic [GroupWidth-1:0] cand_read_draw_inter_q;
   logic [ PortWidth-1:0] cand_read_draw_port_q;
 
+  assign draw_inter   = index_group(own_group_i, slot_idx_q);
+  assign draw_dest_ok = draw_inter != lookup_hdr_i.group;
+
+  // The row index is the first hop's group offset, so its low bits give
+  // the class of the global link that leaves this group toward I.
   always_ff @(posedge clk) begin
     if (lookup_valid_i) begin
-      cand_read_eligible_q  <= eligible;
-      cand_read_local_q     <= arrival_role == RoleLocal;
-      cand_read_dest_q      <= lookup_hdr_i.group;
-      cand_read_draw_q      <= slot_usable && slot_hit_q;
-      cand_read_draw_idx_q  <= slot_idx_q;
-      cand_read_draw_port_q <= slot_port_q;
+      cand_read_eligible_q    <= eligible;
+      cand_read_local_q       <= arrival_role == RoleLocal;
+      cand_read_draw_q        <= slot_usable && slot_hit_q && draw_dest_ok;
+      cand_read_draw_first_q  <= ClassW'(slot_idx_q);
+      cand_read_draw_onward_q <= offset_class(lookup_hdr_i.group, draw_inter);
+      cand_read_draw_inter_q  <= draw_inter;
+      cand_read_draw_port_q   <= slot_port_q;
     end
   end
 
   // --------------------------------------------------------------------------
-  // Candidate 2, passing ports
+  // Candidate 2, round-robin search
   // --------------------------------------------------------------------------
-  logic [  ClassW-1:0] glob_class  [P];
-  logic [       P-1:0] glob_pass;
-  logic [       P-1:0] glob_below;
-  logic [       P-1:0] glob_upper;
-  logic [       P-1:0] glob_search;
-  logic [       P-1:0] glob_first;
-  logic [PortIdxW-1:0] glob_pick;
-  logic [PortIdxW-1:0] glob_next_q;
-  logic                cand_ok     [2];
+  localparam int unsigned Leaves = 1 << PortIdxW;
+
+  typedef struct packed {
+    logic                  upper;
+    logic                  any;
+    logic [PortIdxW-1:0]   port;
+    logic [GroupWidth-1:0] far_group;
+  } glob_pick_t;
+
+  // Lower ports win with a pass at or above the pointer, or with any pass
+  // while the upper ports have none at or above it
+  function automatic glob_pick_t pick_merge(glob_pick_t lower, glob_pick_t higher);
+    glob_pick_t node;
+    node       = lower.upper || (lower.any && !higher.upper) ? lower : higher;
+    node.upper = lower.upper || higher.upper;
+    node.any   = lower.any || higher.any;
+    return node;
+  endfunction
+
+  logic       [P-1:0] glob_pass;
+  logic       [P-1:0] glob_upper;
+  logic       [P-1:0] glob_skip_q;
+  logic       [P-1:0] glob_skip_next;
+  glob_pick_t         glob_node      [Leaves];
+  glob_pick_t         glob_pick;
+  logic               cand_ok        [     2];
 
   for (genvar p = 0; p < P; p++) begin : g_glob
-    assign glob_class[p] = offset_class(cand_read_dest_q, port_cfg_i[p].far_group);
-    assign glob_pass[p]  = glob_ok_q[p] && class_awake_i[glob_class[p]] &&
-                           port_cfg_i[p].far_group != cand_read_dest_q;
+    assign glob_pass[p] = glob_ok_q[p] && class_awake_i[glob_class_q[p]];
   end
 
-  // Round robin from the port after the last one offered
-  assign glob_below  = (P'(1) << glob_next_q) - P'(1);
-  assign glob_upper  = glob_pass & ~glob_below;
-  assign glob_search = |glob_upper ? glob_upper : glob_pass;
-  assign glob_first  = glob_search & (~glob_search + P'(1));
+  assign glob_upper = glob_pass & ~glob_skip_q;
 
+  // The search is a tree of two-way picks, so the awake classes, which
+  // arrive late in the cycle, pass few logic levels to the candidate and
+  // pointer registers.
   always_comb begin
-    glob_pick = '0;
-    for (int unsigned p = 0; p < P; p++) begin
-      if (glob_first[p]) begin
-        glob_pick = glob_pick | PortIdxW'(p);
+    for (int unsigned n = 0; n < Leaves; n++) begin
+      glob_node[n] = '0;
+      if (n < P) begin
+        glob_node[n].upper     = glob_upper[n];
+        glob_node[n].any       = glob_pass[n];
+        glob_node[n].port      = PortIdxW'(n);
+        glob_node[n].far_group = port_cfg_i[n].far_group;
+      end
+    end
+    for (int unsigned width = Leaves / 2; width > 0; width = width / 2) begin
+      for (int unsigned n = 0; n < width; n++) begin
+        glob_node[n] = pick_merge(glob_node[2*n], glob_node[2*n+1]);
       end
     end
   end
 
+  assign glob_pick = glob_node[0];
+
+  // The pointer is held as the mask of ports below it. An offer moves it
+  // past the pick, and a pick of the last port masks every port, which
+  // searches from port 0 as a wrapped pointer would.
+  assign glob_skip_next = (P'(2) << glob_pick.port) - P'(1);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      glob_next_q <= PortIdxW'(Port % P);
+      glob_skip_q <= (P'(1) << (Port % P)) - P'(1);
     end else if (read_valid_i && cand_ok[1]) begin
-      glob_next_q <= 32'(glob_pick) == P - 1 ? '0 : glob_pick + 1'b1;
+      glob_skip_q <= glob_skip_next;
     end
   end
 
   // --------------------------------------------------------------------------
   // Candidate checks
   // --------------------------------------------------------------------------
-  logic  [    ClassW-1:0] draw_class;
   logic                   cand_found  [2];
   logic  [ PortWidth-1:0] cand_port   [2];
   logic  [GroupWidth-1:0] cand_inter  [2];
@@ -243,22 +291,22 @@ module elh_route_cand #(
   logic  [   VcWidth-1:0] cand_vc_q   [2];
   logic  [GroupWidth-1:0] cand_inter_q[2];
 
-  assign draw_class = offset_class(cand_read_dest_q, cand_inter[0]);
-
-  // The row index is the first hop's group offset, so its low bits give
-  // the class of the global link that leaves this group toward I.
-  assign cand_found[0] = cand_read_draw_q && class_awake_i[ClassW'(cand_read_draw_idx_q)] &&
-                         class_awake_i[draw_class] && cand_inter[0] != cand_read_dest_q;
+  assign cand_found[0] = cand_read_draw_q && class_awake_i[cand_read_draw_first_q] &&
+                         class_awake_i[cand_read_draw_onward_q];
   assign cand_port[0] = cand_read_draw_port_q;
-  assign cand_inter[0] = index_group(own_group_i, cand_read_draw_idx_q);
+  assign cand_inter[0] = cand_read_draw_inter_q;
+  assign cand_role[0] = 32'(cand_port[0]) >= P ? RoleUnused :
+                        port_cfg_i[cand_port[0][PortIdxW-1:0]].role;
 
-  assign cand_found[1] = |glob_pass;
-  assign cand_port[1] = PortWidth'(glob_pick);
-  assign cand_inter[1] = port_cfg_i[glob_pick].far_group;
+  assign cand_found[1] = glob_pick.any;
+  assign cand_port[1] = PortWidth'(glob_pick.port);
+  assign cand_inter[1] = glob_pick.far_group;
+  // A passing port was global in the lookup cycle, and a register write is
+  // allowed to take effect a cycle late, so the pick is taken as global and
+  // its role and level checks always pass.
+  assign cand_role[1] = RoleGlobal;
 
   for (genvar k = 0; k < 2; k++) begin : g_check
-    assign cand_role[k] = 32'(cand_port[k]) >= P ? RoleUnused :
-                          port_cfg_i[cand_port[k][PortIdxW-1:0]].role;
     assign cand_level[k] = (LevelWidth + 1)'(read_vc_i[LevelWidth-1:0]) +
                            (LevelWidth + 1)'(cand_role[k] == RoleGlobal) +
                            (LevelWidth + 1)'(cand_read_local_q && cand_role[k] == RoleLocal);
@@ -295,6 +343,10 @@ module elh_route_cand #(
 `ifndef SYNTHESIS
   // The reset also disables the checks, which is not a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
+  logic [P-1:0] glob_skip_after;
+
+  assign glob_skip_after = ~({P{1'b1}} << (32'(glob_pick.port) + 1));
+
   initial begin
     assert (GlobalSlots == (1 << $clog2(GlobalSlots)))
     else $fatal(1, "elh_route_cand: offset classes must be a power of two");
@@ -304,12 +356,26 @@ module elh_route_cand #(
   assert property (@(posedge clk) disable iff (!rst_n) slot_fill |-> !slot_q);
   a_slot_current :
   assert property (@(posedge clk) disable iff (!rst_n) slot_q |-> slot_copy_q == active_i);
-  a_glob_next_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(glob_next_q) < P);
-  a_glob_one_pick :
-  assert property (@(posedge clk) disable iff (!rst_n) cand_found[1] |-> $onehot(glob_first));
+  a_glob_skip_from_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) (glob_skip_q & (glob_skip_q + 1'b1)) == '0);
+  a_glob_pick_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    glob_pick.upper == |glob_upper && glob_pick.any == |glob_pass);
+  a_glob_skip_moves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_valid_i && cand_ok[1] |=> glob_skip_q == $past(
+      glob_skip_after
+  ));
   a_glob_pick_passes :
-  assert property (@(posedge clk) disable iff (!rst_n) cand_found[1] |-> glob_pass[glob_pick]);
+  assert property (@(posedge clk) disable iff (!rst_n) cand_found[1] |-> glob_pass[glob_pick.port]);
+  a_glob_pick_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cand_found[1] |-> (|glob_upper ? glob_upper[glob_pick.port] &&
+                                     (glob_upper & ((P'(1) << glob_pick.port) - 1'b1)) == '0 :
+                                     (glob_pass & ((P'(1) << glob_pick.port) - 1'b1)) == '0));
+  a_glob_far_of_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cand_found[1] |-> glob_pick.far_group == port_cfg_i[glob_pick.port].far_group);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
