@@ -126,9 +126,10 @@ TEST_JOBS   ?= $(CORES)
 MUTANT_JOBS ?= $(CORES)
 
 test:
-	dv/run_tests.sh --build $(BUILD)/test --jobs $(TEST_JOBS) --reduced --timeout 1800
+	dv/run_tests.sh --build $(BUILD)/test --jobs $(TEST_JOBS) --reduced
 
-# PRESET=mid runs the same measurements on the mid preset
+# PRESET=mid runs the same measurements on the mid preset. A full-preset test
+# runs at tens to hundreds of cycles a second, so each may take six hours.
 PRESET ?= full
 measure_defines_full := --define ELH_PRESET_FULL
 measure_defines_mid  :=
@@ -136,7 +137,7 @@ measure_defines_mid  :=
 measure:
 	$(if $(filter $(PRESET),full mid),,$(error unknown preset '$(PRESET)'))
 	dv/run_tests.sh --build $(BUILD)/measure $(measure_defines_$(PRESET)) \
-	  --list tests_full.txt --figures dv/top
+	  --list tests_full.txt --figures --timeout 21600 dv/top
 
 mutants:
 	dv/mutants/run.sh --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)

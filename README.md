@@ -101,11 +101,11 @@ The following targets are provided.
 | `make lint`      | Verilator `-Wall` and slang on every preset and reduced build, Verible format check   |
 | `make elab`      | Yosys `read_slang` on every preset, checking latches, loops and drivers               |
 | `make test`      | Unit testbenches and the mid-preset top-level testbench in Verilator                  |
-| `make mutants`   | The 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each against its test        |
+| `make mutants`   | The deliberate test bugs of `dv/mutants/mutants.tsv`, each against its test           |
 | `make measure`   | Top-level measurements on the full preset (`PRESET=mid` for the mid preset)           |
 | `make model`     | Murphi model of the sleep handshake (`dv/model/sleep.m`), outside CI                  |
-| `make synth`     | Synthesis and slow-corner timing of every unit of the full preset (Section 6.2)       |
-| `make pnr`       | Layout of the mid-preset units and their sign-off checks (Section 6.3)                |
+| `make synth`     | Synthesis and slow-corner timing of every unit of the full preset (Section 6.3)       |
+| `make pnr`       | Layout of the mid-preset units and their sign-off checks (Section 6.4)                |
 | `make clean`     | Removes `build/`                                                                      |
 
 `make test` also runs the top-level lists of the reduced builds,
@@ -113,19 +113,23 @@ The following targets are provided.
 `dv/top/tests_no_sleep.txt` built with `ELH_NO_SLEEP` and
 `dv/top/tests_no_counters.txt` built with `ELH_NO_COUNTERS`. Each
 testbench is compiled once per define set, and all tests of its list run on
-that model. On the full preset, Verilator lints the whole top (about 15
+that model. Builds and tests share one pool of jobs, and the tests of a model
+start as soon as it is built. The top-level models are compiled at `-O1`,
+which runs their tests about five times faster than `-O0`, and without
+Verilator's gate optimization, which took nine tenths of their conversion
+time. On the full preset, Verilator lints the whole top (about 15
 minutes and 8 GB) and every unit alone, slang reads and checks the whole top
 with its driver analysis, and Yosys elaborates each unit alone, because flat
 Yosys elaboration of the full top needs 17 GB.
 
 Continuous integration runs `.ci/run`, which installs what it needs, calls
-`make -k -j N lint elab test mutants` with N the number of cores, and ends
-with the test totals. The test pool gets half of the cores and the mutant
-pool one job per core.
+`make -k -j N mutants test lint elab` with N the number of cores, and ends
+with the test totals. The test pool and the mutant pool each get one job per
+core.
 
 Every test prints one verdict line, `PASS <test>` or `FAIL <test>: <reason>`.
 A test without one counts as failed, as does a test that runs past the time
-limit (900 s by default in `dv/run_tests.sh`, 1,800 s in `make test`, because the full-pair latency tests run for about 12 minutes on a loaded machine). Tests start from random initial
+limit (900 s, or six hours in `make measure`). Tests start from random initial
 state with a fixed Verilator seed, so a run can be repeated exactly. A failing
 test can be listed in `dv/known_issues.txt` with its reason, and is then
 reported as KNOWN without failing `make test`. Measured figures are printed
