@@ -197,7 +197,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - With one input-buffer bank awake, trains of 9-flit packets at line rate take up to 21 cycles from header in to header out, on minimal and on diverted routes, against 18 and 20 (a train figure of the same run reads up to 24) (`make test`, top latency_paced, review case C3). Most trains start at 15 or 16 cycles and rise to 24 as later packets wait behind the writes, and the first packet of three steered trains already took 21 cycles. With the bank margin raised to 255, which keeps three banks awake, the same trains take at most 15 cycles.
 - Use case 3 was not run on the full preset over 200,000 cycles, which would take about three hours on the full-preset model of `make measure`. A 50,000-cycle run of the same test on the full preset (`low_load +seed=51 +cycles=50000`, earlier RTL) failed: 9.00 of the 15 global ports of its role plan stayed awake on average against 8, while 75.00 % of bank-cycles were in shutdown, 96.22 % of row-buffer clock enables were off, 100.00 % of offered traffic was accepted and every port slept at least once. The consolidation stops one port above the limit on this role plan; the cause is not found yet.
 - `make synth` was not run again on this release for `elh_sub`, `elh_out_port`, `elh_row` and `elh_pwr`. Their figures in Section 6.3 come from the previous release, and their RTL has changed since only around the output arbiter.
-- Layout: `make pnr` ends `elh_out_port` (mid) with a hold slack of -0.5 ps at the fast corner after routing, and a hold margin of 5 ps at clock tree synthesis ran out of buffers, so no unit passes sign-off yet. The error block, the status unit and the units at reduced size were not laid out, and `elh_err` and `elh_status` have no netlist reset test yet, so `make pnr` fails on them.
+- Layout: `make pnr` passes for `elh_out_port` and `elh_pwr` at the mid preset (Section 6.4), with a hold slack of only +2.1 ps at the fast corner on `elh_pwr`. The other units were not laid out, and `elh_in_port`, `elh_sub`, `elh_col`, `elh_row` and `elh_csr` have no netlist reset test yet, so `make pnr` over every unit fails. The netlist reset test of `elh_out_port` checks only that its outputs are known.
 - The counter read path takes up to about 260 core cycles on the full preset, within the 400 the specification allows, and the counter sweeper reads or writes its RAM in every cycle.
 - The routed-packet term of the backlog counts four flits for every packet, so long packets are under-counted. An assertion catches the count going below zero, but not a count that drifts upward.
 - No formal proofs (`make formal`) exist yet, and coverage (`make coverage`) is not collected.
