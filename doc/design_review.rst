@@ -206,7 +206,8 @@ A second review of the plan found the cases in the following table.
      - Every router sheds the same group offsets in one fixed order, and only
        intermediate groups whose onward port stays awake are drawn. The power
        test includes transit traffic.
-     - top low_load (transit traffic on global ports); adapt route_discard
+     - top low_load (transit traffic on global ports); top shed_classes;
+       adapt route_discard
    * - R5
      - With one bank awake, traffic returning at line rate is read more
        slowly than it arrives, because writes have priority.
