@@ -196,7 +196,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - Review case R5 misses after two attempts: with one bank awake, line-rate writes leave reads under half the cycles until a second bank has woken, so a header waits up to 14 cycles against the zero-load 7 of the input port (`make test`, in_port bank_return). The second header arrives about 15 cycles after the first flit, before a 16-cycle bank wake can end. Waking on any blocked read gave 12 cycles but broke the R1 margin test, and waking on the first queued flit gave 11 cycles but lowered bank shutdown to 59.3 %.
 - With one input-buffer bank awake, trains of 9-flit packets at line rate take up to 21 cycles from header in to header out, on minimal and on diverted routes, against 18 and 20 (a train figure of the same run reads up to 24) (`make test`, top latency_paced, review case C3). Most trains start at 15 or 16 cycles and rise to 24 as later packets wait behind the writes, and the first packet of three steered trains already took 21 cycles. With the bank margin raised to 255, which keeps three banks awake, the same trains take at most 15 cycles.
 - Use case 3 was not run on the full preset over 200,000 cycles, which would take about three hours on the full-preset model of `make measure`. A 50,000-cycle run of the same test on the full preset (`low_load +seed=51 +cycles=50000`, earlier RTL) failed: 9.00 of the 15 global ports of its role plan stayed awake on average against 8, while 75.00 % of bank-cycles were in shutdown, 96.22 % of row-buffer clock enables were off, 100.00 % of offered traffic was accepted and every port slept at least once. The consolidation stops one port above the limit on this role plan; the cause is not found yet.
-- `make synth` was not run again on this release for `elh_sub`, `elh_out_port`, `elh_row` and `elh_pwr`. Their figures in Section 6.3 come from the previous release, and their RTL has changed since only around the output arbiter.
+- `make synth` was not run again on this release for `elh_sub`, whose full-preset synthesis needs more memory than this machine could spare beside the other runs. Its figures in Section 6.3 come from the previous release, and its RTL has not changed since.
 - Layout: `make pnr` passes for `elh_out_port` and `elh_pwr` at the mid preset (Section 6.4), with a hold slack of only +2.1 ps at the fast corner on `elh_pwr`. The other units were not laid out, and `elh_in_port`, `elh_sub`, `elh_col`, `elh_row` and `elh_csr` have no netlist reset test yet, so `make pnr` over every unit fails. The netlist reset test of `elh_out_port` checks only that its outputs are known.
 - The counter read path takes up to about 260 core cycles on the full preset, within the 400 the specification allows, and the counter sweeper reads or writes its RAM in every cycle.
 - The routed-packet term of the backlog counts four flits for every packet, so long packets are under-counted. An assertion catches the count going below zero, but not a count that drifts upward.
@@ -265,21 +265,22 @@ its netlist at the slow corner in OpenSTA. `make synth UNIT=elh_sub` runs one
 unit and `PRESET=mid` the mid preset. The results, the timing report and every
 failing path (unit, start, end and slack) are written to `build/synth/full/`.
 The figures below were measured by `make synth PRESET=full`, unit by unit, on
-this release. The totals count every instance of a unit in the full top and
-leave out the top's own logic.
+this release, except those of `elh_sub`, which come from the previous release
+with the same RTL. The totals count every instance of a unit in the full top
+and leave out the top's own logic.
 
 | Unit           | Cells   | Macros | Area (um2) | Setup WNS (ps) | Failing ends | Instances | Total cells |
 |----------------|--------:|-------:|-----------:|---------------:|-------------:|----------:|------------:|
 | `elh_in_port`  | 108,523 | 26     | 23,831.2   | +158.6         | 0            | 64        | 6,945,472   |
 | `elh_sub`      | 331,996 | 0      | 41,772.7   | +671.9         | 0            | 64        | 21,247,744  |
 | `elh_col`      | 268,932 | 0      | 36,435.6   | +573.7         | 0            | 64        | 17,211,648  |
-| `elh_out_port` | 5,892   | 0      | 863.7      | +1125.0        | 0            | 64        | 377,088     |
+| `elh_out_port` | 5,866   | 0      | 859.2      | +1108.8        | 0            | 64        | 375,424     |
 | `elh_row`      | 69,992  | 0      | 12,071.0   | +1720.9        | 0            | 8         | 559,936     |
 | `elh_csr`      | 72,315  | 8      | 12,970.9   | +1003.8        | 0            | 1         | 72,315      |
-| `elh_pwr`      | 53,013  | 0      | 6,877.5    | +943.8         | 0            | 1         | 53,013      |
+| `elh_pwr`      | 51,885  | 0      | 6,769.1    | +925.1         | 0            | 1         | 51,885      |
 | `elh_err`      | 35,042  | 0      | 5,115.0    | +1567.8        | 0            | 1         | 35,042      |
 | `elh_status`   | 38,059  | 0      | 4,952.8    | +774.6         | 0            | 1         | 38,059      |
-| Total          |         | 1,672  | 6,712,289  |                |              |           | 46,540,317  |
+| Total          |         | 1,672  | 6,711,893  |                |              |           | 46,537,525  |
 
 A unit's cells include its macros. The `elh_col` row was measured again by
 `make synth UNIT=elh_col PRESET=full` after its output arbitration was
