@@ -174,7 +174,7 @@ They are marked "full, earlier RTL" below.
 | Watchdog quiet while a port wakes, mid          | no event                   | met                          | `make test` (top watchdog_sleep) |
 | Counters against the scoreboard, mid            | equal                      | met, every port              | `make test` (top random)         |
 | Sleep handshake model                           | no error, no deadlock      | 506 states, no error         | `make model`                     |
-| Mutants killed                                  | every row, at most 2 waived| 40 killed, 2 waived of 42    | `make mutants`                   |
+| Mutants killed                                  | every row, at most 2 waived| 39 killed, 2 waived of 41    | `make mutants`                   |
 
 The latency samples on the full preset used seeds 21, 24, 25, 29, 53, 61 and
 62, and every packet was delivered, so the loss seen with seed 21 in an
@@ -184,7 +184,9 @@ global ports. The bank figure is measured on one input port in
 its own testbench at 10.1 % of line rate. The mutant table holds the 30 rows
 of the first draw less one whose line is gone, seven rows drawn for the power
 controller, the bank power slice, the adaptive choice and the input port, and
-five drawn for the error block, the counters and the error registers.
+five drawn for the error block, the counters and the error registers. The
+two rows in the watchdog of `elh_err` run against the error block's own
+testbench (`dv/unit/err`), so `make mutants` builds no top-level model.
 
 ## 5. Known issues
 
