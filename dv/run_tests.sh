@@ -55,7 +55,7 @@ else
   bench_dirs=(dv/unit/*/ dv/top)
 fi
 
-for tool in verilator timeout make g++; do
+for tool in verilator timeout make g++ flock; do
   command -v "$tool" >/dev/null || { echo "run_tests: $tool not found on PATH" >&2; exit 1; }
 done
 
@@ -170,9 +170,10 @@ build_model() {
     "${model_define_args[@]}" syn/lint_waivers.vlt -f "$dir/tb.f" >"$out/build.log" 2>&1 || return 1
 
   # Per-file flags. The top level's tests run five times faster at -O1, but
-  # the testbench's initial process becomes one function of about 25 MB that
-  # gcc takes over half an hour to optimize, so files past 8 MB stay at -O0
-  # and include the precompiled header's source.
+  # the testbench's initial process becomes one function of several MB that
+  # gcc takes too long to optimize, so files past 4 MB stay at -O0 and
+  # include the precompiled header's source. Such a file can take gigabytes
+  # to compile, so one is compiled at a time.
   {
     echo "OPT_FAST = $opt"
     echo "OPT_SLOW = -O0"
@@ -180,10 +181,13 @@ build_model() {
     while IFS= read -r big; do
       echo "${big%.cpp}.o: OPT_FAST = -O0"
       echo "${big%.cpp}.o: VK_PCH_I_FAST = -include V${bench}__pch.h"
-    done < <(find "$out/obj" -maxdepth 1 -name '*.cpp' ! -name '*__Slow*' -size +8M -printf '%f\n')
+      echo "${big%.cpp}.o: OBJCACHE = flock $big_lock"
+    done < <(find "$out/obj" -maxdepth 1 -name '*.cpp' ! -name '*__Slow*' -size +4M -printf '%f\n')
   } >"$out/obj/opt.mk"
   make -C "$out/obj" -j "$threads" -f "V$bench.mk" -f opt.mk sim >>"$out/build.log" 2>&1
 }
+
+big_lock=$(realpath -m "$build_root")/big_file.lock
 
 # Several top-level models build at once, so they split the cores.
 top_models=0

@@ -433,8 +433,35 @@ module tb_top;
   // ports, and fill raises the number of valid group entries toward every group.
   // With dragonfly set, the global ports face group offsets 17 to 32 in falling order, one
   // offset class each, and the group table leads to a global port only for its own far group.
+  // The programming runs in one process, so its code is compiled once and not
+  // into every boot of every test.
+  bit    router_request;
+  int    router_own_group;
+  int    router_fill;
+  role_e router_spare_role;
+  bit    router_dragonfly;
+  event  router_done;
+
   task automatic program_router(int own_group = -1, int fill = 0, role_e spare_role = RoleUnused,
                                 bit dragonfly = 1'b0);
+    router_own_group  = own_group;
+    router_fill       = fill;
+    router_spare_role = spare_role;
+    router_dragonfly  = dragonfly;
+    router_request    = 1'b1;
+    @(router_done);
+  endtask
+
+  initial begin : router_process
+    forever begin
+      wait (router_request);
+      router_request = 1'b0;
+      program_router_body(router_own_group, router_fill, router_spare_role, router_dragonfly);
+      ->router_done;
+    end
+  end
+
+  task automatic program_router_body(int own_group, int fill, role_e spare_role, bit dragonfly);
     int endpoint_ports[$];
     int local_ports[$];
     int global_ports[$];
