@@ -161,10 +161,10 @@ They are marked "full, earlier RTL" below.
 | Wait with a header racing the sleep request     | at most W + 64 cycles      | met                          | `make test` (top sleep_race)     |
 | Wait with a header during sleep entry           | at most W + 64 cycles      | met                          | `make test` (top wake_in_entry)  |
 | Wait with two sleeping ports in one column      | at most W + 64 cycles      | met                          | `make test` (top column_wake)    |
-| Restore of shed ports after a load step, mid    | awake within the bound     | 1,132 cycles, bound 3,436    | `make test` (top load_step)      |
-| Accepted of offered at 10 % load, mid           | equal to offered           | 99.98 %                      | `make test` (top low_load)       |
+| Restore of shed ports after a load step, mid    | awake within the bound     | 244 cycles, bound 2,412      | `make test` (top load_step)      |
+| Accepted of offered at 10 % load, mid           | equal to offered           | 99.99 %                      | `make test` (top low_load)       |
 | Input-buffer bank-cycles in shutdown, 10 %, mid | at least 60 %              | 75.00 %                      | `make test` (top low_load)       |
-| Row-buffer clock enables off, 10 %, mid         | at least 50 %              | 92.67 %                      | `make test` (top low_load)       |
+| Row-buffer clock enables off, 10 %, mid         | at least 50 %              | 92.69 %                      | `make test` (top low_load)       |
 | Global ports awake, 10 %, mid                   | 8 of 16 full; test: 2 of 3 | 2.00 of 3 on average, max 2  | `make test` (top low_load)       |
 | Bank-cycles in shutdown, 10 %, full, earlier RTL| at least 60 %              | 75.00 % (50,000 cycles)      | `make measure` (low_load, 50,000)|
 | Row-buffer enables off, 10 %, full, earlier RTL | at least 50 %              | 96.22 % (50,000 cycles)      | `make measure` (low_load, 50,000)|
@@ -206,7 +206,6 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - The Murphi model leaves out several VCs, the other ports, a core reset during the handshake and wake times above five cycles (specification, section 10.4).
 - Age stamps are 10 bits, so the oldest-first preference is only defined while the waiting packets arrived within 512 cycles of each other; it affects fairness, never correctness.
 - Mutants m013 and m015 survive and are waived as equivalent by reasoning, without an eqy proof (`dv/mutants/waivers.txt`).
-- CI misses both aims: `.ci/run` takes 48 min 16 s on 8 cores against 30 minutes (Section 6.5). It needs about 5.4 hours of CPU time, so a 2-core machine would pass the 120-minute limit. The whole full-preset Verilator lint (15 minutes, 8 GB), the mid-preset top-level builds and the 50,000-cycle low-load test are the longest single jobs.
 
 ## 6. Synthesis and layout
 
@@ -377,13 +376,18 @@ no reset test yet, so a full `make pnr` still fails.
 ### 6.5 Continuous integration time
 
 `.ci/run` was measured on this release in a fresh clone with an empty `HOME`
-on an 8-core machine that also ran one full-preset simulation. It took
-48 min 16 s (5 h 25 min of CPU time) and ended with 167 passed, 0 failed and
-3 known issues. `make -k -j 8` runs lint, elaboration, tests and mutants side
-by side. The Verilator lint of the whole full-preset top takes about 13
-minutes on one core with 9 GB, and the four top-level models (mid,
-`ELH_NO_NONMIN`, `ELH_NO_SLEEP` and `ELH_NO_COUNTERS`) and the two top-level
-mutant models (m041 and m042, with their baseline) each take several minutes
-to build. The longest top-level tests are low_load (50,000 cycles),
-latency_nonmin (every port pair) and the error tests with their counter
-reads. CI stops a run at 120 minutes.
+on an 8-core machine with 24 GB that also ran one full-preset simulation. It
+took 24 min 22 s (2 h 30 min of CPU time) and ended with 173 passed, 0 failed
+and 3 known issues. A 2-core machine needs about 75 minutes for the same CPU
+time, within the 120 minutes after which CI stops a run.
+
+`make -k -j 8` starts the mutants and the tests first and runs lint and
+elaboration beside them. The mutants take about 11 minutes, the tests about
+21 minutes, and the Verilator lint of the whole full-preset top about 13
+minutes on one core. Memory peaked at about 20.5 GB, while that lint held
+9.6 GB and the top-level models were compiled. The top-level tests run five
+times faster than in the previous release because their models are compiled
+at `-O1` (Section 3), the error block's watchdog mutants run against its own
+testbench, and the testbenches drive the APB bus, the router programming and
+the error block's model from one process each, which keeps their generated
+code small.
