@@ -382,10 +382,10 @@ and 3 known issues. A 2-core machine needs about 75 minutes for the same CPU
 time, within the 120 minutes after which CI stops a run.
 
 `make -k -j 8` starts the mutants and the tests first and runs lint and
-elaboration beside them. The mutants take about 11 minutes, the tests about
-21 minutes, and the Verilator lint of the whole full-preset top about 13
-minutes on one core. Memory peaked at about 20.5 GB, while that lint held
-9.6 GB and the top-level models were compiled. The top-level tests run five
+elaboration beside them. The mutants ended after about 18 minutes and the
+tests after about 21 minutes, and the run ended with the Verilator lint of
+the whole full-preset top. Memory peaked at about 20.5 GB, while that lint
+held 9.6 GB and the top-level models were compiled. The top-level tests run five
 times faster than in the previous release because their models are compiled
 at `-O1` (Section 3), the error block's watchdog mutants run against its own
 testbench, and the testbenches drive the APB bus, the router programming and
