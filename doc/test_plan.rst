@@ -237,7 +237,9 @@ global ports in classes 15 down, and print the role plan on MEASURE lines.
                    wait bound, no loss, no flit while a lane sleeps
    low_load        use case 3 with transit packets on global ports: bank-cycles in shutdown at
                    least 60 %, row-buffer clock enables off at least 50 %, on average at most
-                   half of the global ports awake, delivered equals offered
+                   half of the global ports awake, delivered equals offered. A second run
+                   turns local ports into global ones until eight are global
+                   (``+global_ports=8``)
    shed_classes    global ports in classes 15, 14, 14 and 13: shedding stops after class 15
                    with three ports unshed, and goes on to the minimum once the class is split
    no_sleep        a build without port sleep never raises a sleep request

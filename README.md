@@ -117,8 +117,8 @@ that model. Builds and tests share one pool of jobs, and the tests of a model
 start as soon as it is built. The top-level models are compiled at `-O1`,
 which runs their tests about five times faster than `-O0`, and without
 Verilator's gate optimization, which took nine tenths of their conversion
-time. On the full preset, Verilator lints the whole top (about 15
-minutes and 8 GB) and every unit alone, slang reads and checks the whole top
+time. On the full preset, Verilator lints the whole top (about 13
+minutes and 10 GB) and every unit alone, slang reads and checks the whole top
 with its driver analysis, and Yosys elaborates each unit alone, because flat
 Yosys elaboration of the full top needs 17 GB.
 
@@ -166,9 +166,10 @@ They are marked "full, earlier RTL" below.
 | Input-buffer bank-cycles in shutdown, 10 %, mid | at least 60 %              | 75.00 %                      | `make test` (top low_load)       |
 | Row-buffer clock enables off, 10 %, mid         | at least 50 %              | 92.69 %                      | `make test` (top low_load)       |
 | Global ports awake, 10 %, mid                   | 8 of 16 full; test: 2 of 3 | 2.00 of 3 on average, max 2  | `make test` (top low_load)       |
+| Global ports awake, 10 %, mid, 8 global ports   | 4 of 8 (minimum 4)         | 4.00 of 8 on average, max 4  | `make test` (top low_load)       |
 | Bank-cycles in shutdown, 10 %, full, earlier RTL| at least 60 %              | 75.00 % (50,000 cycles)      | `make measure` (low_load, 50,000)|
 | Row-buffer enables off, 10 %, full, earlier RTL | at least 50 %              | 96.22 % (50,000 cycles)      | `make measure` (low_load, 50,000)|
-| Global ports awake, 10 %, full, earlier RTL     | at most 8 of 16            | 9.00 of 15, missed           | `make measure` (low_load, 50,000)|
+| Global ports awake, 10 %, full, old wiring      | at most 8 of 16            | 9.00 of 15, missed           | `make measure` (low_load, 50,000)|
 | Input-buffer bank-cycles in shutdown, one port  | at least 60 %              | 68.4 %                       | `make test` (in_port bank_power) |
 | Watchdog event after a stall, mid               | limit x 2^shift to (limit + 1) x 2^shift cycles | met     | `make test` (top watchdog)       |
 | Watchdog quiet while a port wakes, mid          | no event                   | met                          | `make test` (top watchdog_sleep) |
@@ -197,7 +198,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - Use case 1 misses on the full preset after two attempts: 93.96 % with 4-flit and 91.93 % with 9-flit packets against 95 % and 92 %, and 94.59 % and 92.99 % with 170-cycle cables (`make measure`, throughput4, throughput9 and their `_long` runs, earlier RTL). A backed-up VC can take the whole shared part of a row buffer, which leaves the other VCs of that input one entry per credit loop. A cap of six shared entries per VC, lifted while the VC is alone in the buffer, was tried on the mid preset and lowered both figures (throughput4 seed 22 from 92.92 % to 92.19 %, throughput9 seed 23 from 92.92 % to 89.64 %), so it is not built. Each figure comes from one seed, and figures moved by a few points between builds whose random sequences differ.
 - Review case R5 misses after two attempts: with one bank awake, line-rate writes leave reads under half the cycles until a second bank has woken, so a header waits up to 14 cycles against the zero-load 7 of the input port (`make test`, in_port bank_return). The second header arrives about 15 cycles after the first flit, before a 16-cycle bank wake can end. Waking on any blocked read gave 12 cycles but broke the R1 margin test, and waking on the first queued flit gave 11 cycles but lowered bank shutdown to 59.3 %.
 - With one input-buffer bank awake, trains of 9-flit packets at line rate take up to 21 cycles from header in to header out, on minimal and on diverted routes, against 18 and 20 (a train figure of the same run reads up to 24) (`make test`, top latency_paced, review case C3). Most trains start at 15 or 16 cycles and rise to 24 as later packets wait behind the writes, and the first packet of three steered trains already took 21 cycles. With the bank margin raised to 255, which keeps three banks awake, the same trains take at most 15 cycles.
-- Use case 3 was not run on the full preset over 200,000 cycles, which would take about three hours on the full-preset model of `make measure`. A 50,000-cycle run of the same test on the full preset (`low_load +seed=51 +cycles=50000`, earlier RTL) failed: 9.00 of the 15 global ports of its role plan stayed awake on average against 8, while 75.00 % of bank-cycles were in shutdown, 96.22 % of row-buffer clock enables were off, 100.00 % of offered traffic was accepted and every port slept at least once. The consolidation stops one port above the limit on this role plan; the cause is not found yet.
+- Use case 3 was not run on the full preset over 200,000 cycles. The full-preset model of `make measure` runs about 10 to 20 cycles a second, so that run takes three to six hours. In the previous release a 50,000-cycle full-preset run (`low_load +seed=51 +cycles=50000`) kept 9.00 of 15 global ports awake against 8. The cause was the testbench's wiring, not the RTL: its group table led other groups to global ports, so packets for those groups found no candidate with awake offset classes, took their minimal port and woke a shed port. The power tests now wire the router as a dragonfly does (specification, section 11.3), and the mid-preset test with eight global ports keeps 4.00 of 8 awake against a minimum of 4, where the old wiring kept 5.14 (`make test`, top low_load with `+global_ports=8`). The full-preset run on the new wiring had not ended when this release was made.
 - `make synth` was not run again on this release for `elh_sub`, whose full-preset synthesis needs more memory than this machine could spare beside the other runs. Its figures in Section 6.3 come from the previous release, and its RTL has not changed since.
 - Layout: `make pnr` passes for `elh_out_port` and `elh_pwr` at the mid preset (Section 6.4), with a hold slack of only +2.1 ps at the fast corner on `elh_pwr`. The other units were not laid out, and `elh_in_port`, `elh_sub`, `elh_col`, `elh_row` and `elh_csr` have no netlist reset test yet, so `make pnr` over every unit fails. The netlist reset test of `elh_out_port` checks only that its outputs are known.
 - The counter read path takes up to about 260 core cycles on the full preset, within the 400 the specification allows, and the counter sweeper reads or writes its RAM in every cycle.
