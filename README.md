@@ -379,8 +379,10 @@ no reset test yet, so a full `make pnr` still fails.
 `.ci/run` was measured on this release in a fresh clone with an empty `HOME`
 on an 8-core machine with 24 GB that also ran one full-preset simulation. It
 took 24 min 22 s (2 h 30 min of CPU time) and ended with 173 passed, 0 failed
-and 3 known issues. A 2-core machine needs about 75 minutes for the same CPU
-time, within the 120 minutes after which CI stops a run.
+and 3 known issues. The low-load run with eight global ports (about one
+minute) joined the list after that measurement. A 2-core machine needs about
+75 minutes for the same CPU time, within the 120 minutes after which CI stops
+a run.
 
 `make -k -j 8` starts the mutants and the tests first and runs lint and
 elaboration beside them. The mutants ended after about 18 minutes and the
