@@ -203,6 +203,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - Layout: `make pnr` passes for `elh_out_port` and `elh_pwr` at the mid preset (Section 6.4), with a hold slack of only +2.1 ps at the fast corner on `elh_pwr`. The other units were not laid out, and `elh_in_port`, `elh_sub`, `elh_col`, `elh_row` and `elh_csr` have no netlist reset test yet, so `make pnr` over every unit fails. The netlist reset test of `elh_out_port` checks only that its outputs are known.
 - The counter read path takes up to about 260 core cycles on the full preset, within the 400 the specification allows, and the counter sweeper reads or writes its RAM in every cycle.
 - The routed-packet term of the backlog counts four flits for every packet, so long packets are under-counted. An assertion catches the count going below zero, but not a count that drifts upward.
+- The shed count of consolidation is not recomputed when PORT_CFG, PORT_FAR or OWN change, so a change of the wiring can leave fewer global ports unshed than the minimum until a busy window restores a class (specification, section 11.3). A boot that writes the port roles while shedding is allowed can do this.
 - No formal proofs (`make formal`) exist yet, and coverage (`make coverage`) is not collected.
 - The Murphi model leaves out several VCs, the other ports, a core reset during the handshake and wake times above five cycles (specification, section 10.4).
 - Age stamps are 10 bits, so the oldest-first preference is only defined while the waiting packets arrived within 512 cycles of each other; it affects fairness, never correctness.
