@@ -134,10 +134,13 @@ PRESET ?= full
 measure_defines_full := --define ELH_PRESET_FULL
 measure_defines_mid  :=
 
+SIM_THREADS ?= 4
+
 measure:
 	$(if $(filter $(PRESET),full mid),,$(error unknown preset '$(PRESET)'))
 	dv/run_tests.sh --build $(BUILD)/measure $(measure_defines_$(PRESET)) \
-	  --list tests_full.txt --figures --timeout 21600 dv/top
+	  --list tests_full.txt --figures --timeout 21600 \
+	  --sim-threads $(SIM_THREADS) dv/top
 
 mutants:
 	dv/mutants/run.sh --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)

@@ -9,7 +9,7 @@ cd "$(dirname "$0")/.."
 usage() {
   echo "usage: dv/run_tests.sh [--build DIR] [--define NAME]... [--list FILE]" \
     "[--reduced] [--figures] [--jobs N] [--timeout SECONDS] [--seed N]" \
-    "[--known FILE] [TESTBENCH_DIR...]" >&2
+    "[--known FILE] [--sim-threads N] [TESTBENCH_DIR...]" >&2
   exit 2
 }
 
@@ -31,6 +31,8 @@ timeout_seconds=900
 cores=${BUILD_CORES:-$(nproc)}
 seed=1
 known_file=dv/known_issues.txt
+# Simulation threads of a top-level model, for the full-preset measurements
+sim_threads=1
 
 while (($#)); do
   case $1 in
@@ -43,6 +45,7 @@ while (($#)); do
     --timeout) timeout_seconds=$2; shift 2 ;;
     --seed) seed=$2; shift 2 ;;
     --known) known_file=$2; shift 2 ;;
+    --sim-threads) sim_threads=$2; shift 2 ;;
     -*) usage ;;
     *) break ;;
   esac
@@ -159,13 +162,14 @@ done
 build_model() {
   local model=$1 out=$2
   local bench=${model_bench[$model]} dir=${model_dir[$model]} threads=2 opt=-O0 big
-  local -a model_define_args=()
+  local -a model_define_args=() thread_args=()
   read -ra model_define_args <<<"${model_defines[$model]}"
   [[ $dir == dv/top ]] && threads=$top_threads && opt=-O1
+  [[ $dir == dv/top ]] && ((sim_threads > 1)) && thread_args=(--threads "$sim_threads")
   rm -rf "$out/obj"
   mkdir -p "$out"
   verilator --cc --exe --main --assert --timing -j "$threads" --output-groups $((4 * threads)) -fno-gate \
-    --x-assign unique --x-initial unique \
+    --x-assign unique --x-initial unique "${thread_args[@]}" \
     --Mdir "$out/obj" -o sim --top-module "$bench" \
     "${model_define_args[@]}" syn/lint_waivers.vlt -f "$dir/tb.f" >"$out/build.log" 2>&1 || return 1
 
