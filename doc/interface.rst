@@ -308,13 +308,27 @@ two backlog steps of the neighbour (Section 6.4).
 7.2 Port cost
 -------------
 
-The adaptive stage gives every port a cost from its status word:
+The adaptive stage costs every port in backlog steps of 32 flits. A port has
+a queue term and a wake term:
 
-    cost = backlog + hint_weight x hint
+    queue = backlog + hint_weight x hint
 
-A port whose sleep field is not 0, or whose shed bit is set, costs
-wake_cost instead. Both settings are fields of ADAPT (Section 8.8). An awake
-port costs at most 15 + 15 x 7 = 120, so costs never saturate.
+    wake  = wake_cost when the sleep field is not 0 or the shed bit is set,
+            0 otherwise
+
+The minimal port of a packet costs queue + wake. A non-minimal candidate
+costs 2 x queue + wake, because a diverted packet crosses two global links
+and meets a queue of about the same length at each. The wake is paid once,
+at this router, so it is not doubled. Both settings are fields of ADAPT
+(Section 8.8).
+
+The wake term converts the time a packet waits for a lane to wake into the
+queue that would hold it as long. At line rate a port sends one flit per 1.7
+cycles, so a wake time of W cycles is worth W / 1.7 flits, or W / 54.4
+backlog steps. Software sets wake_cost to that figure rounded up for the
+largest wake time of its link layer. An awake port's queue term is at most
+15 + 15 x 7 = 120, so the minimal cost is at most 375 and a candidate's at
+most 495, and no cost saturates.
 
 8. Routing
 ==========
@@ -513,7 +527,7 @@ The packet is diverted to that candidate when
 * at least one candidate is offered,
 * the packet is not ordered,
 * its minimal route is neither a route miss nor a level error, and
-* m > 2c + divert_threshold, or the hold bit of its minimal port is set,
+* m > c + divert_threshold, or the hold bit of its minimal port is set,
   m >= return_threshold and m >= c.
 
 Otherwise the packet takes its minimal port. Each input port keeps one hold
@@ -523,9 +537,28 @@ minimal port is set when the packet is diverted, and otherwise cleared when
 m < return_threshold. Ordered packets and packets without a candidate clear
 the bit in the same way. An input port therefore keeps diverting away from a
 congested port until that port's cost falls below the return threshold, but
-only to a candidate that costs no more than the minimal port. Ties divert
-because neighbour hints that vary at random make a saturated minimal port
-cost the same as a saturated candidate for a large share of the packets.
+only to a candidate that costs no more than the minimal port.
+
+With the reset values of Section 8.8 the rule gives the three cases below.
+
+* A minimal port whose backlog is saturated (m of 12 or more) diverts onto a
+  sleeping candidate with an empty queue (c = 6), and the packet's select
+  wakes that candidate (Section 11.1).
+* An idle minimal port (m of 0 or 1) never diverts onto a sleeping
+  candidate.
+* A packet whose minimal port sleeps (m = 6 plus its queue term) goes
+  minimal unless a candidate costs less than m - 1. An awake candidate with
+  a queue term of 3 costs 6, so such a packet waits for the wake rather than
+  take two queues of 3 steps.
+
+A packet that is eligible for a non-minimal route (Section 8.3), whose
+minimal route is neither a route miss nor a level error, that is offered no
+candidate and for which m > wake_cost + divert_threshold raises a restore
+request to the power controller in its choice cycle. Such a packet would
+have been diverted onto a sleeping candidate with an empty queue, had one
+been offered. The request is what lets a congested router take back global
+ports that consolidation has shed (Section 11.3). The packet itself takes
+its minimal port.
 
 A diverted packet leaves on the candidate's port and output VC, with its
 header rewritten as in Section 8.5.
@@ -541,41 +574,41 @@ fields and reset values are listed below.
    =================  ========  =====  =========================================
    Field              Bits      Reset  Use
    =================  ========  =====  =========================================
-   hint_weight        [3:0]     1      weight of the hint in the port cost
-   divert_threshold   [15:8]    1      margin of the minimal cost over 2c
+   hint_weight        [3:0]     2      weight of the hint in the queue term
+   divert_threshold   [15:8]    1      margin of m over the candidate cost c
    return_threshold   [23:16]   1      cost below which a hold bit clears
-   wake_cost          [31:24]   24     cost of a port not awake or shed
+   wake_cost          [31:24]   6      wake term of a port not awake or shed
    =================  ========  =====  =========================================
 
-The reset values are set for the congestion case of Section 14, in which
-half of the traffic goes to one remote group whose minimal global port drains
-at a quarter of line rate, with cables of up to 170 cycles. An uncongested
-port shows backlog 0 or 1. Above a cable allowance of about 206 flits, the
-far buffer of 384 flits holds about 178 flits, or 5 backlog steps, and the
-routed-packet term of B adds up to 7 more, so a saturated slow port shows
-12 or 13.
+The reset values follow from the link and the backlog scale of Section 7.1,
+for cables of up to 170 cycles. An uncongested port shows backlog 0 or 1.
+Above a cable allowance of about 206 flits, the far buffer of 384 flits holds
+about 178 flits, or 5 backlog steps, and the routed-packet term of B adds up
+to 7 more, so a saturated port shows 12 or 13.
 
-* A divert threshold of 1 diverts once the minimal port shows 2 backlog steps
-  (64 flits, or 16 routed packets) against an idle candidate. The packets
-  routed to the port are counted within three cycles, so the input ports
-  stop sending to it long before its column buffers fill.
+* A hint step is worth two backlog steps of the neighbour (Section 6.4), so
+  a hint weight of 2 counts the neighbour's queue at its own scale. A
+  neighbour that reports its top level of 7 costs 14, as much as a saturated
+  local port.
+* A wake cost of 6 covers a wake time of up to 326 cycles (6 x 54.4), which
+  includes the largest wake time of 300 cycles that the testbench's link
+  model draws. A link layer with a longer wake needs a larger value.
+* A divert threshold of 1 diverts from a port that shows 2 backlog steps
+  (64 flits, or 16 routed packets) against an idle awake candidate, and from
+  a port that shows 8 steps against an idle sleeping one. The packets routed
+  to a port are counted within three cycles, so the input ports stop sending
+  to it long before its column buffers fill.
 * A return threshold of 1 returns traffic to a port only when it shows no
-  queue beyond its allowance. The up to 31 flits that remain keep a port
-  draining at a quarter of line rate busy for about 200 cycles, longer than
-  the returning packets take to reach it.
-* A hint weight of 1 counts one hint step, worth 64 flits of the neighbour's
-  largest global backlog, as 32 flits. Most diverted packets use only one of
-  the neighbour's global ports, so the largest one overstates their queue.
-* A wake cost of 24 is above the largest cost of an awake port at weight 1
-  (15 + 7 = 22). A sleeping or shed port is never preferred to an awake one,
-  and a packet whose minimal port sleeps is diverted when a candidate costs
-  11 or less.
+  queue beyond its allowance and its neighbour reports none. The up to 31
+  flits that remain keep a port draining at a quarter of line rate busy for
+  about 200 cycles, longer than the returning packets take to reach it.
 
-With these values the mid-preset congestion test (``+test=congestion
-+seed=30``) accepts 61.22 % of offered, below the 80 % target of Table 12.
-The test starts its traffic with every port asleep, and the packets routed to
-the slow port while it wakes and before its candidates are awake or show a
-queue drain for longer than the test's warm-up and window.
+The routed-packet term of B counts four flits for every packet, because the
+header carries no length. With 9-flit packets it counts less than half of
+a queue that the packets have not yet moved into the column buffers, which
+delays a diversion by up to twice as many routed packets. Once the flits
+reach the column buffers and the far buffer, the other terms of B count
+them exactly.
 
 9. Errors
 =========
@@ -894,12 +927,34 @@ controller compares the count with two thresholds.
   last cycle of the window.
 * Otherwise nothing changes, so thresholds set apart give hysteresis.
 
+Consolidation must never keep the adaptive stage from routing around a
+congested minimal port, so a class is also restored on demand. The
+controller collects the restore requests of all input ports (Section 8.7)
+and restores the last class shed and wakes its ports as a window restore
+does, no later than the fourth cycle after the choice cycle of the request,
+when
+
+* at least one class is shed, and
+* no class has been restored on demand in the 32 cycles before the request
+  reaches the controller.
+
+Requests that reach the controller in the 32 cycles after an on-demand
+restore are dropped, so a burst of requests from many inputs restores one
+class, and the classes a congested router needs come back at most one every
+33 cycles. A window in which a class was
+restored on demand sheds nothing at its end, which keeps a router with one
+congested port from shedding and restoring the same class in every window.
+A window restore and an on-demand restore in the same cycle restore one
+class. The window count is not changed by an on-demand restore. A restored
+class is awake for candidate 1 from the cycle after the restore, and its
+ports are offered as candidate 2 once their status words show them awake.
+
 The offset class of a global port is ((far group - own group - 1) mod
 groups) mod 16, from PORT_FAR and OWN. Every router sheds classes in the
 same order, from class 15 down to class 0, so a router that sheds k classes
 keeps the onward port of every intermediate group in classes 0 to 15 - k
-awake. Each class shed or restored takes one window, also when no global
-port of the router falls in it. A shed port is marked in its status word,
+awake. Each class shed or restored at a window end takes one window, also
+when no global port of the router falls in it. A shed port is marked in its status word,
 so the adaptive stage costs it at the wake cost and moves adaptive traffic
 off it, and it sleeps once idle. Traffic that must use it (ordered, above
 level 0 or minimal only) still selects it and wakes it. The input ports
@@ -1020,7 +1075,7 @@ a C header (``sw/elh_regs.h``).
                                           TBL_INDEX, other bits 0.
    0x0030            ADAPT        RW      [3:0] hint weight, [15:8] divert threshold,
                                           [23:16] return threshold, [31:24] wake cost.
-                                          Reset 0x18010101 (1, 1, 1 and 24).
+                                          Reset 0x06010102 (2, 1, 1 and 6).
    0x0100 + 8p       PORT_CFG[p]  RW      [1:0] role (0 unused, 1 endpoint, 2 local,
                                           3 global), [24:16] cable credit allowance in flits
    0x0104 + 8p       PORT_FAR[p]  RW      [9:0] group at the far end of the port
