@@ -328,7 +328,12 @@ cycles, so a wake time of W cycles is worth W / 1.7 flits, or W / 54.4
 backlog steps. Software sets wake_cost to that figure rounded up for the
 largest wake time of its link layer. An awake port's queue term is at most
 15 + 15 x 7 = 120, so the minimal cost is at most 375 and a candidate's at
-most 495, and no cost saturates.
+most 495. Every sum compared in Section 8.7 is at most 750 and is formed
+with 10 bits, so none wraps.
+
+The hint of a port whose lane sleeps is still its neighbour's, because hints
+cross the link whether or not the data lane sleeps (Section 10.1). A waking
+port, and an awake port that is shed, pay the full wake term.
 
 8. Routing
 ==========
@@ -527,17 +532,21 @@ The packet is diverted to that candidate when
 * at least one candidate is offered,
 * the packet is not ordered,
 * its minimal route is neither a route miss nor a level error, and
-* m > c + divert_threshold, or the hold bit of its minimal port is set,
-  m >= return_threshold and m >= c.
+* m > c + divert_threshold, or the hold rule applies: the hold bit of its
+  minimal port is set, that port is awake and not shed (its wake term is
+  0), its queue term is at least return_threshold, and m >= c.
 
 Otherwise the packet takes its minimal port. Each input port keeps one hold
 bit per output port, cleared by a core reset. After every packet whose
 minimal route is neither a route miss nor a level error, the bit of its
 minimal port is set when the packet is diverted, and otherwise cleared when
-m < return_threshold. Ordered packets and packets without a candidate clear
-the bit in the same way. An input port therefore keeps diverting away from a
-congested port until that port's cost falls below the return threshold, but
-only to a candidate that costs no more than the minimal port.
+the port's queue term is below return_threshold or its wake term is not 0.
+Ordered packets and packets without a candidate clear the bit in the same
+way. An input port therefore keeps diverting away from a congested port
+until that port's queue falls below the return threshold, but only to a
+candidate that costs no more than the minimal port. A port that is not awake
+is judged by the first rule alone, so a stale hold bit never keeps packets
+away from a sleeping minimal port.
 
 With the reset values of Section 8.8 the rule gives the three cases below.
 
@@ -552,13 +561,14 @@ With the reset values of Section 8.8 the rule gives the three cases below.
   take two queues of 3 steps.
 
 A packet that is eligible for a non-minimal route (Section 8.3), whose
-minimal route is neither a route miss nor a level error, that is offered no
-candidate and for which m > wake_cost + divert_threshold raises a restore
-request to the power controller in its choice cycle. Such a packet would
-have been diverted onto a sleeping candidate with an empty queue, had one
-been offered. The request is what lets a congested router take back global
-ports that consolidation has shed (Section 11.3). The packet itself takes
-its minimal port.
+minimal route is neither a route miss nor a level error, that takes its
+minimal port and for which m > wake_cost + divert_threshold raises a restore
+request to the power controller in its choice cycle, whether or not a
+candidate was offered. Such a packet would have been diverted onto a
+sleeping candidate with an empty queue, had one been offered. The request is
+what lets a congested router take back global ports that consolidation has
+shed (Section 11.3). The choice cycle is the link stage of the head, three
+cycles after it is taken at ingress (Section 6.5).
 
 A diverted packet leaves on the candidate's port and output VC, with its
 header rewritten as in Section 8.5.
@@ -576,7 +586,7 @@ fields and reset values are listed below.
    =================  ========  =====  =========================================
    hint_weight        [3:0]     2      weight of the hint in the queue term
    divert_threshold   [15:8]    1      margin of m over the candidate cost c
-   return_threshold   [23:16]   1      cost below which a hold bit clears
+   return_threshold   [23:16]   2      queue term below which a hold bit clears
    wake_cost          [31:24]   6      wake term of a port not awake or shed
    =================  ========  =====  =========================================
 
@@ -588,8 +598,8 @@ to 7 more, so a saturated port shows 12 or 13.
 
 * A hint step is worth two backlog steps of the neighbour (Section 6.4), so
   a hint weight of 2 counts the neighbour's queue at its own scale. A
-  neighbour that reports its top level of 7 costs 14, as much as a saturated
-  local port.
+  neighbour that reports its top level of 7 costs 14, a little more than a
+  saturated local port at 12 or 13.
 * A wake cost of 6 covers a wake time of up to 326 cycles (6 x 54.4), which
   includes the largest wake time of 300 cycles that the testbench's link
   model draws. A link layer with a longer wake needs a larger value.
@@ -598,15 +608,18 @@ to 7 more, so a saturated port shows 12 or 13.
   a port that shows 8 steps against an idle sleeping one. The packets routed
   to a port are counted within three cycles, so the input ports stop sending
   to it long before its column buffers fill.
-* A return threshold of 1 returns traffic to a port only when it shows no
-  queue beyond its allowance and its neighbour reports none. The up to 31
-  flits that remain keep a port draining at a quarter of line rate busy for
-  about 200 cycles, longer than the returning packets take to reach it.
+* A return threshold of 2 returns traffic to a port only when it shows at
+  most one backlog step and its neighbour reports none. The up to 63 flits
+  that remain keep a port draining at a quarter of line rate busy for about
+  400 cycles, longer than the returning packets take to reach it. With a
+  threshold of 1 a port at backlog 1, which is normal for an uncongested
+  port, would keep a set hold bit and send traffic on two global hops for
+  no reason.
 
 The routed-packet term of B counts four flits for every packet, because the
-header carries no length. With 9-flit packets it counts less than half of
-a queue that the packets have not yet moved into the column buffers, which
-delays a diversion by up to twice as many routed packets. Once the flits
+header carries no length. With 9-flit packets it counts 4 of every 9 flits
+of a queue that the packets have not yet moved into the column buffers, so
+a diversion waits for 2.25 times as many routed packets. Once the flits
 reach the column buffers and the far buffer, the other terms of B count
 them exactly.
 
@@ -928,26 +941,34 @@ controller compares the count with two thresholds.
 * Otherwise nothing changes, so thresholds set apart give hysteresis.
 
 Consolidation must never keep the adaptive stage from routing around a
-congested minimal port, so a class is also restored on demand. The
-controller collects the restore requests of all input ports (Section 8.7)
-and restores the last class shed and wakes its ports as a window restore
-does, no later than the fourth cycle after the choice cycle of the request,
-when
+congested minimal port, so a class is also restored on demand. The restore
+requests of all input ports (Section 8.7) reach the controller one cycle
+after their choice cycle. A request that reaches it in cycle r restores the
+last class shed in cycle r + 2, as a window restore does, when
 
-* at least one class is shed, and
-* no class has been restored on demand in the 32 cycles before the request
-  reaches the controller.
+* at least one class is shed,
+* no class was restored on demand in cycles r - 32 to r + 1, and
+* no port of the class last restored on demand is still waking or asleep.
 
-Requests that reach the controller in the 32 cycles after an on-demand
-restore are dropped, so a burst of requests from many inputs restores one
-class, and the classes a congested router needs come back at most one every
-33 cycles. A window in which a class was
-restored on demand sheds nothing at its end, which keeps a router with one
-congested port from shedding and restoring the same class in every window.
-A window restore and an on-demand restore in the same cycle restore one
-class. The window count is not changed by an on-demand restore. A restored
-class is awake for candidate 1 from the cycle after the restore, and its
-ports are offered as candidate 2 once their status words show them awake.
+Other requests are dropped. The ports of the restored class see their
+sleep requests low from cycle r + 3, and the class is awake for candidate 1
+from that cycle. Its ports are offered as candidate 2 once their status
+words show them awake. Requests in a burst from many inputs therefore
+restore one class, and a further class comes back only when the one before
+it is awake and a packet still finds its minimal port congested.
+
+A window sheds nothing at its end when a request reached the controller
+during that window or the one before it, whether or not the request was
+dropped. While a congested port keeps raising requests, consolidation thus
+never takes back the classes that divert its traffic, and shedding resumes
+two windows after the last request. A window-end restore and an on-demand
+restore in the same cycle restore one class. The window count is not
+changed by an on-demand restore.
+
+A router that has one congested port at a load below ``shed_below`` can
+still cycle. Once the restored class carries its diverted traffic, the
+requests stop, a class is shed two windows later, and the requests return if
+that class was needed. Each turn takes at least three windows and one wake.
 
 The offset class of a global port is ((far group - own group - 1) mod
 groups) mod 16, from PORT_FAR and OWN. Every router sheds classes in the
@@ -1075,7 +1096,7 @@ a C header (``sw/elh_regs.h``).
                                           TBL_INDEX, other bits 0.
    0x0030            ADAPT        RW      [3:0] hint weight, [15:8] divert threshold,
                                           [23:16] return threshold, [31:24] wake cost.
-                                          Reset 0x06010102 (2, 1, 1 and 6).
+                                          Reset 0x06020102 (2, 1, 2 and 6).
    0x0100 + 8p       PORT_CFG[p]  RW      [1:0] role (0 unused, 1 endpoint, 2 local,
                                           3 global), [24:16] cable credit allowance in flits
    0x0104 + 8p       PORT_FAR[p]  RW      [9:0] group at the far end of the port
