@@ -1833,6 +1833,8 @@ module tb_top;
     end
   endtask
 
+  `include "dv/top/tb_loss.svh"
+
   task automatic test_throughput(int len, int target_permille, int cable);
     localparam int Warmup = 1500;
     localparam int Window = 4000;
@@ -1845,6 +1847,7 @@ module tb_top;
     env.gen_len_max = len;
     set_line_rate();
     set_cables(cable);
+    loss_start();
     generate_all(1'b1);
     run_cycles(Warmup);
     env.window_on = 1'b1;
@@ -1856,6 +1859,7 @@ module tb_top;
     suffix   = cable > 100 ? "_long" : "";
     $display("MEASURE throughput_%0dflit%s_percent %0.2f", len, suffix, accepted);
     $display("routes: %0d minimal, %0d diverted", env.minimal_count, env.diverted_count);
+    loss_report();
     wait_quiet(40000);
     if (accepted * 10.0 < real'(target_permille)) begin
       env.fail($sformatf(

@@ -1,0 +1,407 @@
+// ============================================================================
+// tb_loss.svh : where line-rate throughput is lost
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Causes of a lost output slot
+// ----------------------------------------------------------------------------
+typedef enum int {
+  LossDownstream,
+  LossEgress,
+  LossColumnHeld,
+  LossColumnTransit,
+  LossRowHead,
+  LossRowBehind,
+  LossRowTransit,
+  LossInputCredit,
+  LossInputBank,
+  LossInputRead,
+  LossInputBehind,
+  LossNoDemand,
+  LossOther,
+  LossCauses
+} loss_cause_e;
+
+function automatic string loss_name(loss_cause_e cause);
+  case (cause)
+    LossDownstream:    return "downstream_credit";
+    LossEgress:        return "egress_blocked";
+    LossColumnHeld:    return "column_vc_held";
+    LossColumnTransit: return "column_transit";
+    LossRowHead:       return "row_buffer_head";
+    LossRowBehind:     return "row_buffer_behind";
+    LossRowTransit:    return "row_transit";
+    LossInputCredit:   return "input_row_credit";
+    LossInputBank:     return "input_bank";
+    LossInputRead:     return "input_read_lost";
+    LossInputBehind:   return "input_behind";
+    LossNoDemand:      return "no_demand";
+    default:           return "other";
+  endcase
+endfunction
+
+// ----------------------------------------------------------------------------
+// Counters
+// ----------------------------------------------------------------------------
+bit          loss_on;
+longint      loss_cycles;
+real         loss_slot       [LossCauses];
+longint      loss_row_heads;
+longint      loss_row_idle;
+longint      loss_bank_heads;
+longint      loss_bank_idle;
+longint      loss_sub_lost;
+longint      loss_sub_blocked;
+longint      loss_sub_none;
+longint      loss_col_lost;
+longint      loss_col_backlog;
+longint      loss_out_credit;
+longint      loss_out_full;
+
+// Flits of each output port between the input queues and the column unit
+int          loss_queued     [P];
+int          loss_transit    [P];
+int          loss_held       [P];
+int          loss_route      [P] [NumVcs][$];
+int          loss_current    [P] [NumVcs];
+int          loss_appending  [P] [NumVcs];
+loss_cause_e loss_cause_q    [P];
+
+task automatic loss_start();
+  loss_on     = 1'b1;
+  loss_cycles = 0;
+  foreach (loss_slot[k]) loss_slot[k] = 0.0;
+  loss_row_heads   = 0;
+  loss_row_idle    = 0;
+  loss_bank_heads  = 0;
+  loss_bank_idle   = 0;
+  loss_sub_lost    = 0;
+  loss_sub_blocked = 0;
+  loss_sub_none    = 0;
+  loss_col_lost    = 0;
+  loss_col_backlog = 0;
+  loss_out_credit  = 0;
+  loss_out_full    = 0;
+endtask
+
+`ifndef ELH_TB_NO_DUT
+// ----------------------------------------------------------------------------
+// Taps into the design
+// ----------------------------------------------------------------------------
+logic              tap_append     [P];
+logic              tap_append_head[P];
+logic [VcWidth-1:0] tap_append_vc [P];
+int                tap_append_port[P];
+logic              tap_pop        [P];
+logic [VcWidth-1:0] tap_pop_vc    [P];
+logic              tap_pop_first  [P];
+logic              tap_pop_read   [P];
+logic [ NumVcs-1:0] tap_head_live [P];
+logic [ NumVcs-1:0] tap_head_first[P];
+logic [ NumVcs-1:0] tap_head_wait [P];
+logic [ NumVcs-1:0] tap_head_bank [P];
+logic [      T-1:0] tap_sub_lost   [T][T];
+logic [      T-1:0] tap_sub_blocked[T][T];
+logic [      T-1:0] tap_sub_none   [T][T];
+logic [      T-1:0] tap_sub_chan   [T][T];
+loss_cause_e       tap_col_cause  [P];
+int                tap_col_lost   [P];
+int                tap_col_backlog[P];
+logic              tap_out_credit [P];
+logic              tap_out_full   [P];
+int                tap_tokens     [P];
+
+for (genvar p = 0; p < P; p++) begin : g_loss_in
+  for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+    logic occupied;
+    logic [$clog2(T > 1 ? T : 2)-1:0] column;
+
+    assign occupied = u_dut.g_port[p].u_in_port.u_queue.count_q[v] != '0 &&
+        !u_dut.g_port[p].u_in_port.u_queue.discard[v];
+    assign column = u_dut.g_port[p].u_in_port.u_queue.want_col[v];
+    assign tap_head_live[p][v] = occupied;
+    assign tap_head_first[p][v] = u_dut.g_port[p].u_in_port.u_queue.front_q[v].first;
+    assign tap_head_wait[p][v] = occupied &&
+        !u_dut.g_port[p].u_in_port.u_queue.row_ok_i[column][v];
+    assign tap_head_bank[p][v] = u_dut.g_port[p].u_in_port.u_queue.blocked_o[v];
+  end
+
+  assign tap_append[p]      = u_dut.g_port[p].u_in_port.link_valid_q;
+  assign tap_append_head[p] = u_dut.g_port[p].u_in_port.link_head_q;
+  assign tap_append_vc[p]   = u_dut.g_port[p].u_in_port.link_vc_q;
+  assign tap_append_port[p] = int'(u_dut.g_port[p].u_in_port.chosen.port);
+  assign tap_pop[p]         = u_dut.g_port[p].u_in_port.pop;
+  assign tap_pop_vc[p]      = u_dut.g_port[p].u_in_port.pop_vc;
+  assign tap_pop_first[p]   = u_dut.g_port[p].u_in_port.pop_first;
+  assign tap_pop_read[p]    = u_dut.g_port[p].u_in_port.pop_read;
+end
+
+for (genvar r = 0; r < T; r++) begin : g_loss_row
+  for (genvar c = 0; c < T; c++) begin : g_loss_tile
+    for (genvar i = 0; i < T; i++) begin : g_in
+      logic live;
+      logic ok;
+      logic granted;
+
+      assign live    = u_dut.g_row[r].g_col[c].u_sub.u_alloc.prop_live[i];
+      assign ok      = u_dut.g_row[r].g_col[c].u_sub.u_alloc.prop_ok[i];
+      assign granted = u_dut.g_row[r].g_col[c].u_sub.u_alloc.rd_valid_o[i];
+      assign tap_sub_lost[r][c][i] = ok && !granted;
+      assign tap_sub_blocked[r][c][i] = live && !ok;
+      assign tap_sub_none[r][c][i] = !live && !u_dut.g_row[r].g_col[c].u_sub.empty[i];
+    end
+
+    // A list head of some row buffer of the tile is bound for channel j
+    logic [T-1:0] chan;
+
+    always_comb begin
+      chan = '0;
+      for (int i = 0; i < T; i++) begin
+        for (int v = 0; v < NumVcs; v++) begin
+          if (u_dut.g_row[r].g_col[c].u_sub.head_valid[i][v]) begin
+            chan[u_dut.g_row[r].g_col[c].u_sub.head_meta[i][v].chan] = 1'b1;
+          end
+        end
+      end
+    end
+
+    assign tap_sub_chan[r][c] = chan;
+  end
+end
+
+for (genvar p = 0; p < P; p++) begin : g_loss_col
+  logic             pick;
+  logic [VcWidth-1:0] pick_vc;
+  logic             credit;
+  logic             ready;
+  logic             granted;
+  logic [T-1:0]     held;
+  logic [T-1:0]     moving;
+
+  assign pick    = u_dut.g_port[p].u_col.pick_valid_q;
+  assign pick_vc = u_dut.g_port[p].u_col.pick_vc_q;
+  assign credit  = u_dut.g_port[p].u_col.vc_credit_ok_i[pick_vc];
+  assign ready   = u_dut.g_port[p].u_col.egress_ready_i;
+  assign granted = u_dut.g_port[p].u_col.grant_valid;
+  assign held    = ~u_dut.g_port[p].u_col.buf_empty;
+  assign moving  = u_dut.g_port[p].u_col.stage1_valid_q | u_dut.g_port[p].u_col.stage2_valid_q;
+
+  assign tap_out_credit[p] = pick && !credit;
+  assign tap_out_full[p]   = pick && !ready;
+
+  int          lost;
+  int          backlog;
+  loss_cause_e cause;
+
+  always_comb begin
+    lost    = 0;
+    backlog = 0;
+    for (int r = 0; r < T; r++) begin
+      if (|u_dut.g_port[p].u_col.stay_request[r] &&
+          !(granted && int'(u_dut.g_port[p].u_col.pick_src_q) == r)) begin
+        if (granted) lost++;
+        else backlog++;
+      end
+    end
+  end
+
+  // Stages nearest the output first
+  always_comb begin
+    if (pick && !credit) cause = LossDownstream;
+    else if (pick && !ready) cause = LossEgress;
+    else if (pick) cause = LossOther;
+    else if (|held) cause = LossColumnHeld;
+    else if (|moving) cause = LossColumnTransit;
+    else cause = LossCauses;
+  end
+
+  assign tap_col_lost[p]    = lost;
+  assign tap_col_backlog[p] = backlog;
+  assign tap_col_cause[p]   = cause;
+  assign tap_tokens[p]      = g_link[p].u_link.ready_tokens;
+end
+
+// ----------------------------------------------------------------------------
+// Sampling
+// ----------------------------------------------------------------------------
+// Samples are taken on the falling edge, when the design and the link models
+// have settled after the rising edge.
+bit loss_for_wait[P];
+bit loss_for_bank[P];
+bit loss_for_want[P];
+
+// Input VC heads by the output port of their packet
+function automatic void loss_heads();
+  int port;
+  foreach (loss_for_wait[q]) begin
+    loss_for_wait[q] = 1'b0;
+    loss_for_bank[q] = 1'b0;
+    loss_for_want[q] = 1'b0;
+  end
+  for (int p = 0; p < P; p++) begin
+    for (int v = 0; v < NumVcs; v++) begin
+      if (!tap_head_live[p][v]) continue;
+      if (!tap_head_first[p][v]) port = loss_current[p][v];
+      else if (loss_route[p][v].size() > 0) port = loss_route[p][v][0];
+      else continue;
+      if (tap_head_wait[p][v]) loss_for_wait[port] = 1'b1;
+      else if (tap_head_bank[p][v]) loss_for_bank[port] = 1'b1;
+      else loss_for_want[port] = 1'b1;
+    end
+  end
+endfunction
+
+function automatic loss_cause_e loss_upstream(int port);
+  int row;
+  int col;
+  row = port / T;
+  col = port % T;
+  for (int r = 0; r < T; r++) if (tap_sub_chan[r][col][row]) return LossRowHead;
+  if (loss_held[port] > 0) return LossRowBehind;
+  if (loss_transit[port] > 0) return LossRowTransit;
+  if (loss_queued[port] <= 0) return LossNoDemand;
+  if (loss_for_wait[port]) return LossInputCredit;
+  if (loss_for_bank[port]) return LossInputBank;
+  if (loss_for_want[port]) return LossInputRead;
+  return LossInputBehind;
+endfunction
+
+always @(negedge clk) begin
+  int port;
+  int clip;
+  if (!u_dut.core_rst_n) begin
+    foreach (loss_queued[p]) begin
+      loss_queued[p]  = 0;
+      loss_transit[p] = 0;
+      loss_held[p]    = 0;
+      loss_cause_q[p] = LossOther;
+      foreach (loss_route[p][v]) begin
+        loss_route[p][v].delete();
+        loss_current[p][v]   = 0;
+        loss_appending[p][v] = 0;
+      end
+    end
+  end else if (env != null && loss_on) begin
+
+    // Lost output slots: ready tokens of the link model cut at their cap
+    if (env.window_on) begin
+      loss_cycles++;
+      for (int p = 0; p < P; p++) begin
+        if (env.role[p] == RoleUnused) continue;
+        clip = tap_tokens[p] - (out_valid[p] && out_ready[p] ? env.ready_den[p] : 0) +
+            env.ready_num[p] - 2 * env.ready_den[p];
+        if (clip > 0) loss_slot[loss_cause_q[p]] += real'(clip) / real'(env.ready_den[p]);
+      end
+    end
+
+    // Causes for the next cycle
+    loss_heads();
+    for (int p = 0; p < P; p++) begin
+      loss_cause_q[p] = tap_col_cause[p] != LossCauses ? tap_col_cause[p] : loss_upstream(p);
+    end
+
+    // Stage counts
+    if (env.window_on) begin
+      for (int p = 0; p < P; p++) begin
+        loss_row_heads  += longint'($countones(tap_head_wait[p]));
+        loss_bank_heads += longint'($countones(tap_head_bank[p]));
+        if (!tap_pop[p] && |tap_head_live[p]) begin
+          if (|tap_head_bank[p]) loss_bank_idle++;
+          else loss_row_idle++;
+        end
+        loss_col_lost    += longint'(tap_col_lost[p]);
+        loss_col_backlog += longint'(tap_col_backlog[p]);
+        loss_out_credit  += longint'(tap_out_credit[p]);
+        loss_out_full    += longint'(tap_out_full[p]);
+      end
+      for (int r = 0; r < T; r++) begin
+        for (int c = 0; c < T; c++) begin
+          loss_sub_lost    += longint'($countones(tap_sub_lost[r][c]));
+          loss_sub_blocked += longint'($countones(tap_sub_blocked[r][c]));
+          loss_sub_none    += longint'($countones(tap_sub_none[r][c]));
+        end
+      end
+    end
+
+    // Flits by output port: queued in an input, read and on the row bus,
+    // held in a row buffer
+    for (int p = 0; p < P; p++) begin
+      if (tap_pop[p]) begin
+        int vc;
+        vc = int'(tap_pop_vc[p]);
+        if (tap_pop_first[p] && loss_route[p][vc].size() > 0)
+          loss_current[p][vc] = loss_route[p][vc].pop_front();
+        port = loss_current[p][vc];
+        loss_queued[port]--;
+        if (tap_pop_read[p]) loss_transit[port]++;
+      end
+      if (tap_append[p]) begin
+        int vc;
+        vc = int'(tap_append_vc[p]);
+        if (tap_append_head[p]) begin
+          loss_route[p][vc].push_back(tap_append_port[p]);
+          loss_appending[p][vc] = tap_append_port[p];
+        end
+        loss_queued[loss_appending[p][vc]]++;
+      end
+    end
+    for (int r = 0; r < T; r++) begin
+      for (int c = 0; c < T; c++) begin
+        for (int i = 0; i < T; i++) begin
+          if (u_dut.tile_valid[r][c][i]) begin
+            port = int'(u_dut.tile_flit[r][c][i].out_port);
+            loss_transit[port]--;
+            loss_held[port]++;
+          end
+          if (u_dut.sub_ch_valid[r][c][i]) loss_held[i*T+c]--;
+        end
+      end
+    end
+  end
+end
+`endif
+
+// ----------------------------------------------------------------------------
+// Report
+// ----------------------------------------------------------------------------
+task automatic loss_report();
+  real offered;
+  real total;
+  real cycles;
+  real lost;
+  int  active;
+  loss_on = 1'b0;
+  active  = env.active_count();
+  cycles  = real'(loss_cycles);
+  offered = real'(active) * cycles * real'(ReadyNum) / real'(ReadyDen);
+  if (offered <= 0.0) begin
+    $display("MEASURE loss_window_cycles 0");
+    return;
+  end
+  total = 0.0;
+  foreach (loss_slot[k]) total += loss_slot[k];
+  $display("MEASURE loss_window_cycles %0d", loss_cycles);
+  $display("MEASURE loss_output_slots_percent %0.2f", 100.0 * total / offered);
+  for (int k = 0; k < LossCauses; k++) begin
+    lost = 100.0 * loss_slot[k] / offered;
+    $display("MEASURE loss_slot_%s_percent %0.2f", loss_name(loss_cause_e'(k)), lost);
+  end
+  $display("MEASURE loss_in_row_credit_heads %0.3f", real'(loss_row_heads) / (cycles * P));
+  $display("MEASURE loss_in_row_credit_idle_percent %0.2f",
+           100.0 * real'(loss_row_idle) / (cycles * P));
+  $display("MEASURE loss_in_bank_heads %0.3f", real'(loss_bank_heads) / (cycles * P));
+  $display("MEASURE loss_in_bank_idle_percent %0.2f",
+           100.0 * real'(loss_bank_idle) / (cycles * P));
+  $display("MEASURE loss_sub_lost_percent %0.2f",
+           100.0 * real'(loss_sub_lost) / (cycles * T * T * T));
+  $display("MEASURE loss_sub_blocked_percent %0.2f",
+           100.0 * real'(loss_sub_blocked) / (cycles * T * T * T));
+  $display("MEASURE loss_sub_idle_percent %0.2f",
+           100.0 * real'(loss_sub_none) / (cycles * T * T * T));
+  $display("MEASURE loss_col_lost_percent %0.2f",
+           100.0 * real'(loss_col_lost) / (cycles * P * T));
+  $display("MEASURE loss_col_backlog_percent %0.2f",
+           100.0 * real'(loss_col_backlog) / (cycles * P * T));
+  $display("MEASURE loss_out_credit_percent %0.2f", 100.0 * real'(loss_out_credit) / (cycles * P));
+  $display("MEASURE loss_out_full_percent %0.2f", 100.0 * real'(loss_out_full) / (cycles * P));
+endtask
