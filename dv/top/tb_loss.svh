@@ -11,6 +11,8 @@ typedef enum int {
   LossColumnHeld,
   LossColumnTransit,
   LossRowHead,
+  LossRowHeld,
+  LossRowCredit,
   LossRowBehind,
   LossRowTransit,
   LossInputCredit,
@@ -28,7 +30,9 @@ function automatic string loss_name(loss_cause_e cause);
     LossEgress:        return "egress_blocked";
     LossColumnHeld:    return "column_vc_held";
     LossColumnTransit: return "column_transit";
-    LossRowHead:       return "row_buffer_head";
+    LossRowHead:       return "row_buffer_allocation";
+    LossRowHeld:       return "row_buffer_vc_held";
+    LossRowCredit:     return "row_buffer_column_credit";
     LossRowBehind:     return "row_buffer_behind";
     LossRowTransit:    return "row_transit";
     LossInputCredit:   return "input_row_credit";
@@ -104,6 +108,8 @@ logic [      T-1:0] tap_sub_lost   [T][T];
 logic [      T-1:0] tap_sub_blocked[T][T];
 logic [      T-1:0] tap_sub_none   [T][T];
 logic [      T-1:0] tap_sub_chan   [T][T];
+logic [      T-1:0] tap_sub_ready  [T][T];
+logic [      T-1:0] tap_sub_credit [T][T];
 loss_cause_e       tap_col_cause  [P];
 int                tap_col_lost   [P];
 int                tap_col_backlog[P];
@@ -151,21 +157,34 @@ for (genvar r = 0; r < T; r++) begin : g_loss_row
       assign tap_sub_none[r][c][i] = !live && !u_dut.g_row[r].g_col[c].u_sub.empty[i];
     end
 
-    // A list head of some row buffer of the tile is bound for channel j
+    // List heads of the tile's row buffers by channel: any, eligible for a
+    // proposal, short of column credit
     logic [T-1:0] chan;
+    logic [T-1:0] ready;
+    logic [T-1:0] credit;
 
     always_comb begin
-      chan = '0;
+      chan   = '0;
+      ready  = '0;
+      credit = '0;
       for (int i = 0; i < T; i++) begin
         for (int v = 0; v < NumVcs; v++) begin
           if (u_dut.g_row[r].g_col[c].u_sub.head_valid[i][v]) begin
             chan[u_dut.g_row[r].g_col[c].u_sub.head_meta[i][v].chan] = 1'b1;
+            if (u_dut.g_row[r].g_col[c].u_sub.u_alloc.base_req[i][v])
+              ready[u_dut.g_row[r].g_col[c].u_sub.head_meta[i][v].chan] = 1'b1;
+            if (!u_dut.g_row[r].g_col[c].u_sub.u_alloc.crd_ok
+                [u_dut.g_row[r].g_col[c].u_sub.head_meta[i][v].chan]
+                [u_dut.g_row[r].g_col[c].u_sub.head_meta[i][v].out_vc])
+              credit[u_dut.g_row[r].g_col[c].u_sub.head_meta[i][v].chan] = 1'b1;
           end
         end
       end
     end
 
-    assign tap_sub_chan[r][c] = chan;
+    assign tap_sub_chan[r][c]   = chan;
+    assign tap_sub_ready[r][c]  = ready;
+    assign tap_sub_credit[r][c] = credit;
   end
 end
 
@@ -256,7 +275,9 @@ function automatic loss_cause_e loss_upstream(int port);
   int col;
   row = port / T;
   col = port % T;
-  for (int r = 0; r < T; r++) if (tap_sub_chan[r][col][row]) return LossRowHead;
+  for (int r = 0; r < T; r++) if (tap_sub_ready[r][col][row]) return LossRowHead;
+  for (int r = 0; r < T; r++) if (tap_sub_credit[r][col][row]) return LossRowCredit;
+  for (int r = 0; r < T; r++) if (tap_sub_chan[r][col][row]) return LossRowHeld;
   if (loss_held[port] > 0) return LossRowBehind;
   if (loss_transit[port] > 0) return LossRowTransit;
   if (loss_queued[port] <= 0) return LossNoDemand;
