@@ -203,7 +203,10 @@ for (genvar p = 0; p < P; p++) begin : g_loss_col
   assign ready   = u_dut.g_port[p].u_col.egress_ready_i;
   assign granted = u_dut.g_port[p].u_col.grant_valid;
   assign held    = ~u_dut.g_port[p].u_col.buf_empty;
-  assign moving  = u_dut.g_port[p].u_col.stage1_valid_q | u_dut.g_port[p].u_col.stage2_valid_q;
+  for (genvar r = 0; r < T; r++) begin : g_channel
+    assign moving[r] = u_dut.g_port[p].u_col.ch_valid_i[r] ||
+        u_dut.g_port[p].u_col.stage1_valid_q[r] || u_dut.g_port[p].u_col.stage2_valid_q[r];
+  end
 
   assign tap_out_credit[p] = pick && !credit;
   assign tap_out_full[p]   = pick && !ready;
