@@ -204,6 +204,82 @@ and likewise for the others.
                                                and random
    ======================  ==================  =============================================
 
+3.2 Throughput loss breakdown
+-----------------------------
+
+The four throughput tests also print where output capacity was lost, as
+``MEASURE loss_`` lines after the throughput figure. The lines are
+informational and do not change the verdict. The testbench reads the design
+through hierarchical references and counts only inside the 4,000-cycle
+window, sampling on the falling clock edge.
+
+The ready pacing of a link model banks at most two flit slots, so a slot is
+lost in every cycle where its tokens would pass their cap. The cut tokens,
+divided by the pacing denominator, are summed over every active port and
+reported as a percentage of the offered flits
+(``loss_output_slots_percent``). No flit is created or dropped in these
+tests, so this sum equals 100 % minus the accepted throughput. Each lost slot
+is charged to exactly one cause, found in the state of the cycle before and
+taken in the order of Table 3a, nearest the output first. A flit is bound
+for a port by the route result written at the link stage of its input port.
+
+.. table:: Table 3a. Causes of a lost output slot (``loss_slot_<cause>_percent``)
+
+   ========================  ===================================================================
+   Cause                     State of the port in the cycle before
+   ========================  ===================================================================
+   downstream_credit         the column unit's pick waits for a downstream credit on its VC
+   egress_blocked            the pick waits for the egress FIFO (full, or blocked for sleep)
+   column_vc_held            no pick, while the column buffers hold flits. Every list head is
+                             on an output VC held by another packet, or its VC has no credit
+   column_transit            the column buffers are empty and a flit is in the subswitch
+                             output register or in a column channel stage
+   row_buffer_allocation     a row-buffer list head bound for the port could be proposed (its
+                             channel VC is free or its own, column credit is available)
+   row_buffer_column_credit  a row-buffer list head bound for the port waits for column credit
+   row_buffer_vc_held        a row-buffer list head bound for the port waits for its channel
+                             VC, held by another list
+   row_buffer_behind         flits for the port are in row buffers, none at a list head
+   row_transit               a flit for the port has been read from an input buffer and is not
+                             yet in a row buffer
+   input_row_credit          an input VC head bound for the port waits for row credit
+   input_bank                an input VC head bound for the port has row credit and lost its
+                             bank to that cycle's write
+   input_read_lost           an input VC head bound for the port could be read, and another VC
+                             of its input was read
+   input_behind              flits for the port are in input buffers, none at a VC head
+   no_demand                 no flit for the port is in the router
+   other                     none of the above (the pick was granted)
+   ========================  ===================================================================
+
+The stage counts of Table 3b say how often each stage waited, whether or
+not an output lost a slot at that time.
+
+.. table:: Table 3b. Stage counts
+
+   ================================  ===========================================================
+   Line                              Count per cycle, averaged over the window
+   ================================  ===========================================================
+   loss_in_row_credit_heads          VC heads per input that hold flits, are not being
+                                     discarded and have no row credit for their tile column
+   loss_in_row_credit_idle_percent   inputs that read nothing while VC heads hold flits and
+                                     none of them lost its bank to a write, in % of inputs
+   loss_in_bank_heads                VC heads per input that have row credit and lost their
+                                     bank to that cycle's write
+   loss_in_bank_idle_percent         inputs that read nothing while such a head waits, in %
+   loss_sub_lost_percent             row buffers whose proposal passed the stage 2 checks and
+                                     lost its channel to another proposal, in % of row buffers
+   loss_sub_blocked_percent          row buffers whose proposal failed the stage 2 checks
+                                     (column credit or VC ownership), in %
+   loss_sub_idle_percent             row buffers that hold flits and have no proposal, in %
+   loss_col_lost_percent             column buffers with a requesting list head while the
+                                     output granted a flit of another column buffer, in %
+   loss_col_backlog_percent          column buffers with a requesting list head while the
+                                     output granted nothing, in %
+   loss_out_credit_percent           outputs whose pick waits for a downstream credit, in %
+   loss_out_full_percent             outputs whose pick waits for the egress FIFO, in %
+   ================================  ===========================================================
+
 4. Power Tests
 ==============
 
