@@ -39,7 +39,6 @@ module elh_col #(
   localparam int unsigned OccW = $clog2(T * BufDepth + 1);
   localparam int unsigned DataW = $bits(flit_t) - VcWidth - 3;
   localparam int unsigned OccMax = 255;
-  localparam int unsigned StartFlits = 4;
 
   typedef logic [VcWidth-1:0] vc_t;
   typedef logic [SrcW-1:0] src_t;
@@ -287,11 +286,8 @@ module elh_col #(
   // when the head is the pick under grant. Two sets are built, one for a
   // pick that stays because it was not granted and one for a pick that
   // leaves, and the grant chooses between them at the end. Body flits and
-  // heads of packets that are whole or have StartFlits flits buffered are
-  // preferred, so that an output VC is not taken by a packet that would
-  // stall at once while another could move. Four flits last about seven
-  // cycles at line rate, longer than a flit takes from the subswitch grant
-  // to the column buffer.
+  // heads of whole packets are preferred, so that an output VC is not taken
+  // by a packet whose flits are still upstream while another could move.
   logic [  NumVcs-1:0] stay_request[T];
   logic [  NumVcs-1:0] stay_prefer [T];
   logic [AgeWidth-1:0] stay_age    [T] [NumVcs];
@@ -331,8 +327,7 @@ module elh_col #(
       assign stay_head[r][v] = stay_meta.head;
       assign stay_tail[r][v] = stay_meta.tail;
       assign stay_whole = tails_q[r][v] != '0 || (write_hit && wr_meta[r].tail);
-      assign stay_prefer[r][v] = !stay_meta.head || stay_whole ||
-          vc_count[r][v] >= CountW'(StartFlits);
+      assign stay_prefer[r][v] = !stay_meta.head || stay_whole;
 
       // Pick leaves
       always_comb begin
@@ -353,8 +348,7 @@ module elh_col #(
       assign go_age[r][v] = go_meta.age;
       assign go_head[r][v] = go_meta.head;
       assign go_tail[r][v] = go_meta.tail;
-      assign go_prefer[r][v] = !go_meta.head || go_whole ||
-          vc_count[r][v] > CountW'(under_pick ? StartFlits : StartFlits - 1);
+      assign go_prefer[r][v] = !go_meta.head || go_whole;
     end
   end
 
