@@ -257,44 +257,18 @@ module elh_col #(
   end
 
   // --------------------------------------------------------------------------
-  // Whole packets
-  // --------------------------------------------------------------------------
-  // The first tail of a list ends its head packet, so the head packet is
-  // whole in the buffer while the list holds a tail.
-  logic [CountW-1:0] tails_q[T][NumVcs];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tails_q <= '{default: '0};
-    end else begin
-      for (int r = 0; r < T; r++) begin
-        for (int v = 0; v < NumVcs; v++) begin
-          tails_q[r][v] <= tails_q[r][v]
-              + CountW'(stage2_valid_q[r] && stage2_entry_q[r].flit.tail &&
-                        stage2_entry_q[r].flit.vc == vc_t'(v))
-              - CountW'(read_valid[r] && pick_tail_q && pick_vc_q == vc_t'(v));
-        end
-      end
-    end
-  end
-
-  // --------------------------------------------------------------------------
   // Candidates
   // --------------------------------------------------------------------------
   // Each list offers the flit at its head in the next cycle. That is the
   // flit written now when the list is empty, and the flit behind the head
   // when the head is the pick under grant. Two sets are built, one for a
   // pick that stays because it was not granted and one for a pick that
-  // leaves, and the grant chooses between them at the end. Body flits and
-  // heads of whole packets are preferred, so that an output VC is not taken
-  // by a packet whose flits are still upstream while another could move.
+  // leaves, and the grant chooses between them at the end.
   logic [  NumVcs-1:0] stay_request[T];
-  logic [  NumVcs-1:0] stay_prefer [T];
   logic [AgeWidth-1:0] stay_age    [T] [NumVcs];
   logic [  NumVcs-1:0] stay_head   [T];
   logic [  NumVcs-1:0] stay_tail   [T];
   logic [  NumVcs-1:0] go_request  [T];
-  logic [  NumVcs-1:0] go_prefer   [T];
   logic [AgeWidth-1:0] go_age      [T] [NumVcs];
   logic [  NumVcs-1:0] go_head     [T];
   logic [  NumVcs-1:0] go_tail     [T];
@@ -306,9 +280,7 @@ module elh_col #(
       logic  stay_valid;
       meta_t stay_meta;
       logic  stay_open;
-      logic  stay_whole;
       logic  go_valid;
-      logic  go_whole;
       meta_t go_meta;
       logic  go_open;
 
@@ -326,18 +298,14 @@ module elh_col #(
       assign stay_age[r][v] = stay_meta.age;
       assign stay_head[r][v] = stay_meta.head;
       assign stay_tail[r][v] = stay_meta.tail;
-      assign stay_whole = tails_q[r][v] != '0 || (write_hit && wr_meta[r].tail);
-      assign stay_prefer[r][v] = !stay_meta.head || stay_whole;
 
       // Pick leaves
       always_comb begin
         go_valid = stay_valid;
         go_meta  = stay_meta;
-        go_whole = stay_whole;
         if (under_pick) begin
           go_valid = (vc_count[r][v] > CountW'(1)) || write_hit;
           go_meta  = (vc_count[r][v] > CountW'(1)) ? next_meta[r] : wr_meta[r];
-          go_whole = tails_q[r][v] > CountW'(pick_tail_q) || (write_hit && wr_meta[r].tail);
         end
       end
 
@@ -348,7 +316,6 @@ module elh_col #(
       assign go_age[r][v] = go_meta.age;
       assign go_head[r][v] = go_meta.head;
       assign go_tail[r][v] = go_meta.tail;
-      assign go_prefer[r][v] = !go_meta.head || go_whole;
     end
   end
 
@@ -399,7 +366,6 @@ module elh_col #(
       .T(T)
   ) u_stay_arb (
       .request_i (stay_request),
-      .prefer_i  (stay_prefer),
       .age_i     (stay_age),
       .head_i    (stay_head),
       .tail_i    (stay_tail),
@@ -416,7 +382,6 @@ module elh_col #(
       .T(T)
   ) u_go_arb (
       .request_i (go_request),
-      .prefer_i  (go_prefer),
       .age_i     (go_age),
       .head_i    (go_head),
       .tail_i    (go_tail),
@@ -532,13 +497,6 @@ module elh_col #(
   a_grant_from_buffer :
   assert property (@(posedge clk) disable iff (!rst_n)
     grant_valid |-> occupancy_q != '0 && !buf_empty[pick_src_q]);
-
-  for (genvar r = 0; r < T; r++) begin : g_assert_tails
-    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
-      a_tails_held :
-      assert property (@(posedge clk) disable iff (!rst_n) tails_q[r][v] <= vc_count[r][v]);
-    end
-  end
 
   a_occupancy_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(occupancy_q) <= T * BufDepth);

@@ -7,7 +7,6 @@ module elh_col_arb #(
     localparam int unsigned SrcW = T > 1 ? $clog2(T) : 1
 ) (
     input  logic [  elh_pkg::NumVcs-1:0] request_i [T],
-    input  logic [  elh_pkg::NumVcs-1:0] prefer_i  [T],
     input  logic [elh_pkg::AgeWidth-1:0] age_i     [T][elh_pkg::NumVcs],
     input  logic [  elh_pkg::NumVcs-1:0] head_i    [T],
     input  logic [  elh_pkg::NumVcs-1:0] tail_i    [T],
@@ -21,24 +20,6 @@ module elh_col_arb #(
 );
 
   import elh_pkg::*;
-
-  // --------------------------------------------------------------------------
-  // Preferred requests
-  // --------------------------------------------------------------------------
-  // Only preferred requests compete while there is one, so the arbiter
-  // stays work-conserving.
-  logic [NumVcs-1:0] preferred     [T];
-  logic [NumVcs-1:0] competing     [T];
-  logic [     T-1:0] row_preferred;
-  logic              any_preferred;
-
-  for (genvar r = 0; r < T; r++) begin : g_prefer
-    assign preferred[r]     = request_i[r] & prefer_i[r];
-    assign row_preferred[r] = |preferred[r];
-    assign competing[r]     = any_preferred ? preferred[r] : request_i[r];
-  end
-
-  assign any_preferred = |row_preferred;
 
   // --------------------------------------------------------------------------
   // Oldest VC of each column buffer
@@ -55,7 +36,7 @@ module elh_col_arb #(
     elh_col_oldest #(
         .N(NumVcs)
     ) u_oldest (
-        .request_i(competing[r]),
+        .request_i(request_i[r]),
         .age_i    (age_i[r]),
         .ahead_i  (vc_mask_i[r]),
         .onehot_o (onehot)
@@ -70,7 +51,7 @@ module elh_col_arb #(
       end
     end
 
-    assign local_valid[r] = |competing[r];
+    assign local_valid[r] = |request_i[r];
     assign local_head[r]  = |(onehot & head_i[r]);
     assign local_tail[r]  = |(onehot & tail_i[r]);
   end
