@@ -167,7 +167,7 @@ for (genvar r = 0; r < T; r++) begin : g_loss_row
       chan   = '0;
       ready  = '0;
       credit = '0;
-      for (int i = 0; i < T; i++) begin
+      for (int i = 0; i < T && loss_on; i++) begin
         for (int v = 0; v < NumVcs; v++) begin
           if (u_dut.g_row[r].g_col[c].u_sub.head_valid[i][v]) begin
             chan[u_dut.g_row[r].g_col[c].u_sub.head_meta[i][v].chan] = 1'b1;
@@ -218,7 +218,7 @@ for (genvar p = 0; p < P; p++) begin : g_loss_col
   always_comb begin
     lost    = 0;
     backlog = 0;
-    for (int r = 0; r < T; r++) begin
+    for (int r = 0; r < T && loss_on; r++) begin
       if (|u_dut.g_port[p].u_col.stay_request[r] &&
           !(granted && int'(u_dut.g_port[p].u_col.pick_src_q) == r)) begin
         if (granted) lost++;
