@@ -155,6 +155,8 @@ They are marked "full, earlier RTL" below.
 | Throughput, 9-flit, full, earlier RTL           | at least 92 %              | 91.93 %, missed              | `make measure` (throughput9)     |
 | Throughput, 4-flit, 170-cycle cables, same      | at least 95 %              | 94.59 %, missed              | `make measure` (throughput4_long)|
 | Throughput, 9-flit, 170-cycle cables, same      | at least 92 %              | 92.99 %                      | `make measure` (throughput9_long)|
+| Throughput, 4-flit, mid, mean of four seeds     | at least 95 % (full)       | 95.77 % (94.40 to 97.84)     | `dv/run_tests.sh` (throughput4)  |
+| Throughput, 9-flit, mid, mean of four seeds     | at least 92 % (full)       | 92.05 % (91.02 to 93.01)     | `dv/run_tests.sh` (throughput9)  |
 | Throughput under congestion, full, earlier RTL  | at least 80 %              | 25.58 %, missed              | `make measure` (congestion)      |
 | Throughput under congestion, mid                | at least 80 %              | 63.38 %, missed              | `make test` (top congestion)     |
 | Wait for a sleeping port, random wake times     | at most W + 64 cycles      | met                          | `make test` (top wake_random)    |
@@ -177,6 +179,12 @@ They are marked "full, earlier RTL" below.
 | Sleep handshake model                           | no error, no deadlock      | 506 states, no error         | `make model`                     |
 | Mutants killed                                  | every row, at most 2 waived| 39 killed, 2 waived of 41    | `make mutants`                   |
 
+The mid-preset throughput figures come from the full-preset tests run on the
+mid preset from a private list (`dv/run_tests.sh --figures --list <list>
+dv/top`), which no make target runs, with seeds 22, 61, 71 and 72 for 4-flit
+and 23, 62, 71 and 72 for 9-flit packets. The mid preset has 16 ports in 4 by
+4 tiles, so its figures can differ from those of the full preset.
+
 The latency samples on the full preset used seeds 21, 24, 25, 29, 53, 61 and
 62, and every packet was delivered, so the loss seen with seed 21 in an
 earlier release does not occur. The 10 % load figures come from 50,000 cycles
@@ -196,6 +204,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 
 - Use case 2 misses after two attempts: the congestion test accepts 63.38 % of offered on the mid preset (`make test`, top congestion) and 25.58 % on the full preset (`make measure`, congestion, earlier RTL, before the routed-packet backlog term), against 80 %. Once running, the adaptive stage diverts about 98 % of the unordered hot packets. The loss comes from start-up: traffic starts with every port asleep, and while the slow port wakes and its candidates are asleep, shed or not yet seen as loaded, about 200 hot packets are routed to it in the first 1,500 cycles. At a quarter of line rate they take longer to drain than the test runs, and they block the input queues behind them. The mid-preset test cannot exceed about 85 %, because endpoint ports carry no diverted traffic.
 - Use case 1 misses on the full preset after two attempts: 93.96 % with 4-flit and 91.93 % with 9-flit packets against 95 % and 92 %, and 94.59 % and 92.99 % with 170-cycle cables (`make measure`, throughput4, throughput9 and their `_long` runs, earlier RTL). A backed-up VC can take the whole shared part of a row buffer, which leaves the other VCs of that input one entry per credit loop. A cap of six shared entries per VC, lifted while the VC is alone in the buffer, was tried on the mid preset and lowered both figures (throughput4 seed 22 from 92.92 % to 92.19 %, throughput9 seed 23 from 92.92 % to 89.64 %), so it is not built. Each figure comes from one seed, and figures moved by a few points between builds whose random sequences differ.
+- On the mid preset the throughput tests lose 2.16 % to 5.60 % of the offered output slots with 4-flit packets and 6.99 % to 8.98 % with 9-flit packets (seeds as in Section 4, loss lines of the test plan, section 3.2). Most slots are lost while the next flits of the idle output are already near it. Its column buffers are empty while a flit crosses the column channel (0.96 to 2.80 points), or every buffered head waits for an output VC held by a packet whose next flit is still upstream (0.48 to 2.09 points). Row-buffer heads and flits behind them account for 0.63 to 1.91 points, flits on the row bus for 0.05 to 0.91, and the input ports for 0.04 to 1.76, of which row credit and bank conflicts are at most 0.32. Two changes to the output arbitration were tried and are not built. Preferring body flits and heads of whole packets, and then also heads with four flits buffered, lowered the mean over the same seeds from 95.77 % to 94.23 % with 4-flit packets and from 92.05 % to 90.33 % and 90.34 % with 9-flit packets. The first two seeds alone had shown a gain of one point with 4-flit packets, while the other two lost 3.4 and 4.9 points, so one or two seeds cannot rank two builds whose figures differ by a point or two.
 - Review case R5 misses after two attempts: with one bank awake, line-rate writes leave reads under half the cycles until a second bank has woken, so a header waits up to 14 cycles against the zero-load 7 of the input port (`make test`, in_port bank_return). The second header arrives about 15 cycles after the first flit, before a 16-cycle bank wake can end. Waking on any blocked read gave 12 cycles but broke the R1 margin test, and waking on the first queued flit gave 11 cycles but lowered bank shutdown to 59.3 %.
 - With one input-buffer bank awake, trains of 9-flit packets at line rate take up to 21 cycles from header in to header out, on minimal and on diverted routes, against 18 and 20 (a train figure of the same run reads up to 24) (`make test`, top latency_paced, review case C3). Most trains start at 15 or 16 cycles and rise to 24 as later packets wait behind the writes, and the first packet of three steered trains already took 21 cycles. With the bank margin raised to 255, which keeps three banks awake, the same trains take at most 15 cycles.
 - Use case 3 was not run on the full preset over 200,000 cycles. The full-preset model of `make measure` runs about 10 to 20 cycles a second, so that run takes three to six hours. In the previous release a 50,000-cycle full-preset run (`low_load +seed=51 +cycles=50000`) kept 9.00 of 15 global ports awake against 8. The cause was the testbench's wiring, not the RTL: its group table led other groups to global ports, so packets for those groups found no candidate with awake offset classes, took their minimal port and woke a shed port. The power tests now wire the router as a dragonfly does (specification, section 11.3), and the mid-preset test with eight global ports keeps 4.00 of 8 awake against a minimum of 4, where the old wiring kept 5.14 (`make test`, top low_load with `+global_ports=8`). The full-preset run on the new wiring had not ended when this release was made.
