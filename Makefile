@@ -71,12 +71,22 @@ lint-slang-%:
 	@echo "lint slang $*"
 	slang -q -Werror -f $(FILES) --top $(TOP) $(addprefix -D,$(defines_$*))
 
+# Verible exits 0 on a file it cannot parse or find, so any message fails the
+# check. A file it cannot parse is listed in syn/format_waivers.txt with the
+# reason and reported as not checked.
 lint-format:
 	@echo "lint format"
 	@files=$$(find rtl dv -name '*.sv' -o -name '*.svh' | sort); \
 	  test -n "$$files"; \
 	  status=0; \
-	  for file in $$files; do verible-verilog-format --verify "$$file" || status=1; done; \
+	  for file in $$files; do \
+	    if grep -q "^$$file |" syn/format_waivers.txt; then \
+	      echo "lint format: $$file not checked: $$(sed -n "s#^$$file | ##p" syn/format_waivers.txt)"; \
+	      continue; \
+	    fi; \
+	    messages=$$(verible-verilog-format --verify "$$file" 2>&1 >/dev/null) || status=1; \
+	    if [[ -n $$messages ]]; then echo "$$messages" | head -n 5; status=1; fi; \
+	  done; \
 	  exit $$status
 
 # ----------------------------------------------------------------------------
