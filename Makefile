@@ -37,7 +37,7 @@ SYN_MODELS := syn/asap7_macros.sv syn/asap7_icg.sv
 # preset, so it is refused.
 check_build = $(if $(filter $(1),$(BUILDS)),,$(error unknown build '$(1)'))
 
-.PHONY: all lint lint-format elab test measure mutants model synth pnr clean
+.PHONY: all lint lint-format elab test measure mutants formal model synth pnr clean
 
 all: lint elab test
 
@@ -255,6 +255,35 @@ pnr-unit-%:
 	    echo "$$netlist: $${verdict:-FAIL no verdict}"; \
 	    [[ $$verdict == PASS* ]] || exit 1; \
 	  done
+
+# ----------------------------------------------------------------------------
+# Formal proofs
+# ----------------------------------------------------------------------------
+
+# Every dv/formal/*.sby holds a prove task and a cover task, each run as its
+# own job. A task that fails, errs, stays undecided or runs past
+# FORMAL_TIMEOUT seconds fails the target.
+FORMAL_JOBS    ?= $(CORES)
+FORMAL_TIMEOUT ?= 600
+FORMAL_PROOFS  := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
+FORMAL_TASKS   := $(foreach proof,$(FORMAL_PROOFS),$(proof)@prove $(proof)@cover)
+
+formal:
+	@test -n "$(FORMAL_PROOFS)"
+	@rm -rf $(BUILD)/formal
+	@mkdir -p $(BUILD)/formal
+	@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) $(FORMAL_TASKS:%=formal-task-%) >/dev/null 2>&1 || true
+	@echo "Formal proofs ($(BUILD)/formal)"
+	@status=0; \
+	  for task in $(FORMAL_TASKS); do \
+	    result=$(BUILD)/formal/$${task/@/_}.result; \
+	    if [[ -s $$result ]]; then cat $$result; else echo "FAIL  $$task  no result"; status=1; fi; \
+	    grep -q '^PASS' $$result 2>/dev/null || status=1; \
+	  done; \
+	  exit $$status
+
+formal-task-%:
+	dv/formal/run.sh $(BUILD)/formal $(subst @, ,$*) $(FORMAL_TIMEOUT)
 
 # ----------------------------------------------------------------------------
 # Protocol models

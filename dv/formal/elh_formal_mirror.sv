@@ -1,0 +1,110 @@
+// ============================================================================
+// elh_formal_mirror.sv : credit mirror bounds and credit rule
+// ============================================================================
+
+module elh_formal_mirror #(
+    parameter int unsigned Depth  = 24,
+    parameter int unsigned NumVcs = 8
+) (
+    input logic                        clk,
+    input logic                        take,
+    input logic [elh_pkg::VcWidth-1:0] take_vc,
+    input logic                        free,
+    input logic [elh_pkg::VcWidth-1:0] free_vc
+);
+
+  localparam int unsigned CntW = $clog2(Depth + 1);
+  localparam int unsigned SharedDepth = Depth - NumVcs;
+
+  // --------------------------------------------------------------------------
+  // Reset in the first cycle
+  // --------------------------------------------------------------------------
+  // The solver starts every other register at a free value.
+  logic rst_n;
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) started_q <= 1'b1;
+  assign rst_n = started_q;
+
+  // --------------------------------------------------------------------------
+  // Mirror
+  // --------------------------------------------------------------------------
+  logic [NumVcs-1:0] ok;
+  logic [  CntW-1:0] occupancy[NumVcs];
+  logic [  CntW-1:0] total;
+
+  elh_credit_mirror #(
+      .Depth (Depth),
+      .NumVcs(NumVcs)
+  ) u_mirror (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .take_i     (take),
+      .take_vc_i  (take_vc),
+      .free_i     (free),
+      .free_vc_i  (free_vc),
+      .ok_o       (ok),
+      .occupancy_o(occupancy),
+      .total_o    (total)
+  );
+
+  // --------------------------------------------------------------------------
+  // Rule of the specification
+  // --------------------------------------------------------------------------
+  localparam int unsigned SumW = CntW + 3;
+
+  logic [SumW-1:0] sum;
+  logic [SumW-1:0] shared;
+
+  always_comb begin
+    sum    = '0;
+    shared = '0;
+    for (int unsigned v = 0; v < NumVcs; v++) begin
+      sum += SumW'(occupancy[v]);
+      if (occupancy[v] > CntW'(1)) begin
+        shared += SumW'(occupancy[v]) - 1'b1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Sender and receiver
+  // --------------------------------------------------------------------------
+  // The sender takes only on ok_o and the receiver returns only held entries.
+  // The loop proofs discharge the second assumption against real buffers.
+  always_comb begin
+    if (rst_n) begin
+      assume (32'(take_vc) < NumVcs && 32'(free_vc) < NumVcs);
+      assume (!take || ok[take_vc]);
+      assume (!free || occupancy[free_vc] != '0);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Properties
+  // --------------------------------------------------------------------------
+  always_comb begin
+    if (rst_n) begin
+      for (int unsigned v = 0; v < NumVcs; v++) begin
+        assert (32'(occupancy[v]) <= Depth);
+        assert (ok[v] == (occupancy[v] == '0 || shared < SumW'(SharedDepth)));
+        assert (u_mirror.idle_q[v] == (occupancy[v] == '0));
+      end
+      p_total_bound : assert (32'(total) <= Depth);
+      p_total_sum : assert (SumW'(total) == sum);
+      p_shared_bound : assert (shared <= SumW'(SharedDepth));
+      p_shared_count : assert (SumW'(u_mirror.shared_used_q) == shared);
+      p_shared_room : assert (u_mirror.shared_room_q == (shared < SumW'(SharedDepth)));
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      c_full : cover (32'(total) == Depth);
+      c_shared_full : cover (shared == SumW'(SharedDepth) && 32'(total) < Depth);
+      c_one_vc_all_shared : cover (32'(occupancy[0]) == SharedDepth + 1);
+      c_full_free : cover (32'(total) == Depth && free);
+    end
+  end
+
+endmodule
