@@ -329,6 +329,11 @@ module elh_pwr #(
       assert property (@(posedge clk) disable iff (!rst_n)
         32'(pending_q[p]) + 32'(inc_q[p]) < (1 << PendingW));
 
+      // Rule 6 of the sleep handshake
+      a_request_after_ack :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        req_next[p] && !req_q[p] |-> !ack_q[p] && !out_sleep_ack_i[p]);
+
       a_shed_global :
       assert property (@(posedge clk) disable iff (!rst_n) shed_q[p] |-> global_q[p]);
     end

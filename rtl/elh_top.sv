@@ -484,6 +484,12 @@ module elh_top #(
     a_no_flit_in_sleep :
     assert property (@(posedge clk) disable iff (!core_rst_n)
       out_valid[p] |-> !out_sleep_req[p] && !out_sleep_ack[p]);
+
+    // The egress side stays empty from the request until the acknowledge falls
+    a_sleep_drained :
+    assert property (@(posedge clk) disable iff (!core_rst_n) out_sleep_req[p] || $past(
+        out_sleep_ack[p]
+    ) |-> drained[p]);
   end
 
   a_pready_access :

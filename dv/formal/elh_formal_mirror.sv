@@ -3,8 +3,9 @@
 // ============================================================================
 
 module elh_formal_mirror #(
-    parameter int unsigned Depth  = 24,
-    parameter int unsigned NumVcs = 8
+    parameter int unsigned Depth     = 24,
+    parameter int unsigned NumVcs    = 8,
+    parameter bit          CoverFull = 1'b1
 ) (
     input logic                        clk,
     input logic                        take,
@@ -100,10 +101,17 @@ module elh_formal_mirror #(
 
   always_comb begin
     if (rst_n) begin
-      c_full : cover (32'(total) == Depth);
       c_shared_full : cover (shared == SumW'(SharedDepth) && 32'(total) < Depth);
       c_one_vc_all_shared : cover (32'(occupancy[0]) == SharedDepth + 1);
-      c_full_free : cover (32'(total) == Depth && free);
+    end
+  end
+
+  if (CoverFull) begin : g_cover_full
+    always_comb begin
+      if (rst_n) begin
+        c_full : cover (32'(total) == Depth);
+        c_full_free : cover (32'(total) == Depth && free);
+      end
     end
   end
 

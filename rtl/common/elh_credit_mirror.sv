@@ -137,6 +137,17 @@ module elh_credit_mirror #(
   assert property (@(posedge clk) disable iff (!rst_n) shared_sum == 32'(shared_used_q));
   a_shared_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(shared_used_q) <= SharedDepth);
+
+  // Credit rule of the specification, per VC
+  for (genvar v = 0; v < NumVcs; v++) begin : g_rule
+    a_vc_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(occupancy_q[v]) <= Depth);
+    a_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) idle_q[v] == (occupancy_q[v] == '0));
+    a_rule :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ok_o[v] == ((occupancy_q[v] == '0) || (shared_sum < SharedDepth)));
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

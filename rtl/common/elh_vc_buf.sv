@@ -275,6 +275,54 @@ module elh_vc_buf #(
   a_occupied :
   assert property (@(posedge clk) disable iff (!rst_n) occupied_q == (total_q != '0));
 
+  // Entry order per VC. Every read releases the oldest entry written to its
+  // VC, and a write never takes an entry that is still held, so each flit
+  // leaves exactly once and in order.
+  ptr_t        written_q    [NumVcs] [$];
+  ptr_t        oldest       [NumVcs];
+  logic [31:0] written_count[NumVcs];
+  logic        alloc_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned v = 0; v < NumVcs; v++) begin
+        written_q[v].delete();
+      end
+    end else begin
+      if (rd_valid_i && 32'(rd_vc_i) < NumVcs && written_q[rd_vc_i].size() != 0) begin
+        void'(written_q[rd_vc_i].pop_front());
+      end
+      if (wr_valid_i && 32'(wr_vc_i) < NumVcs) begin
+        written_q[wr_vc_i].push_back(alloc);
+      end
+    end
+  end
+
+  always_comb begin
+    alloc_held = 1'b0;
+    for (int unsigned v = 0; v < NumVcs; v++) begin
+      written_count[v] = 32'(written_q[v].size());
+      oldest[v] = written_q[v].size() != 0 ? written_q[v][0] : '0;
+      for (int unsigned n = 0; n < written_q[v].size(); n++) begin
+        if (written_q[v][n] == alloc && !(rd_valid_i && rd_vc_i == elh_pkg::VcWidth'(v) && n == 0))
+        begin
+          alloc_held = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_read_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid_i |-> (written_count[rd_vc_i] != 0) && (release_ptr == oldest[rd_vc_i]));
+  a_write_unheld :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid_i |-> !alloc_held);
+
+  for (genvar v = 0; v < NumVcs; v++) begin : g_order
+    a_count_written :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(count_q[v]) == written_count[v]);
+  end
+
   // A gated buffer holds nothing and sees no write or read in that cycle
   a_clock_write :
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid_i |-> clk_on_o);
