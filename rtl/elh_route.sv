@@ -494,6 +494,12 @@ module elh_route #(
   a_copy_write_after_read :
   assert property (@(posedge clk) disable iff (!rst_n)
       copy_write_q |-> copy_q && !lookup_uses[shadow_copy]);
+  // The minimal route keeps the class and never lowers the level
+  a_min_vc_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      min_valid_o && !min_level_err_o |->
+        min_vc_o[VcWidth-1] == result_vc_q[VcWidth-1] &&
+        min_vc_o[LevelWidth-1:0] >= result_vc_q[LevelWidth-1:0]);
   a_response_once :
   assert property (@(posedge clk) disable iff (!rst_n) !(table_read_q && flop_read_q));
 
@@ -510,6 +516,9 @@ module elh_route #(
       a_cand_class_kept :
       assert property (@(posedge clk) disable iff (!rst_n)
           cand_o[k].valid |-> cand_o[k].vc[VcWidth-1] == result_vc_q[VcWidth-1]);
+      a_cand_level_kept :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cand_o[k].valid |-> cand_o[k].vc[LevelWidth-1:0] >= result_vc_q[LevelWidth-1:0]);
     end
   end else begin : g_minimal_only_assert
     a_no_cand :

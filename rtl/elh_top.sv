@@ -485,11 +485,22 @@ module elh_top #(
     assert property (@(posedge clk) disable iff (!core_rst_n)
       out_valid[p] |-> !out_sleep_req[p] && !out_sleep_ack[p]);
 
-    // The egress side stays empty from the request until the acknowledge falls
+    // The egress side stays empty from the request until the acknowledge falls.
+    // The acknowledge is registered here because Verilator rejects $past on
+    // an element of an unpacked port array.
+    logic ack_seen_q;
+
+    always_ff @(posedge clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        ack_seen_q <= 1'b0;
+      end else begin
+        ack_seen_q <= out_sleep_ack[p];
+      end
+    end
+
     a_sleep_drained :
-    assert property (@(posedge clk) disable iff (!core_rst_n) out_sleep_req[p] || $past(
-        out_sleep_ack[p]
-    ) |-> drained[p]);
+    assert property (@(posedge clk) disable iff (!core_rst_n)
+      out_sleep_req[p] || ack_seen_q |-> drained[p]);
   end
 
   a_pready_access :
