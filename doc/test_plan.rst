@@ -291,3 +291,203 @@ from the write.
 Mutants m041 and m042 of ``dv/mutants/mutants.tsv`` are run by the watchdog
 test of this bench, which builds in about a minute.
 
+
+6. Formal Proofs
+================
+
+``make formal`` runs SymbiYosys on the formal preset. Every proof under
+``dv/formal`` has a wrapper (``elh_formal_*.sv``) that resets the design in
+its first cycle and leaves every other register and input free, a prove task
+and a cover task. The tasks run as parallel jobs (``FORMAL_JOBS``, the core
+count by default), each with a limit of ``FORMAL_TIMEOUT`` seconds (600). The
+target prints one line per task with its verdict, its depth or the word
+induction, its engine and its time. It fails on any FAIL, ERROR, UNKNOWN or
+time-out and on a missing result, so an undecided proof never passes. Every
+prove task closes by k-induction, so each proof below is unbounded. Each
+cover task must reach all of its cover statements.
+
+6.1 Proofs
+----------
+
+The proofs and their properties are listed below.
+
+.. table:: Table 6. Formal proofs
+
+   ============  ==========================  ===================================================
+   Proof         Design                      Properties
+   ============  ==========================  ===================================================
+   mirror_row    elh_credit_mirror, 10        Every VC count stays between 0 and the depth, the
+                 entries, 8 VCs              total equals the sum of the counts, the shared
+                                             count equals the sum of max(occ[v] - 1, 0) and
+                                             stays within N - 8, and ``ok_o`` is exactly the
+                                             credit rule of the specification
+   mirror_link   elh_credit_mirror, 24        as mirror_row
+                 entries, 4 VCs
+   link          two elh_credit_mirror,      A credit loop: the sender mirror, a two-stage cable
+                 elh_in_credit, 10 entries,  each way, the input buffer mirror and the credit
+                 8 VCs                       return. No arriving flit is dropped for lack of a
+                                             credit, no credit returns to an empty count, and
+                                             per VC the sender count equals the flits in the
+                                             cable, in the buffer, owed and on their way back
+   vc_buf        elh_vc_buf, 4 entries,      One flit, chosen by the solver, is read exactly once,
+                 2 VCs                       behind exactly the flits written before it on its
+                                             VC, with its own data. No other read returns it,
+                                             also after its read. The lists, the free ring and
+                                             the counts stay consistent
+   pwr           elh_pwr with the            The sleep request of port 0 rises only when the
+                 elh_out_port of port 0      egress FIFO is empty, no output VC is held, and no
+                                             packet or column flit is counted for the port in
+                                             the cycle before, and only after the acknowledge
+                                             has been low for a cycle. From the request until the
+                                             acknowledge has fallen the FIFO stays empty, nothing
+                                             is granted and ``out_valid`` is low (rules 1, 5 and
+                                             6 of the sleep handshake)
+   route         elh_route with              Every routable minimal result and every offered
+                 elh_route_cand              candidate keeps the class of its header and leaves
+                                             at the arrival level or above
+   ============  ==========================  ===================================================
+
+The cover statements show the triggers reachable: a full buffer and a full
+shared part (mirror_row, link), a full shared part and one VC holding all of
+it (mirror_link), the tagged flit read, also from a full buffer and from
+behind the deepest queue (vc_buf), a port asleep after sending, waking with
+the acknowledge high and withdrawing its request (pwr), and a level raised
+on a global port, a level error and both candidates offered (route).
+
+6.2 Assumptions
+---------------
+
+Each wrapper assumes only what a neighbouring unit guarantees, and each
+assumption is checked in simulation by an assertion of that unit.
+
+.. table:: Table 7. Assumptions of the proofs
+
+   ============  ==========================================  ======================================
+   Proof         Assumption                                  Checked by
+   ============  ==========================================  ======================================
+   mirror_*      a take only on ``ok_o``, a free only of a   a_grant_credit (elh_col,
+                 held entry                                  elh_out_port), the link proof
+   link          a send only on ``ok_o``, a buffer read      a_grant_credit, a_free_held of the
+                 only of a held flit                         input buffer mirror
+   vc_buf        a write only under the credit rule, a read  a_write_credit, a_read_valid
+                 only of a valid head                        (elh_vc_buf)
+   pwr           a grant only with room, a credit and a      a_grant_credit, a_grant_from_buffer,
+                 busy column, heads on free VCs, bodies on   a_grant_head_free, a_grant_body_owner
+                 their owner's VC, and an acknowledge that   (elh_col), the link model of the top
+                 rises only after a request and is low in    testbench
+                 reset
+   route         a lookup only after the sweep with the      the header check of elh_in_port,
+                 class of its VC, table writes and swaps     a_swap_idle, a_write_idle
+                 only while idle                             (elh_route)
+   ============  ==========================================  ======================================
+
+6.3 Smaller models
+------------------
+
+Some proofs do not close at the sizes of the formal preset within the time
+limit, so they run on the smaller models below. The RTL is the same, with a
+smaller parameter.
+
+.. table:: Table 8. Smaller models
+
+   ============  ======================  =================================================
+   Proof         Model                   Left out
+   ============  ======================  =================================================
+   mirror_link   24 entries, 4 VCs       VCs 4 to 7 of the input and far buffers. With
+                                         eight VCs, k-induction did not close in ten
+                                         minutes. The full-buffer covers are left to
+                                         mirror_row because each cover step past 22 takes
+                                         the solver minutes
+   link          10 entries, 8 VCs,      the 24-entry input buffer, cable delays above two
+                 two-stage cables        cycles, the banks and lists behind the input
+                                         buffer mirror, and the drops of the header check
+   vc_buf        4 entries, 2 VCs        the 10-entry row and column buffers, VCs 2 to 7
+                                         and lists longer than three entries. Ten entries
+                                         with eight or two VCs, and six entries with four
+                                         VCs, did not close in four minutes
+   pwr           port 0 alone            the column units and input ports, whose
+                                         behaviour is replaced by the assumptions above,
+                                         and ports 1 to 3, whose inputs are free
+   ============  ======================  =================================================
+
+The clock gate of ``elh_vc_buf`` is read as a plain wire
+(``elh_formal_clk_gate.sv``). The vc_buf proof shows that every write falls
+in a cycle with the gate enable high, and the gated registers change only on
+a write, so the ungated model reaches the same states.
+
+6.4 Composition
+---------------
+
+The four invariants of the requirements rest on the proofs as follows.
+
+* Every credit counter stays between zero and its buffer size. The link input
+  and link output loops use the mirror of mirror_link and the loop of link,
+  the row and column loops the mirror of mirror_row. The link proof removes
+  the assumption that credits return only for held entries, for the link
+  structure only. The row and column loops, with the squash restore of
+  ``elh_in_row_credit`` and the credit stages of ``elh_sub`` and ``elh_col``,
+  are not proved and are checked by a_restore_held, a_free_held and
+  a_credit_free_held in simulation.
+* Every packet is delivered exactly once. vc_buf proves it per buffer for the
+  row and column buffers, at the smaller size, and the link proof shows that
+  no flit is dropped at an input for lack of a credit. The input buffer of
+  ``elh_in_port``, the row bus, the subswitch allocator, the column arbiter
+  and the egress FIFO are not proved, and the chain of hops is checked end to
+  end only by the scoreboard of the top-level tests.
+* No flit goes to a sleeping port or to a VC level outside its class. pwr
+  proves the egress gate of one port. route proves the output VC of every
+  route result. The adaptive choice and the queues that carry the result to
+  the row bus are checked by a_row_level of ``elh_in_port`` in simulation.
+* Drain before sleep. pwr proves it for the egress FIFO, the output VCs and
+  the counts that the controller watches. That the column buffers are empty
+  when ``col_busy`` is low is assumed.
+
+6.5 Assertions in simulation
+----------------------------
+
+Each proved property is also a concurrent assertion in the RTL, run by the
+unit testbenches and the top-level tests with assertions on. They are listed
+below.
+
+.. table:: Table 9. Concurrent assertions of the proved properties
+
+   ============  ===============================================  ========================
+   Proof         Assertions                                       Module
+   ============  ===============================================  ========================
+   mirror_*      a_vc_bound, a_idle, a_rule, a_total_bound,        elh_credit_mirror
+                 a_total_sum, a_shared_sum, a_shared_bound
+   link          a_pending_bound, a_free_held                     elh_in_credit,
+                                                                  elh_credit_mirror
+   vc_buf        a_read_oldest, a_write_unheld,                   elh_vc_buf
+                 a_count_written, a_lists_sound
+   pwr           a_request_drained, a_request_after_ack,          elh_pwr, elh_top
+                 a_block_covers_sleep, a_sleep_drained,
+                 a_no_flit_in_sleep
+   route         a_min_vc_kept, a_cand_class_kept,                elh_route
+                 a_cand_level_kept
+   ============  ===============================================  ========================
+
+6.6 Results
+-----------
+
+The run below is ``make formal FORMAL_JOBS=2`` on a shared host. It took 77
+seconds of wall time.
+
+.. table:: Table 10. Formal results
+
+   ============  ======  ===========================  ================  ========
+   Proof         Task    Result                       Engine            Time (s)
+   ============  ======  ===========================  ================  ========
+   link          prove   PASS, induction depth 3      smtbmc yices      29
+   link          cover   PASS, 2 of 2 within 20       smtbmc yices      3
+   mirror_link   prove   PASS, induction depth 2      smtbmc yices      15
+   mirror_link   cover   PASS, 2 of 2 within 24       smtbmc bitwuzla   55
+   mirror_row    prove   PASS, induction depth 2      smtbmc yices      8
+   mirror_row    cover   PASS, 4 of 4 within 14       smtbmc yices      1
+   pwr           prove   PASS, induction depth 4      smtbmc yices      2
+   pwr           cover   PASS, 4 of 4 within 24       smtbmc yices      1
+   route         prove   PASS, induction depth 4      smtbmc yices      3
+   route         cover   PASS, 4 of 4 within 24       smtbmc yices      3
+   vc_buf        prove   PASS, induction depth 1      smtbmc yices      5
+   vc_buf        cover   PASS, 3 of 3 within 12       smtbmc yices      1
+   ============  ======  ===========================  ================  ========
