@@ -316,12 +316,12 @@ The proofs and their properties are listed below.
    ============  ==========================  ===================================================
    Proof         Design                      Properties
    ============  ==========================  ===================================================
-   mirror_row    elh_credit_mirror, 10        Every VC count stays between 0 and the depth, the
+   mirror_row    elh_credit_mirror, 10       Every VC count stays between 0 and the depth, the
                  entries, 8 VCs              total equals the sum of the counts, the shared
                                              count equals the sum of max(occ[v] - 1, 0) and
                                              stays within N - 8, and ``ok_o`` is exactly the
                                              credit rule of the specification
-   mirror_link   elh_credit_mirror, 24        as mirror_row
+   mirror_link   elh_credit_mirror, 24       as mirror_row
                  entries, 4 VCs
    link          two elh_credit_mirror,      A credit loop: the sender mirror, a two-stage cable
                  elh_in_credit, 10 entries,  each way, the input buffer mirror and the credit
