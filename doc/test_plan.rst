@@ -447,7 +447,8 @@ The four invariants of the requirements rest on the proofs as follows.
 
 Each proved property is also a concurrent assertion in the RTL, run by the
 unit testbenches and the top-level tests with assertions on. They are listed
-below.
+below. The unit testbenches vc_buf, pwr, output, sub and in_port pass with
+them. a_sleep_drained is compiled only into the top-level testbench.
 
 .. table:: Table 9. Concurrent assertions of the proved properties
 
