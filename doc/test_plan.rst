@@ -448,7 +448,8 @@ The four invariants of the requirements rest on the proofs as follows.
 Each proved property is also a concurrent assertion in the RTL, run by the
 unit testbenches and the top-level tests with assertions on. They are listed
 below. The unit testbenches vc_buf, pwr, output, sub and in_port pass with
-them. a_sleep_drained is compiled only into the top-level testbench.
+them, and so do the top-level tests random (seeds 3 and 4), deadlock,
+idle_sleep and sleep_race of the mid list.
 
 .. table:: Table 9. Concurrent assertions of the proved properties
 
@@ -492,3 +493,23 @@ seconds of wall time.
    vc_buf        prove   PASS, induction depth 1      smtbmc yices      5
    vc_buf        cover   PASS, 3 of 3 within 12       smtbmc yices      1
    ============  ======  ===========================  ================  ========
+
+To check that the proofs can fail, each was run once on a copy of the RTL
+with a one-line fault. The faults and outcomes are listed below.
+
+.. table:: Table 11. Faults placed for the proofs
+
+   ============  ===============================================  ==============================
+   Proof         Fault                                            Outcome
+   ============  ===============================================  ==============================
+   mirror_row    ``shared_room_q`` set while the shared count     UNKNOWN, the rule property
+                 equals N - 8                                     fails
+   vc_buf        ``write_to_idle`` inverted for a VC that holds   UNKNOWN. A bounded run of 8
+                 flits                                            cycles fails p_data
+   pwr           ``block_i`` left out of ``egress_ready_o``       FAIL at step 2, p_no_grant
+   route         the low level bit of ``min_vc_o`` cleared        UNKNOWN, p_min_level fails
+   route         one level taken off every candidate              PASS, because candidates are
+                                                                  offered at arrival level 0
+                                                                  only and the lowered level
+                                                                  wraps into a level error
+   ============  ===============================================  ==============================
