@@ -508,8 +508,12 @@ with a one-line fault. The faults and outcomes are listed below.
                  flits                                            cycles fails p_data
    pwr           ``block_i`` left out of ``egress_ready_o``       FAIL at step 2, p_no_grant
    route         the low level bit of ``min_vc_o`` cleared        UNKNOWN, p_min_level fails
-   route         one level taken off every candidate              PASS, because candidates are
-                                                                  offered at arrival level 0
-                                                                  only and the lowered level
-                                                                  wraps into a level error
+   route         one level taken off every candidate              PASS. Candidates are offered
+                                                                  at arrival level 0 only, so
+                                                                  the lowered level stays at 0
+                                                                  or wraps into a level error
    ============  ===============================================  ==============================
+
+The last fault survives because route proves the bound of the requirements
+(class kept, level never lower), not the exact level of the output level
+table. The exact level is checked by the scoreboard of the top-level tests.
