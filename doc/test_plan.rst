@@ -330,8 +330,8 @@ The proofs and their properties are listed below.
                                              per VC the sender count equals the flits in the
                                              cable, in the buffer, owed and on their way back
    vc_buf        elh_vc_buf, 4 entries,      One flit, chosen by the solver, is read exactly once,
-                 2 VCs                       behind exactly the flits written before it on its
-                                             VC, with its own data. No other read returns it,
+                 2 VCs, and 5 entries, 4     behind exactly the flits written before it on its
+                 VCs (vc_buf_vcs)            VC, with its own data. No other read returns it,
                                              also after its read. The lists, the free ring and
                                              the counts stay consistent
    pwr           elh_pwr with the            The sleep request of port 0 rises only when the
@@ -369,7 +369,7 @@ assumption is checked in simulation by an assertion of that unit.
                  held entry                                  elh_out_port), the link proof
    link          a send only on ``ok_o``, a buffer read      a_grant_credit, a_free_held of the
                  only of a held flit                         input buffer mirror
-   vc_buf        a write only under the credit rule, a read  a_write_credit, a_read_valid
+   vc_buf_*      a write only under the credit rule, a read  a_write_credit, a_read_valid
                  only of a valid head                        (elh_vc_buf)
    pwr           a grant only with room, a credit and a      a_grant_credit, a_grant_from_buffer,
                  busy column, heads on free VCs, bodies on   a_grant_head_free, a_grant_body_owner
@@ -402,9 +402,11 @@ smaller parameter.
                  two-stage cables        cycles, the banks and lists behind the input
                                          buffer mirror, and the drops of the header check
    vc_buf        4 entries, 2 VCs        the 10-entry row and column buffers, VCs 2 to 7
-                                         and lists longer than three entries. Ten entries
-                                         with eight or two VCs, and six entries with four
-                                         VCs, did not close in four minutes
+                                         and lists longer than three entries
+   vc_buf_vcs    5 entries, 4 VCs        the 10-entry buffers, VCs 4 to 7 and lists
+                                         longer than two entries. Ten entries with eight
+                                         or two VCs, and six entries with two or four VCs,
+                                         did not close in four minutes
    pwr           port 0 alone            the column units and input ports, whose
                                          behaviour is replaced by the assumptions above,
                                          and ports 1 to 3, whose inputs are free
@@ -428,8 +430,8 @@ The four invariants of the requirements rest on the proofs as follows.
   ``elh_in_row_credit`` and the credit stages of ``elh_sub`` and ``elh_col``,
   are not proved and are checked by a_restore_held, a_free_held and
   a_credit_free_held in simulation.
-* Every packet is delivered exactly once. vc_buf proves it per buffer for the
-  row and column buffers, at the smaller size, and the link proof shows that
+* Every packet is delivered exactly once. vc_buf and vc_buf_vcs prove it per
+  buffer for the row and column buffers, at the smaller sizes, and the link proof shows that
   no flit is dropped at an input for lack of a credit. The input buffer of
   ``elh_in_port``, the row bus, the subswitch allocator, the column arbiter
   and the egress FIFO are not proved, and the chain of hops is checked end to
@@ -460,7 +462,7 @@ idle_sleep and sleep_race of the mid list.
                  a_total_sum, a_shared_sum, a_shared_bound
    link          a_pending_bound, a_free_held                     elh_in_credit,
                                                                   elh_credit_mirror
-   vc_buf        a_read_oldest, a_write_unheld,                   elh_vc_buf
+   vc_buf_*      a_read_oldest, a_write_unheld,                   elh_vc_buf
                  a_count_written, a_lists_sound
    pwr           a_request_drained, a_request_after_ack,          elh_pwr, elh_top
                  a_block_covers_sleep, a_sleep_drained,
@@ -472,26 +474,28 @@ idle_sleep and sleep_race of the mid list.
 6.6 Results
 -----------
 
-The run below is ``make formal FORMAL_JOBS=2`` on a shared host. It took 77
-seconds of wall time.
+The run below is ``make formal FORMAL_JOBS=2`` on a shared host. It took 3
+minutes 25 seconds of wall time, most of it in vc_buf_vcs.
 
 .. table:: Table 10. Formal results
 
    ============  ======  ===========================  ================  ========
    Proof         Task    Result                       Engine            Time (s)
    ============  ======  ===========================  ================  ========
-   link          prove   PASS, induction depth 3      smtbmc yices      29
-   link          cover   PASS, 2 of 2 within 20       smtbmc yices      3
-   mirror_link   prove   PASS, induction depth 2      smtbmc yices      15
-   mirror_link   cover   PASS, 2 of 2 within 24       smtbmc bitwuzla   55
-   mirror_row    prove   PASS, induction depth 2      smtbmc yices      8
+   link          prove   PASS, induction depth 3      smtbmc yices      22
+   link          cover   PASS, 2 of 2 within 20       smtbmc yices      2
+   mirror_link   prove   PASS, induction depth 2      smtbmc yices      10
+   mirror_link   cover   PASS, 2 of 2 within 24       smtbmc bitwuzla   43
+   mirror_row    prove   PASS, induction depth 2      smtbmc yices      5
    mirror_row    cover   PASS, 4 of 4 within 14       smtbmc yices      1
-   pwr           prove   PASS, induction depth 4      smtbmc yices      2
+   pwr           prove   PASS, induction depth 4      smtbmc yices      1
    pwr           cover   PASS, 4 of 4 within 24       smtbmc yices      1
-   route         prove   PASS, induction depth 4      smtbmc yices      3
-   route         cover   PASS, 4 of 4 within 24       smtbmc yices      3
-   vc_buf        prove   PASS, induction depth 1      smtbmc yices      5
+   route         prove   PASS, induction depth 4      smtbmc yices      1
+   route         cover   PASS, 4 of 4 within 24       smtbmc yices      2
+   vc_buf        prove   PASS, induction depth 1      smtbmc yices      3
    vc_buf        cover   PASS, 3 of 3 within 12       smtbmc yices      1
+   vc_buf_vcs    prove   PASS, induction depth 1      smtbmc yices      167
+   vc_buf_vcs    cover   PASS, 3 of 3 within 12       smtbmc yices      2
    ============  ======  ===========================  ================  ========
 
 To check that the proofs can fail, each was run once on a copy of the RTL
