@@ -14,33 +14,40 @@ module elh_adapt #(
     input  logic                                         rst_n,
     input  logic                                         valid_i,
     input  logic                                         ordered_i,
+    input  logic                                         eligible_i,
     input  logic                [elh_pkg::PortWidth-1:0] min_port_i,
     input  logic                                         min_bad_i,
     input  elh_pkg::cand_t                               cand_i    [2],
     input  elh_pkg::status_t                             status_i  [P],
     input  elh_pkg::adapt_cfg_t                          cfg_i,
     output logic                                         divert_o,
-    output logic                                         pick_o
+    output logic                                         pick_o,
+    output logic                                         restore_o
 );
 
   import elh_pkg::*;
 
   // --------------------------------------------------------------------------
-  // Sizes
+  // Sizes and cost terms
   // --------------------------------------------------------------------------
   localparam int unsigned PortIdxW = P > 1 ? $clog2(P) : 1;
-  localparam int unsigned LimitW = CostWidth + 2;
 
-  typedef logic [CostWidth-1:0] cost_t;
-  typedef logic [LimitW-1:0] limit_t;
+  typedef logic [CostSumWidth-1:0] sum_t;
 
-  // A port that sleeps, wakes, enters sleep or is shed costs its wake time.
-  function automatic cost_t port_cost(status_t status, logic [3:0] weight, cost_t wake);
-    if (status.sleep != SleepAwake || status.shed) begin
-      return wake;
-    end
-    return CostWidth'(status.backlog) + CostWidth'(weight * status.hint);
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Each term reads its own fields of the status word.
+  function automatic sum_t queue_term(status_t status, logic [3:0] weight);
+    return sum_t'(status.backlog) + sum_t'(weight) * sum_t'(status.hint);
   endfunction
+
+  // A port that sleeps, wakes, enters sleep or is shed pays the wake term.
+  function automatic sum_t wake_term(status_t status, logic [CostWidth-1:0] wake);
+    if (status.sleep != SleepAwake || status.shed) begin
+      return sum_t'(wake);
+    end
+    return '0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // --------------------------------------------------------------------------
   // Candidate side
@@ -48,49 +55,66 @@ module elh_adapt #(
   // cand_i and status_i come straight from registers, so this side runs
   // beside the group-table read that produces the minimal port.
   status_t cand_status[2];
-  cost_t cand_cost[2];
-  logic cand_any;
-  logic cheap_pick;
-  cost_t cheap_cost;
-  limit_t divert_limit;
+  sum_t    cand_queue [2];
+  sum_t    cand_cost  [2];
+  logic    cand_any;
+  logic    cheap_pick;
+  sum_t    cheap_cost;
+  sum_t    divert_limit;
+  sum_t    restore_limit;
 
   for (genvar k = 0; k < 2; k++) begin : g_cand
     assign cand_status[k] = status_i[cand_i[k].port[PortIdxW-1:0]];
-    assign cand_cost[k]   = port_cost(cand_status[k], cfg_i.hint_weight, cfg_i.wake_cost);
+    assign cand_queue[k]  = queue_term(cand_status[k], cfg_i.hint_weight);
+    assign cand_cost[k]   = (cand_queue[k] << 1) + wake_term(cand_status[k], cfg_i.wake_cost);
   end
 
-  assign cand_any     = cand_i[0].valid || cand_i[1].valid;
-  assign cheap_pick   = cand_i[1].valid && (!cand_i[0].valid || cand_cost[1] < cand_cost[0]);
-  assign cheap_cost   = cheap_pick ? cand_cost[1] : cand_cost[0];
-  assign divert_limit = {1'b0, cheap_cost, 1'b0} + LimitW'(cfg_i.divert_threshold);
+  assign cand_any      = cand_i[0].valid || cand_i[1].valid;
+  assign cheap_pick    = cand_i[1].valid && (!cand_i[0].valid || cand_cost[1] < cand_cost[0]);
+  assign cheap_cost    = cheap_pick ? cand_cost[1] : cand_cost[0];
+  assign divert_limit  = cheap_cost + sum_t'(cfg_i.divert_threshold);
+  assign restore_limit = sum_t'(cfg_i.wake_cost) + sum_t'(cfg_i.divert_threshold);
 
   // --------------------------------------------------------------------------
   // Minimal side and choice
   // --------------------------------------------------------------------------
-  logic  [PortIdxW-1:0] min_idx;
-  cost_t                min_cost;
-  logic                 min_over;
-  logic                 min_below;
-  logic                 min_dearer;
-  logic                 steer;
-  logic  [       P-1:0] hold_q;
+  logic    [PortIdxW-1:0] min_idx;
+  status_t                min_status;
+  sum_t                   min_queue;
+  sum_t                   min_wake;
+  sum_t                   min_cost;
+  logic                   min_over;
+  logic                   min_below;
+  logic                   min_dearer;
+  logic                   steer;
+  logic                   restore;
+  logic                   restore_q;
+  logic    [       P-1:0] hold_q;
 
   assign min_idx    = min_port_i[PortIdxW-1:0];
-  assign min_cost   = port_cost(status_i[min_idx], cfg_i.hint_weight, cfg_i.wake_cost);
-  assign min_over   = LimitW'(min_cost) > divert_limit;
-  assign min_below  = min_cost < cfg_i.return_threshold;
+  assign min_status = status_i[min_idx];
+  assign min_queue  = queue_term(min_status, cfg_i.hint_weight);
+  assign min_wake   = wake_term(min_status, cfg_i.wake_cost);
+  assign min_cost   = min_queue + min_wake;
+  assign min_over   = min_cost > divert_limit;
   assign min_dearer = min_cost >= cheap_cost;
   assign steer      = valid_i && !ordered_i && !min_bad_i && cand_any;
 
-  // A held port is left only for a candidate that costs no more. Without the
-  // cost test a held port at cost 1 would send packets onto a sleeping
-  // candidate. Ties divert, because random neighbour hints make a saturated
-  // minimal port tie with a saturated candidate for much of the time.
+  // A hold bit is let go, and is not obeyed, once the port's queue has
+  // drained or the port pays a wake term, so a stale bit never keeps packets
+  // off a sleeping minimal port.
+  assign min_below  = min_queue < sum_t'(cfg_i.return_threshold) || min_wake != '0;
+
+  // A held port is left only for a candidate that costs no more.
   assign divert_o   = steer && (min_over || (hold_q[min_idx] && !min_below && min_dearer));
   assign pick_o     = cheap_pick;
 
+  // A packet that stays on a port dear enough to justify waking a candidate
+  // asks the power controller to restore a shed class.
+  assign restore    = valid_i && eligible_i && !min_bad_i && !divert_o && min_cost > restore_limit;
+
   // --------------------------------------------------------------------------
-  // Hysteresis
+  // Hysteresis and restore request
   // --------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -103,6 +127,17 @@ module elh_adapt #(
       end
     end
   end
+
+  // The request crosses to the power controller, so it leaves from a flop.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restore_q <= 1'b0;
+    end else begin
+      restore_q <= restore;
+    end
+  end
+
+  assign restore_o = restore_q;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -118,6 +153,11 @@ module elh_adapt #(
   a_divert_needs_candidate :
   assert property (@(posedge clk) disable iff (!rst_n)
       divert_o |-> valid_i && !ordered_i && !min_bad_i && cand_i[pick_o].valid);
+  a_candidate_needs_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_i && cand_any |-> eligible_i);
+  a_restore_minimal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      restore |-> !ordered_i && !divert_o && min_cost > sum_t'(cfg_i.wake_cost));
   a_min_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       valid_i && !min_bad_i |-> 32'(min_port_i) < P);

@@ -35,6 +35,7 @@ module elh_in_port #(
     input  logic                 [elh_pkg::GlobalSlots-1:0] class_awake_i,
     output logic                 [   elh_pkg::NumBanks-1:0] bank_awake_o,
     output elh_pkg::sel_t                                   sel_o,
+    output logic                                            restore_o,
     output logic                                            row_valid_o,
     output iflit_t                                          row_flit_o,
     input  elh_pkg::crd_t                                   row_crd_i    [T],
@@ -252,6 +253,7 @@ module elh_in_port #(
   /* verilator lint_off UNUSEDSIGNAL */
   // Left unread in a build without non-minimal routing.
   cand_t                 route_cand      [2];
+  logic                  route_eligible;
   /* verilator lint_on UNUSEDSIGNAL */
 
   elh_route #(
@@ -279,7 +281,8 @@ module elh_in_port #(
       .min_nonmin_o   (route_nonmin),
       .status_i       (status_i),
       .class_awake_i  (class_awake_i),
-      .cand_o         (route_cand)
+      .cand_o         (route_cand),
+      .eligible_o     (route_eligible)
   );
 
   // --------------------------------------------------------------------------
@@ -361,17 +364,20 @@ module elh_in_port #(
         .rst_n     (rst_n),
         .valid_i   (route_valid),
         .ordered_i (link_hdr_q.ordered),
+        .eligible_i(route_eligible),
         .min_port_i(route_port),
         .min_bad_i (route_miss || route_level_err),
         .cand_i    (route_cand),
         .status_i  (status_i),
         .cfg_i     (adapt_cfg_i),
         .divert_o  (divert),
-        .pick_o    (pick)
+        .pick_o    (pick),
+        .restore_o (restore_o)
     );
   end else begin : g_minimal
     assign divert = 1'b0;
-    assign pick   = 1'b0;
+    assign pick = 1'b0;
+    assign restore_o = 1'b0;
   end
 
   always_comb begin

@@ -304,6 +304,8 @@ package elh_pkg;
   // Adaptive routing
   // --------------------------------------------------------------------------
   localparam int unsigned CostWidth = 8;
+  // Every sum the choice compares is at most 750
+  localparam int unsigned CostSumWidth = 10;
 
   // A non-minimal candidate as elh_route offers it to elh_adapt
   typedef struct packed {
@@ -321,10 +323,10 @@ package elh_pkg;
   } adapt_cfg_t;
 
   localparam adapt_cfg_t AdaptCfgReset = '{
-      hint_weight: 4'd1,
+      hint_weight: 4'd2,
       divert_threshold: 8'd1,
-      return_threshold: 8'd1,
-      wake_cost: 8'd24
+      return_threshold: 8'd2,
+      wake_cost: 8'd6
   };
 
   // --------------------------------------------------------------------------

@@ -16,6 +16,7 @@ module elh_pwr #(
     input  elh_pkg::port_cfg_t                            port_cfg_i     [P],
     input  logic                                          sweep_busy_i,
     input  elh_pkg::sel_t                                 sel_i          [P],
+    input  logic                                          restore_i      [P],
     input  logic                                          sent_i         [P],
     input  logic                                          sent_tail_i    [P],
     input  logic                                          drained_i      [P],
@@ -39,6 +40,8 @@ module elh_pwr #(
   localparam int unsigned ShedW = $clog2(GlobalSlots + 1);
   localparam int unsigned GroupCalcW = GroupWidth + 2;
   localparam int unsigned MinWindow = 4;
+  localparam int unsigned DemandGap = 32;
+  localparam int unsigned PaceW = $clog2(DemandGap + 4);
 
   // Balanced adder tree over P bits, with P a power of two
   function automatic logic [IncW-1:0] popcount(logic [P-1:0] bits);
@@ -62,19 +65,22 @@ module elh_pwr #(
     logic [P-1:0] ack_q;
     logic [P-1:0] sent_q;
     logic [P-1:0] tail_q;
+    logic [P-1:0] demand_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        sel_q  <= '0;
-        ack_q  <= '0;
-        sent_q <= '0;
-        tail_q <= '0;
+        sel_q    <= '0;
+        ack_q    <= '0;
+        sent_q   <= '0;
+        tail_q   <= '0;
+        demand_q <= '0;
       end else begin
         for (int i = 0; i < P; i++) begin
-          sel_q[i]  <= sel_i[i];
-          ack_q[i]  <= out_sleep_ack_i[i];
-          sent_q[i] <= sent_i[i];
-          tail_q[i] <= sent_tail_i[i];
+          sel_q[i]    <= sel_i[i];
+          ack_q[i]    <= out_sleep_ack_i[i];
+          sent_q[i]   <= sent_i[i];
+          tail_q[i]   <= sent_tail_i[i];
+          demand_q[i] <= restore_i[i];
         end
       end
     end
@@ -112,11 +118,12 @@ module elh_pwr #(
     // Consolidation
     // ------------------------------------------------------------------------
     logic [          P-1:0] global_q;
-    logic [     ClassW-1:0] class_q       [P];
+    logic [     ClassW-1:0] class_q          [P];
     logic [      ShedW-1:0] shed_count_q;
     logic [GlobalSlots-1:0] class_shed;
     logic [          P-1:0] port_shed;
     logic [          P-1:0] in_next_class;
+    logic [          P-1:0] in_restore_class;
     logic [          P-1:0] restore_q;
     logic [          P-1:0] shed_q;
     logic [GlobalSlots-1:0] class_awake_q;
@@ -129,10 +136,21 @@ module elh_pwr #(
     logic [  WindowWidth:0] flits_sum;
     logic [WindowWidth-1:0] flits_total;
     logic                   window_end;
+    logic                   window_first;
     logic                   shed_more;
+    logic                   shed_more_q;
+    logic                   shed_commit;
     logic                   restore_one;
+    logic                   restore_any;
     logic [     ClassW-1:0] next_class;
     logic [     ClassW-1:0] restore_class;
+    logic                   demand;
+    logic                   demand_window_q;
+    logic                   demand_before_q;
+    logic                   demand_blocked;
+    logic                   demand_restore;
+    logic [      PaceW-1:0] since_demand_q;
+    logic                   still_waking;
 
     // Offset class of a port from the group at its far end
     function automatic logic [ClassW-1:0] offset_class(logic [GroupWidth-1:0] far_group,
@@ -163,48 +181,73 @@ module elh_pwr #(
     assign next_class    = ClassW'(GlobalSlots - 1 - 32'(shed_count_q));
     assign restore_class = ClassW'(GlobalSlots - 32'(shed_count_q));
 
+    // A shed is committed a cycle after its window ends, once the request of
+    // the window's last cycle is known, so the class it sheds is added here
+    // to keep the shed bits and class_awake on the window-end schedule.
     always_comb begin
       for (int k = 0; k < GlobalSlots; k++) begin
-        class_shed[k] = k + 32'(shed_count_q) >= GlobalSlots;
+        class_shed[k] = k + 32'(shed_count_q) >= GlobalSlots ||
+                        (shed_commit && ClassW'(k) == next_class);
       end
       for (int p = 0; p < P; p++) begin
-        port_shed[p]     = global_q[p] && class_shed[class_q[p]];
-        in_next_class[p] = global_q[p] && class_q[p] == next_class;
+        port_shed[p]        = global_q[p] && class_shed[class_q[p]];
+        in_next_class[p]    = global_q[p] && class_q[p] == next_class;
+        in_restore_class[p] = global_q[p] && class_q[p] == restore_class;
       end
     end
 
     // Window of flits sent on global ports
-    assign window_len  = pwr_cfg_i.window > WindowWidth'(MinWindow) ?
-                         pwr_cfg_i.window : WindowWidth'(MinWindow);
+    assign window_len   = pwr_cfg_i.window > WindowWidth'(MinWindow) ?
+                          pwr_cfg_i.window : WindowWidth'(MinWindow);
     assign window_end = {1'b0, window_q} + 1'b1 >= {1'b0, window_len};
+    assign window_first = window_q == '0;
     assign flits_sum = {1'b0, flits_q} + (WindowWidth + 1)'(sent_global_q);
     assign flits_total = flits_sum[WindowWidth] ? '1 : flits_sum[WindowWidth-1:0];
 
-    // The port counts trail the shed level by a cycle, which the minimum
+    // Restore requests reach the controller a cycle before demand_q shows
+    // them. The requests of a window up to its second last cycle are known
+    // at its end, and the one of its last cycle cancels the shed a cycle
+    // later.
+    assign demand = |demand_q;
+    assign demand_blocked = demand_window_q || demand || demand_before_q;
+    assign shed_commit = shed_more_q && !demand;
+
+    // The port counts trail the shed level by two cycles, which the minimum
     // window of four cycles covers.
-    assign shed_more = window_end && flits_total < pwr_cfg_i.shed_below &&
+    assign shed_more = window_end && flits_total < pwr_cfg_i.shed_below && !demand_blocked &&
                        32'(shed_count_q) < GlobalSlots && unshed_q >= next_class_q &&
                        32'(unshed_q - next_class_q) >= 32'(pwr_cfg_i.awake_global_min);
     assign restore_one = window_end && !shed_more && flits_total > pwr_cfg_i.restore_above &&
                          shed_count_q != '0;
 
+    // A restore decided in cycle f shows in cycle f + 1, so a request seen
+    // in cycle d is paced against the decisions of cycles d - 34 to d - 1.
+    assign demand_restore = demand && shed_count_q != '0 && !still_waking &&
+                            32'(since_demand_q) >= DemandGap + 3;
+    assign restore_any = restore_one || demand_restore;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        window_q      <= '0;
-        flits_q       <= '0;
-        shed_count_q  <= '0;
-        sent_global_q <= '0;
-        unshed_q      <= '0;
-        next_class_q  <= '0;
-        shed_q        <= '0;
-        class_awake_q <= '1;
-        restore_q     <= '0;
+        window_q        <= '0;
+        flits_q         <= '0;
+        shed_count_q    <= '0;
+        sent_global_q   <= '0;
+        unshed_q        <= '0;
+        next_class_q    <= '0;
+        shed_q          <= '0;
+        class_awake_q   <= '1;
+        restore_q       <= '0;
+        shed_more_q     <= 1'b0;
+        demand_window_q <= 1'b0;
+        demand_before_q <= 1'b0;
+        since_demand_q  <= '1;
       end else begin
         sent_global_q <= popcount(sent_q & global_q);
         unshed_q      <= popcount(global_q & ~port_shed);
         next_class_q  <= popcount(in_next_class);
         shed_q        <= port_shed;
         class_awake_q <= ~class_shed;
+        shed_more_q   <= shed_more;
 
         if (window_end) begin
           window_q <= '0;
@@ -214,20 +257,66 @@ module elh_pwr #(
           flits_q  <= flits_total;
         end
 
-        if (shed_more) begin
+        // A request seen in a window's first cycle reached the controller in
+        // the window before.
+        if (window_end) begin
+          demand_before_q <= demand_window_q || demand;
+          demand_window_q <= 1'b0;
+        end else if (window_first) begin
+          demand_before_q <= demand_before_q || demand;
+        end else begin
+          demand_window_q <= demand_window_q || demand;
+        end
+
+        if (shed_commit) begin
           shed_count_q <= shed_count_q + 1'b1;
-        end else if (restore_one) begin
+        end else if (restore_any) begin
           shed_count_q <= shed_count_q - 1'b1;
+        end
+
+        if (demand_restore) begin
+          since_demand_q <= PaceW'(1);
+        end else if (since_demand_q != '1) begin
+          since_demand_q <= since_demand_q + 1'b1;
         end
 
         // A restored port starts its wake at once
         for (int p = 0; p < P; p++) begin
-          restore_q[p] <= restore_one && global_q[p] && class_q[p] == restore_class;
+          restore_q[p] <= restore_any && in_restore_class[p];
         end
       end
     end
 
     assign class_awake_o = class_awake_q;
+
+    // ------------------------------------------------------------------------
+    // Ports of the class last restored on demand
+    // ------------------------------------------------------------------------
+    // A port leaves the set once it has been seen awake, so a class that is
+    // shed again and sleeps never holds off the next on-demand restore.
+    logic [P-1:0] restoring_q;
+    logic [P-1:0] restoring_late;
+
+    for (genvar p = 0; p < P; p++) begin : g_restoring
+      assign restoring_late[p] = restoring_q[p] &&
+                                 (sleep_o[p] == SleepWaking || sleep_o[p] == SleepAsleep);
+    end
+
+    assign still_waking = |restoring_late;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        restoring_q <= '0;
+      end else begin
+        for (int p = 0; p < P; p++) begin
+          if (demand_restore) begin
+            restoring_q[p] <= in_restore_class[p];
+          end else if (sleep_o[p] == SleepAwake) begin
+            restoring_q[p] <= 1'b0;
+          end
+        end
+      end
+    end
 
     // ------------------------------------------------------------------------
     // Sleep handshake
@@ -335,6 +424,13 @@ module elh_pwr #(
 
     a_shed_count :
     assert property (@(posedge clk) disable iff (!rst_n) 32'(shed_count_q) <= GlobalSlots);
+
+    a_shed_or_restore :
+    assert property (@(posedge clk) disable iff (!rst_n) !(shed_commit && restore_any));
+
+    a_demand_paced :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      demand_restore |=> !demand_restore [* DemandGap + 2]);
     /* verilator lint_on SYNCASYNCNET */
 `endif
 
@@ -359,7 +455,7 @@ module elh_pwr #(
 
     for (genvar p = 0; p < P; p++) begin : g_port
       assign unused_bits[p] = sent_i[p] ^ sent_tail_i[p] ^ drained_i[p] ^ col_busy_i[p] ^
-                              out_sleep_ack_i[p] ^ clk ^ rst_n ^ sweep_busy_i;
+                              out_sleep_ack_i[p] ^ restore_i[p] ^ clk ^ rst_n ^ sweep_busy_i;
       assign out_sleep_req_o[p] = 1'b0;
       assign block_o[p] = 1'b0;
       assign sleep_o[p] = SleepAwake;

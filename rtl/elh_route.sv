@@ -40,7 +40,8 @@ module elh_route #(
     input  elh_pkg::status_t                                status_i       [P],
     input  logic                 [elh_pkg::GlobalSlots-1:0] class_awake_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output elh_pkg::cand_t                                  cand_o         [2]
+    output elh_pkg::cand_t                                  cand_o         [2],
+    output logic                                            eligible_o
 );
 
   import elh_pkg::*;
@@ -450,7 +451,8 @@ module elh_route #(
         .active_rdata_i (ram_rdata[active_q]),
         .prefetch_read_o(prefetch_read),
         .prefetch_idx_o (prefetch_idx),
-        .cand_o         (cand_o)
+        .cand_o         (cand_o),
+        .eligible_o     (eligible_o)
     );
 
   end else begin : g_minimal_only
@@ -459,6 +461,7 @@ module elh_route #(
     assign prefetch_idx  = '0;
     assign cand_o[0]     = '0;
     assign cand_o[1]     = '0;
+    assign eligible_o    = 1'b0;
 
   end
 

@@ -34,7 +34,8 @@ module elh_route_cand #(
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                                          prefetch_read_o,
     output logic               [           GroupIdxW-1:0] prefetch_idx_o,
-    output elh_pkg::cand_t                                cand_o         [2]
+    output elh_pkg::cand_t                                cand_o         [2],
+    output logic                                          eligible_o
 );
 
   import elh_pkg::*;
@@ -336,6 +337,19 @@ module elh_route_cand #(
       cand_o[k].inter_group = cand_inter_q[k];
     end
   end
+
+  // Eligibility travels with the candidates for the restore request.
+  logic eligible_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eligible_q <= 1'b0;
+    end else if (read_valid_i) begin
+      eligible_q <= cand_read_eligible_q;
+    end
+  end
+
+  assign eligible_o = eligible_q && result_valid_i;
 
   // --------------------------------------------------------------------------
   // Assertions

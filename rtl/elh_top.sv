@@ -131,6 +131,7 @@ module elh_top #(
   // The sleep state, shed bits, bank bits and buffer clock enables below are
   // also read by the testbenches, so their names stay fixed.
   sel_t                     sel          [P];
+  logic                     restore_req  [P];
   logic                     sent         [P];
   logic                     sent_tail    [P];
   logic                     drained      [P];
@@ -166,6 +167,7 @@ module elh_top #(
       .port_cfg_i     (port_cfg),
       .sweep_busy_i   (sweep_any),
       .sel_i          (sel),
+      .restore_i      (restore_req),
       .sent_i         (sent),
       .sent_tail_i    (sent_tail),
       .drained_i      (drained),
@@ -295,6 +297,7 @@ module elh_top #(
         .class_awake_i(class_awake),
         .bank_awake_o (bank_awake[p]),
         .sel_o        (sel[p]),
+        .restore_o    (restore_req[p]),
         .row_valid_o  (row_valid[Row][Col]),
         .row_flit_o   (row_flit[Row][Col]),
         .row_crd_i    (row_crd[Row][Col]),

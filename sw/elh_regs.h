@@ -55,7 +55,7 @@
 #define ELH_TBL_INDEX_RESET       0x00000000u
 #define ELH_PORT_CFG_RESET        0x00000000u
 #define ELH_PORT_FAR_RESET        0x00000000u
-#define ELH_ADAPT_RESET           0x18010101u
+#define ELH_ADAPT_RESET           0x06020102u
 #define ELH_PWR_IDLE_RESET        0x00000FA0u
 #define ELH_PWR_WINDOW_RESET      0x00000400u
 #define ELH_PWR_SHED_RESET        0x0A000600u

@@ -35,6 +35,7 @@ module elh_pwr_gate_tb;
       .port_cfg_i     ({(Ports * PortCfgW) {1'b0}}),
       .sweep_busy_i   (1'b0),
       .sel_i          ({(Ports * SelW) {1'b0}}),
+      .restore_i      (16'd0),
       .sent_i         (16'd0),
       .sent_tail_i    (16'd0),
       .drained_i      (16'hffff),
