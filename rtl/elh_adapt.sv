@@ -154,7 +154,8 @@ module elh_adapt #(
   assert property (@(posedge clk) disable iff (!rst_n)
       divert_o |-> valid_i && !ordered_i && !min_bad_i && cand_i[pick_o].valid);
   a_candidate_needs_eligible :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_i && cand_any |-> eligible_i);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_i && cand_any && !ordered_i |-> eligible_i);
   a_restore_minimal :
   assert property (@(posedge clk) disable iff (!rst_n)
       restore |-> !ordered_i && !divert_o && min_cost > sum_t'(cfg_i.wake_cost));

@@ -28,6 +28,7 @@ module tb_adapt;
   // elh_adapt
   logic                          adapt_valid;
   logic                          adapt_ordered;
+  logic                          adapt_eligible;
   logic        [  PortWidth-1:0] adapt_min_port;
   logic                          adapt_min_bad;
   cand_t                         adapt_cand     [2];
@@ -35,6 +36,7 @@ module tb_adapt;
   adapt_cfg_t                    adapt_cfg;
   logic                          adapt_divert;
   logic                          adapt_pick;
+  logic                          adapt_restore;
 
   // elh_route
   own_cfg_t                      own;
@@ -57,6 +59,7 @@ module tb_adapt;
   status_t                       route_status   [P];
   logic        [GlobalSlots-1:0] class_awake;
   cand_t                         cand           [2];
+  logic                          route_eligible;
 
   elh_adapt #(
       .Cfg (Cfg),
@@ -66,13 +69,15 @@ module tb_adapt;
       .rst_n     (rst_n),
       .valid_i   (adapt_valid),
       .ordered_i (adapt_ordered),
+      .eligible_i(adapt_eligible),
       .min_port_i(adapt_min_port),
       .min_bad_i (adapt_min_bad),
       .cand_i    (adapt_cand),
       .status_i  (adapt_status),
       .cfg_i     (adapt_cfg),
       .divert_o  (adapt_divert),
-      .pick_o    (adapt_pick)
+      .pick_o    (adapt_pick),
+      .restore_o (adapt_restore)
   );
 
   elh_route #(
@@ -100,7 +105,8 @@ module tb_adapt;
       .min_nonmin_o   (min_nonmin),
       .status_i       (route_status),
       .class_awake_i  (class_awake),
-      .cand_o         (cand)
+      .cand_o         (cand),
+      .eligible_o     (route_eligible)
   );
 
   // --------------------------------------------------------------------------
@@ -144,49 +150,79 @@ module tb_adapt;
   // --------------------------------------------------------------------------
   // Model
   // --------------------------------------------------------------------------
-  bit adapt_hold            [P];
+  bit adapt_hold                [P];
+  bit restore_expect = 1'b0;
   int divert_count = 0;
   int pick_count = 0;
   int hold_divert_count = 0;
   int clear_count = 0;
+  int restore_count = 0;
+  int offered_restore_count = 0;
 
-  function automatic int cost_of(status_t status, adapt_cfg_t cfg);
-    if (status.sleep != SleepAwake || status.shed) return int'(cfg.wake_cost);
+  // Queue and wake terms of a port, in backlog steps
+  function automatic int queue_of(status_t status, adapt_cfg_t cfg);
     return int'(status.backlog) + int'(cfg.hint_weight) * int'(status.hint);
   endfunction
 
-  // Checked at the clock edge, with the inputs of the ending cycle
+  function automatic int wake_of(status_t status, adapt_cfg_t cfg);
+    if (status.sleep != SleepAwake || status.shed) return int'(cfg.wake_cost);
+    return 0;
+  endfunction
+
+  // Minimal port queue + wake, a candidate 2 x queue + wake
+  function automatic int cand_cost_of(status_t status, adapt_cfg_t cfg);
+    return 2 * queue_of(status, cfg) + wake_of(status, cfg);
+  endfunction
+
+  // Checked at the clock edge, with the inputs of the ending cycle. The
+  // restore request leaves from a flop, so it is compared a cycle later.
   function automatic void check_adapt();
     int cost   [2];
+    int min_queue;
+    int min_wake;
     int min_cost;
     int cheap;
     int min_idx;
     bit any;
     bit pick;
     bit over;
-    bit below;
+    bit held;
+    bit release_hold;
     bit divert;
+    bit restore;
 
+    if (adapt_restore !== restore_expect) begin
+      fail($sformatf("restore request %b, expected %b", adapt_restore, restore_expect));
+    end
+    restore_expect = 1'b0;
     if (!adapt_valid) return;
+
     min_idx = int'(adapt_min_port);
     any     = adapt_cand[0].valid || adapt_cand[1].valid;
-    for (int k = 0; k < 2; k++)
-    cost[k] = cost_of(adapt_status[int'(adapt_cand[k].port)], adapt_cfg);
+    for (int k = 0; k < 2; k++) begin
+      cost[k] = cand_cost_of(adapt_status[int'(adapt_cand[k].port)], adapt_cfg);
+    end
     pick = adapt_cand[1].valid && (!adapt_cand[0].valid || cost[1] < cost[0]);
     cheap = pick ? cost[1] : cost[0];
-    min_cost = adapt_min_bad ? 0 : cost_of(adapt_status[min_idx], adapt_cfg);
-    over = min_cost > 2 * cheap + int'(adapt_cfg.divert_threshold);
-    below = min_cost < int'(adapt_cfg.return_threshold);
-    divert   = any && !adapt_ordered && !adapt_min_bad &&
-        (over || (adapt_hold[min_idx] && !below && min_cost >= cheap));
+    min_queue = adapt_min_bad ? 0 : queue_of(adapt_status[min_idx], adapt_cfg);
+    min_wake = adapt_min_bad ? 0 : wake_of(adapt_status[min_idx], adapt_cfg);
+    min_cost = min_queue + min_wake;
+    over = min_cost > cheap + int'(adapt_cfg.divert_threshold);
+    held = !adapt_min_bad && adapt_hold[min_idx] && min_wake == 0 &&
+        min_queue >= int'(adapt_cfg.return_threshold) && min_cost >= cheap;
+    release_hold = min_queue < int'(adapt_cfg.return_threshold) || min_wake != 0;
+    divert = any && !adapt_ordered && !adapt_min_bad && (over || held);
+    restore = adapt_eligible && !adapt_min_bad && !divert &&
+        min_cost > int'(adapt_cfg.wake_cost) + int'(adapt_cfg.divert_threshold);
 
     if (adapt_divert !== divert) begin
       fail($sformatf(
-           "divert %b, expected %b (min port %0d cost %0d, cheaper cost %0d, hold %b, ordered %b, bad %b)",
+           "divert %b, expected %b (min port %0d queue %0d wake %0d, cheaper cost %0d, hold %b, ordered %b, bad %b)",
            adapt_divert,
            divert,
            min_idx,
-           min_cost,
+           min_queue,
+           min_wake,
            cheap,
            adapt_min_bad ? 1'b0 : adapt_hold[min_idx],
            adapt_ordered,
@@ -196,6 +232,11 @@ module tb_adapt;
     if (any && adapt_pick !== pick) fail($sformatf("pick %b, expected %b", adapt_pick, pick));
     checks++;
 
+    restore_expect = restore;
+    if (restore) begin
+      restore_count++;
+      if (any) offered_restore_count++;
+    end
     if (divert) begin
       divert_count++;
       if (pick) pick_count++;
@@ -203,7 +244,7 @@ module tb_adapt;
     end
     if (!adapt_min_bad) begin
       if (divert) adapt_hold[min_idx] = 1'b1;
-      else if (below) begin
+      else if (release_hold) begin
         if (adapt_hold[min_idx]) clear_count++;
         adapt_hold[min_idx] = 1'b0;
       end
@@ -225,6 +266,7 @@ module tb_adapt;
   function automatic void adapt_idle();
     adapt_valid    = 1'b0;
     adapt_ordered  = 1'b0;
+    adapt_eligible = 1'b0;
     adapt_min_bad  = 1'b0;
     adapt_min_port = '0;
     adapt_cand[0]  = '0;
@@ -241,11 +283,15 @@ module tb_adapt;
     return value;
   endfunction
 
-  // One route result with the expected outcome written out by hand
+  // One route result with the expected outcome written out by hand. An
+  // ordered packet is never eligible. A restore request, when one is
+  // expected, is seen in the cycle after.
   task automatic adapt_case(string label, int min_idx, bit ordered, bit bad, bit valid0, bit valid1,
-                            bit expect_divert, bit expect_pick);
+                            bit expect_divert, bit expect_pick, int expect_restore = -1,
+                            bit eligible = 1'b1);
     adapt_valid    = 1'b1;
     adapt_ordered  = ordered;
+    adapt_eligible = eligible && !ordered;
     adapt_min_bad  = bad;
     adapt_min_port = PortWidth'(min_idx);
     adapt_cand[0]  = make_cand(valid0, 1);
@@ -263,7 +309,12 @@ module tb_adapt;
     end
     @(posedge clk);
     @(negedge clk);
-    adapt_valid = 1'b0;
+    adapt_valid    = 1'b0;
+    adapt_eligible = 1'b0;
+    if (expect_restore >= 0 && adapt_restore !== 1'(expect_restore)) begin
+      fail($sformatf(
+           "case %s: restore request %b, expected %0d", label, adapt_restore, expect_restore));
+    end
   endtask
 
   // Port 0 is the minimal port, ports 1 and 2 carry the candidates.
@@ -277,30 +328,28 @@ module tb_adapt;
     adapt_status[1] = make_status(3, 0, SleepAwake, 1'b0);
     adapt_status[2] = make_status(4, 0, SleepAwake, 1'b0);
 
-    // Threshold: 9 is not above 2 * 3 + 3, 10 is
+    // Threshold: 9 is not above 2 x 3 + 3, 10 is
     adapt_status[0] = make_status(9, 0, SleepAwake, 1'b0);
     adapt_case("at the limit", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0);
     adapt_status[0] = make_status(10, 0, SleepAwake, 1'b0);
     adapt_case("above the limit", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0);
 
-    // Hysteresis holds until the cost falls below 2
-    adapt_status[0] = make_status(5, 0, SleepAwake, 1'b0);
+    // Hysteresis holds while m >= c = 6 and the queue is at least 2
+    adapt_status[0] = make_status(7, 0, SleepAwake, 1'b0);
     adapt_case("held", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0);
-    adapt_status[0] = make_status(3, 0, SleepAwake, 1'b0);
+    adapt_status[0] = make_status(6, 0, SleepAwake, 1'b0);
     adapt_case("held, as dear as the candidate", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0);
-    adapt_status[0] = make_status(2, 0, SleepAwake, 1'b0);
-    adapt_status[1] = make_status(3, 0, SleepAwake, 1'b0);
-    adapt_status[2] = make_status(3, 0, SleepAwake, 1'b0);
+    adapt_status[0] = make_status(5, 0, SleepAwake, 1'b0);
     adapt_case("held, cheaper than the candidate", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0);
-    adapt_status[2] = make_status(4, 0, SleepAwake, 1'b0);
     adapt_status[1] = make_status(1, 0, SleepAwake, 1'b0);
     adapt_status[0] = make_status(2, 0, SleepAwake, 1'b0);
     adapt_case("held at the return threshold", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0);
-    adapt_status[1] = make_status(3, 0, SleepAwake, 1'b0);
     adapt_case("held, no candidate", 0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0);
     adapt_case("held, ordered", 0, 1'b1, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0);
     adapt_status[0] = make_status(15, 0, SleepAwake, 1'b0);
     adapt_case("held, route miss", 0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0);
+    adapt_status[0] = make_status(2, 0, SleepAwake, 1'b0);
+    adapt_case("still held", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0);
     adapt_status[0] = make_status(1, 0, SleepAwake, 1'b0);
     adapt_case("released", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0);
     adapt_status[0] = make_status(5, 0, SleepAwake, 1'b0);
@@ -313,7 +362,7 @@ module tb_adapt;
     adapt_case("port 3 held", 3, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0);
     adapt_case("port 0 not held", 0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0);
 
-    // Hint: 1 + 2 * 3 = 7 against 2 * 0 + 3
+    // Hint: 1 + 2 x 3 = 7 against 2 x 0 + 3
     adapt_status[1] = make_status(0, 0, SleepAwake, 1'b0);
     adapt_status[0] = make_status(1, 3, SleepAwake, 1'b0);
     adapt_case("hint", 0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0);
@@ -328,10 +377,11 @@ module tb_adapt;
     adapt_status[0] = make_status(0, 0, SleepAwake, 1'b0);
     adapt_case("low cost releases port 0", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0);
 
-    // Candidate costs: a sleeping candidate costs 40, so candidate 2 wins.
+    // Candidate costs: a sleeping candidate costs 40, candidate 2 costs
+    // 2 x (2 + 2 x 1) = 8, so candidate 2 wins.
     adapt_status[1] = make_status(0, 0, SleepAsleep, 1'b0);
     adapt_status[2] = make_status(2, 1, SleepAwake, 1'b0);
-    adapt_status[0] = make_status(13, 0, SleepAwake, 1'b0);
+    adapt_status[0] = make_status(12, 0, SleepAwake, 1'b0);
     adapt_case("sleeping candidate", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1);
     adapt_status[0] = make_status(0, 0, SleepAwake, 1'b0);
     adapt_case("release", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b1);
@@ -342,7 +392,7 @@ module tb_adapt;
     adapt_status[0] = make_status(0, 0, SleepAwake, 1'b0);
     adapt_case("release again", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0);
 
-    // Minimal port at wake cost 40 against 2 * 4 + 3
+    // Minimal port at wake cost 40 against 2 x 4 + 3
     for (int state = 0; state < 4; state++) begin
       adapt_status[0] = make_status(0, 0, sleep_e'(state), state == 0);
       adapt_case($sformatf("minimal port sleep state %0d", state), 0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1,
@@ -350,20 +400,20 @@ module tb_adapt;
       adapt_status[0] = make_status(0, 0, SleepAwake, 1'b0);
       adapt_case("release after wake cost", 0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0);
     end
+
     // A held port cheaper than a sleeping or shed candidate stays minimal.
     adapt_cfg = AdaptCfgReset;
     adapt_status[1] = make_status(0, 0, SleepAwake, 1'b0);
     adapt_status[0] = make_status(15, 0, SleepAwake, 1'b0);
     adapt_case("hold set", 0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0);
     adapt_status[1] = make_status(0, 0, SleepAsleep, 1'b0);
-    adapt_status[0] = make_status(1, 0, SleepAwake, 1'b0);
-    adapt_case("held, m 1, c 24", 0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0);
-    adapt_status[1] = make_status(15, 0, SleepAwake, 1'b0);
     adapt_status[0] = make_status(3, 0, SleepAwake, 1'b0);
-    adapt_case("held, m 3, c 15", 0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0);
+    adapt_case("held, m 3, sleeping candidate", 0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0);
+    adapt_status[1] = make_status(7, 0, SleepAwake, 1'b0);
+    adapt_case("held, m 3, c 14", 0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0);
     adapt_status[1] = make_status(0, 0, SleepAwake, 1'b1);
     adapt_case("held, m 3, shed candidate", 0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0);
-    adapt_status[1] = make_status(2, 0, SleepAwake, 1'b0);
+    adapt_status[1] = make_status(1, 0, SleepAwake, 1'b0);
     adapt_case("held, m 3, c 2", 0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0);
     adapt_status[0] = make_status(0, 0, SleepAwake, 1'b0);
     adapt_case("release at reset settings", 0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0);
@@ -384,12 +434,197 @@ module tb_adapt;
     adapt_case("entering candidate too dear", 0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0);
   endtask
 
+  // The cases worked through for the reset settings: hint weight 2, divert
+  // threshold 1, return threshold 2 and wake cost 6. Each case uses a
+  // minimal port of its own, so no hold bit carries over.
+  task automatic test_adapt_cost();
+    adapt_cfg = AdaptCfgReset;
+    adapt_status[1] = make_status(0, 0, SleepAsleep, 1'b0);
+    adapt_status[2] = make_status(0, 0, SleepAsleep, 1'b0);
+
+    adapt_status[3] = make_status(12, 0, SleepAwake, 1'b0);
+    adapt_case("m 12 onto a sleeping candidate, c 6", 3, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0, 0);
+    adapt_status[4] = make_status(12, 0, SleepAwake, 1'b0);
+    adapt_case("two sleeping candidates tie on candidate 1", 4, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0,
+               0);
+    adapt_status[5] = make_status(1, 0, SleepAwake, 1'b0);
+    adapt_case("idle minimal port, m 1", 5, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0, 0);
+    adapt_status[5] = make_status(0, 0, SleepAwake, 1'b0);
+    adapt_case("idle minimal port, m 0", 5, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0, 0);
+    adapt_status[6] = make_status(7, 0, SleepAwake, 1'b0);
+    adapt_case("m 7 is not above 6 + 1", 6, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 0);
+    adapt_status[7] = make_status(8, 0, SleepAwake, 1'b0);
+    adapt_case("m 8 is above 6 + 1", 7, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0, 0);
+
+    // A sleeping minimal port pays 6 once, against two queues of 3 steps
+    adapt_status[1] = make_status(3, 0, SleepAwake, 1'b0);
+    adapt_status[8] = make_status(0, 0, SleepAsleep, 1'b0);
+    adapt_case("sleeping minimal port waits for its wake", 8, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0,
+               0);
+    adapt_status[9] = make_status(2, 0, SleepAsleep, 1'b0);
+    adapt_case("sleeping minimal port with a queue of 2", 9, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0, 0);
+
+    // Candidate queue terms are doubled, hints included: 2 x (1 + 2) = 6
+    // against 2 x 2 = 4
+    adapt_status[1]  = make_status(1, 1, SleepAwake, 1'b0);
+    adapt_status[2]  = make_status(2, 0, SleepAwake, 1'b0);
+    adapt_status[10] = make_status(6, 0, SleepAwake, 1'b0);
+    adapt_case("doubled candidate queues", 10, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1, 0);
+    adapt_status[11] = make_status(5, 0, SleepAwake, 1'b0);
+    adapt_case("doubled candidate queues, m 5", 11, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0, 0);
+
+    // An awake candidate that is shed pays the wake: 0 + 6 ties with 2 x 3
+    adapt_status[1]  = make_status(0, 0, SleepAwake, 1'b1);
+    adapt_status[2]  = make_status(3, 0, SleepAwake, 1'b0);
+    adapt_status[12] = make_status(8, 0, SleepAwake, 1'b0);
+    adapt_case("shed awake candidate ties", 12, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0, 0);
+
+    // A waking minimal port pays the full wake: 1 + 6 against 0 + 1
+    adapt_status[1]  = make_status(0, 0, SleepAwake, 1'b0);
+    adapt_status[13] = make_status(1, 0, SleepWaking, 1'b0);
+    adapt_case("waking minimal port", 13, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0, 0);
+
+    // The largest sums: m = 120 + 255 = 375, c = 240 + 255 = 495, and
+    // c + 255 = 750 and 255 + 255 = 510 must not wrap.
+    adapt_cfg = '{
+        hint_weight: 4'd15,
+        divert_threshold: 8'd255,
+        return_threshold: 8'd2,
+        wake_cost: 8'd255
+    };
+    adapt_status[1] = make_status(15, 7, SleepAwake, 1'b1);
+    adapt_status[14] = make_status(15, 7, SleepAsleep, 1'b0);
+    adapt_case("largest sums", 14, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 0);
+    adapt_cfg.divert_threshold = 8'd0;
+    adapt_status[1] = make_status(15, 7, SleepAwake, 1'b0);
+    adapt_case("m 375 against c 240", 14, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0, 0);
+    adapt_status[15] = make_status(15, 7, SleepAwake, 1'b0);
+    adapt_case("m 120 against c 240", 15, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 0);
+  endtask
+
+  // A set hold bit is obeyed only while its port is awake and not shed, and
+  // a port that pays a wake term clears it.
+  task automatic test_adapt_hold_sleep();
+    adapt_cfg = AdaptCfgReset;
+    adapt_status[1] = make_status(0, 0, SleepAwake, 1'b0);
+    adapt_status[0] = make_status(12, 0, SleepAwake, 1'b0);
+    adapt_case("hold set on port 0", 0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0);
+    adapt_status[1] = make_status(1, 0, SleepAwake, 1'b0);
+    adapt_status[0] = make_status(3, 0, SleepAwake, 1'b0);
+    adapt_case("awake port 0 held, m 3, c 2", 0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0);
+
+    // Asleep with a queue of 3: m 9 >= c 8 and 9 is not above 8 + 1
+    adapt_status[1] = make_status(4, 0, SleepAwake, 1'b0);
+    adapt_status[0] = make_status(3, 0, SleepAsleep, 1'b0);
+    adapt_case("sleeping port 0 not held", 0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0);
+    adapt_status[1] = make_status(1, 0, SleepAwake, 1'b0);
+    adapt_status[0] = make_status(3, 0, SleepAwake, 1'b0);
+    adapt_case("hold bit of port 0 cleared", 0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0);
+
+    // The same for every other state that pays the wake
+    for (int state = 0; state < 4; state++) begin
+      int port = 3 + state;
+      adapt_status[1] = make_status(0, 0, SleepAwake, 1'b0);
+      adapt_status[port] = make_status(12, 0, SleepAwake, 1'b0);
+      adapt_case($sformatf("hold set on port %0d", port), port, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0);
+      adapt_status[1] = make_status(4, 0, SleepAwake, 1'b0);
+      adapt_status[port] = make_status(3, 0, sleep_e'(state), state == 0);
+      adapt_case($sformatf("port %0d in state %0d not held", port, state), port, 1'b0, 1'b0, 1'b1,
+                 1'b0, 1'b0, 1'b0);
+      adapt_status[1] = make_status(1, 0, SleepAwake, 1'b0);
+      adapt_status[port] = make_status(3, 0, SleepAwake, 1'b0);
+      adapt_case($sformatf("hold bit of port %0d cleared", port), port, 1'b0, 1'b0, 1'b1, 1'b0,
+                 1'b0, 1'b0);
+    end
+
+    // Without a candidate the bit clears in the same way
+    adapt_status[1] = make_status(0, 0, SleepAwake, 1'b0);
+    adapt_status[8] = make_status(12, 0, SleepAwake, 1'b0);
+    adapt_case("hold set on port 8", 8, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0);
+    adapt_status[8] = make_status(3, 0, SleepAsleep, 1'b0);
+    adapt_case("sleeping port 8 without candidate", 8, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0);
+    adapt_status[1] = make_status(1, 0, SleepAwake, 1'b0);
+    adapt_status[8] = make_status(3, 0, SleepAwake, 1'b0);
+    adapt_case("hold bit of port 8 cleared", 8, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0);
+
+    // The queue term, not m, is held against the return threshold: a hint
+    // of 1 keeps the hold at backlog 0.
+    adapt_status[1] = make_status(0, 0, SleepAwake, 1'b0);
+    adapt_status[9] = make_status(12, 0, SleepAwake, 1'b0);
+    adapt_case("hold set on port 9", 9, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0);
+    adapt_status[1] = make_status(1, 0, SleepAwake, 1'b0);
+    adapt_status[9] = make_status(0, 1, SleepAwake, 1'b0);
+    adapt_case("port 9 held by its hint", 9, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0);
+    adapt_status[9] = make_status(1, 0, SleepAwake, 1'b0);
+    adapt_case("port 9 released below the threshold", 9, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0);
+    adapt_status[9] = make_status(2, 0, SleepAwake, 1'b0);
+    adapt_case("port 9 stays released", 9, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0);
+  endtask
+
+  // Restore requests: eligible, routable, minimal, and m above 6 + 1
+  task automatic test_adapt_request();
+    adapt_cfg = AdaptCfgReset;
+    adapt_status[1] = make_status(5, 0, SleepAwake, 1'b0);
+
+    adapt_status[0] = make_status(8, 0, SleepAwake, 1'b0);
+    adapt_case("m 8, no candidate", 0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1);
+    adapt_status[0] = make_status(7, 0, SleepAwake, 1'b0);
+    adapt_case("m 7, no candidate", 0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 0);
+    adapt_status[0] = make_status(15, 7, SleepAwake, 1'b0);
+    adapt_case("not eligible", 0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 0, 1'b0);
+    adapt_case("ordered", 0, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 0);
+    adapt_case("route miss", 0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 0);
+
+    // Offered a candidate of cost 10 that m 9 does not beat by more than 1
+    adapt_status[0] = make_status(9, 0, SleepAwake, 1'b0);
+    adapt_case("candidate offered, minimal taken", 0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 1);
+    adapt_status[1] = make_status(0, 0, SleepAwake, 1'b0);
+    adapt_case("diverted", 0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0, 0);
+    adapt_status[0] = make_status(0, 0, SleepAwake, 1'b0);
+    adapt_case("release port 0", 0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 0);
+
+    // The wake term counts: asleep with a queue of 2 is m 8
+    adapt_status[2] = make_status(2, 0, SleepAsleep, 1'b0);
+    adapt_case("sleeping minimal port, m 8", 2, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1);
+    adapt_status[2] = make_status(1, 0, SleepAsleep, 1'b1);
+    adapt_case("shed minimal port, m 7", 2, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 0);
+    adapt_status[2] = make_status(0, 4, SleepAwake, 1'b0);
+    adapt_case("hint of 4, m 8", 2, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1);
+
+    // Settings of 0 request on any queue
+    adapt_cfg.wake_cost = 8'd0;
+    adapt_cfg.divert_threshold = 8'd0;
+    adapt_status[2] = make_status(1, 0, SleepAwake, 1'b0);
+    adapt_case("limit 0, m 1", 2, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1);
+    adapt_status[2] = make_status(0, 0, SleepAsleep, 1'b0);
+    adapt_case("limit 0, m 0", 2, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 0);
+
+    // One request a packet, in back-to-back cycles
+    adapt_cfg = AdaptCfgReset;
+    adapt_status[0] = make_status(10, 0, SleepAwake, 1'b0);
+    adapt_valid    = 1'b1;
+    adapt_eligible = 1'b1;
+    adapt_min_port = '0;
+    adapt_cand[0]  = '0;
+    adapt_cand[1]  = '0;
+    for (int n = 0; n < 4; n++) begin
+      @(negedge clk);
+      if (n == 3) begin
+        adapt_valid    = 1'b0;
+        adapt_eligible = 1'b0;
+      end
+      if (adapt_restore !== 1'b1) fail($sformatf("no restore request for packet %0d of 4", n));
+    end
+    @(negedge clk);
+    if (adapt_restore !== 1'b0) fail("restore request without a packet");
+  endtask
+
   function automatic adapt_cfg_t random_adapt_cfg();
     adapt_cfg_t cfg;
     cfg.hint_weight      = 4'(rand_below(4));
     cfg.divert_threshold = 8'(rand_below(6));
     cfg.return_threshold = 8'(rand_below(5));
-    cfg.wake_cost        = 8'(10 + rand_below(40));
+    cfg.wake_cost        = 8'(rand_below(3) == 0 ? rand_below(10) : 10 + rand_below(40));
     if (chance(5)) cfg = '{4'hF, 8'hFF, 8'hFF, 8'hFF};
     if (chance(5)) cfg = '{4'h0, 8'h00, 8'h00, 8'h00};
     return cfg;
@@ -411,11 +646,13 @@ module tb_adapt;
       adapt_min_port = PortWidth
           '(adapt_min_bad && P < 64 && chance(50) ? P + rand_below(64 - P) : rand_below(4));
       for (int k = 0; k < 2; k++) adapt_cand[k] = make_cand(chance(75), rand_below(P));
+      adapt_eligible = !adapt_ordered && (adapt_cand[0].valid || adapt_cand[1].valid || chance(60));
       if (with_reset && n % 3000 == 2999) begin
         rst_n = 1'b0;
         #1;
         rst_n = 1'b1;
         for (int p = 0; p < P; p++) adapt_hold[p] = 1'b0;
+        restore_expect = 1'b0;
       end
       @(negedge clk);
     end
@@ -575,11 +812,16 @@ module tb_adapt;
       pending.delete();
     end else begin
       if (min_valid) begin
+        lookup_t look;
         if (pending.size() == 0) fail("route result without a lookup");
-        check_cand(pending.pop_front());
+        look = pending.pop_front();
+        if (route_eligible !== look.eligible) begin
+          fail($sformatf("eligible %b, expected %b", route_eligible, look.eligible));
+        end
+        check_cand(look);
         result_count++;
-      end else if (cand[0].valid || cand[1].valid) begin
-        fail("candidate without a route result");
+      end else if (cand[0].valid || cand[1].valid || route_eligible) begin
+        fail("candidate or eligibility without a route result");
       end
       if (lookup_valid) begin
         lookup_t look;
@@ -1031,6 +1273,9 @@ module tb_adapt;
 
     case (test_name)
       "adapt_directed":     test_adapt_directed();
+      "adapt_cost":         test_adapt_cost();
+      "adapt_hold_sleep":   test_adapt_hold_sleep();
+      "adapt_request":      test_adapt_request();
       "adapt_random":       test_adapt_random(40000, 1'b0);
       "adapt_reset":        test_adapt_random(20000, 1'b1);
       "route_eligible":     test_route_eligible();
@@ -1046,14 +1291,17 @@ module tb_adapt;
     endcase
 
     if (checks == 0) fail("nothing checked");
-    if (test_name.substr(0, 4) == "adapt" && test_name != "adapt_directed") begin
-      if (divert_count == 0 || pick_count == 0 || hold_divert_count == 0 || clear_count == 0) begin
+    if (test_name == "adapt_random" || test_name == "adapt_reset") begin
+      if (divert_count == 0 || pick_count == 0 || hold_divert_count == 0 || clear_count == 0 ||
+          restore_count == 0 || offered_restore_count == 0) begin
         fail($sformatf(
-             "choice not exercised: %0d diverts, %0d to candidate 2, %0d held, %0d cleared",
+             "choice not exercised: %0d diverts, %0d to candidate 2, %0d held, %0d cleared, %0d restore requests, %0d with a candidate",
              divert_count,
              pick_count,
              hold_divert_count,
-             clear_count
+             clear_count,
+             restore_count,
+             offered_restore_count
              ));
       end
     end
