@@ -26,6 +26,7 @@ module tb_pwr;
   port_cfg_t                   port_cfg    [P];
   logic                        sweep_busy;
   sel_t                        sel         [P];
+  logic                        restore_req [P];
   logic                        sent        [P];
   logic                        sent_tail   [P];
   logic                        drained     [P];
@@ -50,6 +51,7 @@ module tb_pwr;
       .port_cfg_i     (port_cfg),
       .sweep_busy_i   (sweep_busy),
       .sel_i          (sel),
+      .restore_i      (restore_req),
       .sent_i         (sent),
       .sent_tail_i    (sent_tail),
       .drained_i      (drained),
@@ -109,8 +111,8 @@ module tb_pwr;
   } packet_t;
 
   packet_t     upstream_q       [          $];
-  int unsigned col_q            [          P] [$];  // flits left in the packet, 1 marks a tail
-  int unsigned fifo_q           [          P] [$];
+  int unsigned col_q            [          P]  [$];  // flits left in the packet, 1 marks a tail
+  int unsigned fifo_q           [          P]  [$];
   bit          held             [          P];
   int unsigned link_timer       [          P];
   bit          ack_model        [          P];
@@ -148,6 +150,13 @@ module tb_pwr;
   bit          m_restore        [          P];
   bit          m_class_awake    [GlobalSlots];
   bit          m_req_next       [          P];
+  bit          m_demand_d;
+  bit          m_req_window;
+  bit          m_req_before;
+  bit          m_od_any;
+  int unsigned m_od_cycle;
+  bit          m_od_pending     [          P];
+  int unsigned m_window_id;
 
   // Statistics for the directed checks
   int unsigned shed_events;
@@ -163,6 +172,20 @@ module tb_pwr;
   int unsigned sel_next         [          P];
   bit          saturated;
   int unsigned restore_wakes;
+  int unsigned od_events;
+  int unsigned od_cycles        [          $];
+  int unsigned blocked_windows;
+  int unsigned race_blocks;
+  int unsigned demand_pending;
+  bit          request_window   [int unsigned];
+  int unsigned window_end_id    [int unsigned];
+  int unsigned shed_rises;
+  int unsigned shed_rise_cycles [          $];
+  int unsigned awake_rises;
+  int unsigned last_awake_rise;
+  int unsigned min_awake_gap;
+  int unsigned prev_shed_count;
+  bit          prev_class_awake [GlobalSlots];
 
   function automatic int unsigned class_of(int unsigned far_group, int unsigned own_group);
     int signed offset;
@@ -209,6 +232,12 @@ module tb_pwr;
     int unsigned unshed_next;
     int unsigned next_class_next;
     int unsigned sent_global_next;
+    bit          req_now;
+    bit          seen;
+    bit          still_waking;
+    bit          od_restore;
+    bit          shed_due;
+    int unsigned r;
 
     for (int p = 0; p < P; p++) begin
       inc_next[p] = 0;
@@ -231,16 +260,44 @@ module tb_pwr;
       else m_req_next[p] = !m_block(p) && quiet && idle_done;
     end
 
+    // Restore requests: one reaching the controller in cycle r is seen
+    // here in cycle r + 1 and restores the last class shed in cycle r + 2,
+    // when a class is shed, no class was restored on demand in cycles
+    // r - 32 to r + 1, and no port of the class last restored on demand is
+    // still waking or asleep. Such a port counts until it is seen awake.
+    req_now = 1'b0;
+    for (int i = 0; i < P; i++) if (restore_req[i]) req_now = 1'b1;
+    for (int p = 0; p < P; p++) begin
+      if (m_od_pending[p] && m_sleep(p) == SleepAwake) m_od_pending[p] = 1'b0;
+    end
+    still_waking = 1'b0;
+    for (int p = 0; p < P; p++) begin
+      if (m_od_pending[p] && (m_sleep(p) == SleepWaking || m_sleep(p) == SleepAsleep)) begin
+        still_waking = 1'b1;
+      end
+    end
+    r = cycle - 1;
+    od_restore = m_demand_d && m_shed_count != 0 && !still_waking &&
+        (!m_od_any || m_od_cycle + 32 < r);
+
     // Consolidation
-    window_len  = pwr_cfg.window > 4 ? int'(pwr_cfg.window) : 4;
-    window_end  = m_window + 1 >= window_len;
+    window_len = pwr_cfg.window > 4 ? int'(pwr_cfg.window) : 4;
+    window_end = m_window + 1 >= window_len;
     flits_total = m_flits + m_sent_global;
     if (flits_total > 65535) flits_total = 65535;
     next_class = GlobalSlots - 1 - m_shed_count;
     restore_class = GlobalSlots - m_shed_count;
-    shed_more = window_end && flits_total < int'(pwr_cfg.shed_below) &&
+    // A window sheds nothing when a request reached the controller during
+    // it or the window before.
+    seen = m_req_window || req_now;
+    shed_due = window_end && flits_total < int'(pwr_cfg.shed_below) &&
         m_shed_count < GlobalSlots && m_unshed >= m_next_class &&
         m_unshed - m_next_class >= int'(pwr_cfg.awake_global_min);
+    shed_more = shed_due && !seen && !m_req_before;
+    if (shed_due && !shed_more) begin
+      blocked_windows++;
+      if (req_now && !m_req_window && !m_req_before) race_blocks++;
+    end
     restore_one = window_end && !shed_more && flits_total > int'(pwr_cfg.restore_above) &&
         m_shed_count != 0;
 
@@ -261,7 +318,8 @@ module tb_pwr;
       end else if (m_idle[p] < 65535) begin
         m_idle[p]++;
       end
-      m_restore[p] = restore_one && m_global[p] && m_class[p] == restore_class;
+      m_restore[p] = (restore_one || od_restore) && m_global[p] && m_class[p] == restore_class;
+      if (od_restore) m_od_pending[p] = m_global[p] && m_class[p] == restore_class;
       m_pending[p] = m_pending[p] + m_inc[p] - int'(m_tail_d[p]);
       m_inc[p]     = inc_next[p];
       m_tail_d[p]  = sent_tail[p];
@@ -277,10 +335,26 @@ module tb_pwr;
     if (shed_more) begin
       m_shed_count++;
       shed_events++;
-    end else if (restore_one) begin
+    end else if (restore_one || od_restore) begin
       m_shed_count--;
       restore_events++;
     end
+    if (od_restore) begin
+      m_od_any   = 1'b1;
+      m_od_cycle = cycle + 1;
+      od_events++;
+      od_cycles.push_back(cycle + 1);
+    end
+    if (req_now) request_window[m_window_id] = 1'b1;
+    if (window_end) begin
+      window_end_id[cycle] = m_window_id;
+      m_window_id++;
+      m_req_before = seen;
+      m_req_window = 1'b0;
+    end else begin
+      m_req_window = seen;
+    end
+    m_demand_d    = req_now;
     m_window      = window_end ? 0 : m_window + 1;
     m_flits       = window_end ? 0 : flits_total;
     m_sent_global = sent_global_next;
@@ -290,20 +364,27 @@ module tb_pwr;
 
   task automatic model_reset();
     for (int p = 0; p < P; p++) begin
-      m_sel_d[p]   = '0;
-      m_inc[p]     = 0;
-      m_pending[p] = 0;
-      m_tail_d[p]  = 1'b0;
-      m_sent_d[p]  = 1'b0;
-      m_ack_d[p]   = 1'b0;
-      m_req[p]     = 1'b0;
-      m_req_d[p]   = 1'b0;
-      m_idle[p]    = 0;
-      m_global[p]  = 1'b0;
-      m_class[p]   = 0;
-      m_shed_q[p]  = 1'b0;
-      m_restore[p] = 1'b0;
+      m_sel_d[p]      = '0;
+      m_inc[p]        = 0;
+      m_pending[p]    = 0;
+      m_tail_d[p]     = 1'b0;
+      m_sent_d[p]     = 1'b0;
+      m_ack_d[p]      = 1'b0;
+      m_req[p]        = 1'b0;
+      m_req_d[p]      = 1'b0;
+      m_idle[p]       = 0;
+      m_global[p]     = 1'b0;
+      m_class[p]      = 0;
+      m_shed_q[p]     = 1'b0;
+      m_restore[p]    = 1'b0;
+      m_od_pending[p] = 1'b0;
     end
+    m_demand_d   = 1'b0;
+    m_req_window = 1'b0;
+    m_req_before = 1'b0;
+    m_od_any     = 1'b0;
+    m_od_cycle   = 0;
+    m_window_id  = 0;
     for (int k = 0; k < GlobalSlots; k++) m_class_awake[k] = 1'b1;
     m_shed_count  = 0;
     m_window      = 0;
@@ -396,6 +477,21 @@ module tb_pwr;
         wake_max    = 200;
         cycle_limit = 8_000;
       end
+      "demand": begin
+        // shed, then a burst of requests and a long run of them
+        cycle_limit = 8_000;
+      end
+      "demand_race": begin
+        // requests placed at and around window ends
+        cycle_limit = 8_000;
+      end
+      "demand_random": begin
+        pwr_cfg.idle_time = IdleWidth'(10 + rand32() % 60);
+        pwr_cfg.window    = WindowWidth'(4 + rand32() % 60);
+        packets_left      = 1500;
+        race_ack          = seed % 2 == 0;
+        for (int p = 0; p < P; p++) select_permille[p] = rand32() % 12;
+      end
       "random": begin
         pwr_cfg.idle_time = IdleWidth'(10 + rand32() % 60);
         pwr_cfg.window    = WindowWidth'(4 + rand32() % 60);
@@ -414,14 +510,25 @@ module tb_pwr;
     rst_n = 1'b0;
     sweep_busy = 1'b0;
     for (int p = 0; p < P; p++) begin
-      sel[p]       = '0;
-      sent[p]      = 1'b0;
-      sent_tail[p] = 1'b0;
-      drained[p]   = 1'b1;
-      col_busy[p]  = 1'b0;
-      sleep_ack[p] = 1'b0;
+      sel[p]         = '0;
+      sent[p]        = 1'b0;
+      sent_tail[p]   = 1'b0;
+      drained[p]     = 1'b1;
+      col_busy[p]    = 1'b0;
+      sleep_ack[p]   = 1'b0;
+      restore_req[p] = 1'b0;
     end
-    cycle            = 0;
+    cycle           = 0;
+    od_events       = 0;
+    blocked_windows = 0;
+    race_blocks     = 0;
+    demand_pending  = 0;
+    shed_rises      = 0;
+    awake_rises     = 0;
+    last_awake_rise = 0;
+    min_awake_gap   = 1_000_000;
+    prev_shed_count = 0;
+    for (int k = 0; k < GlobalSlots; k++) prev_class_awake[k] = 1'b1;
     next_id          = 0;
     shed_events      = 0;
     restore_events   = 0;
@@ -498,6 +605,35 @@ module tb_pwr;
   // --------------------------------------------------------------------------
   task automatic check_rules();
     bit waiting;
+    int unsigned shed_count;
+
+    // Sheds seen at the outputs two cycles after their window end, never
+    // after a window in which or before which a request arrived
+    shed_count = 0;
+    for (int p = 0; p < P; p++) if (shed[p]) shed_count++;
+    if (shed_count > prev_shed_count) begin
+      int unsigned id;
+      shed_rises++;
+      shed_rise_cycles.push_back(cycle);
+      if (!window_end_id.exists(cycle - 2)) fail("shed bits rose outside a window end");
+      id = window_end_id[cycle-2];
+      if (request_window.exists(id) || (id > 0 && request_window.exists(id - 1))) begin
+        fail($sformatf("window %0d shed with a restore request in it or the window before", id));
+      end
+    end
+    prev_shed_count = shed_count;
+
+    // Spacing of class restores as class_awake shows them
+    for (int k = 0; k < GlobalSlots; k++) begin
+      if (class_awake[k] && !prev_class_awake[k]) begin
+        if (awake_rises != 0 && cycle - last_awake_rise < min_awake_gap) begin
+          min_awake_gap = cycle - last_awake_rise;
+        end
+        awake_rises++;
+        last_awake_rise = cycle;
+      end
+      prev_class_awake[k] = class_awake[k];
+    end
     for (int p = 0; p < P; p++) begin
       // No flit while the lane sleeps, and none lost
       if (fifo_q[p].size() != 0 && (sleep_req[p] || sleep_ack[p])) begin
@@ -576,7 +712,40 @@ module tb_pwr;
     for (int i = 0; i < P; i++) begin
       used_input[i] = 1'b0;
       sel[i] <= '0;
+      restore_req[i] <= 1'b0;
     end
+
+    // Restore requests for the cycle being driven, whose window position
+    // the model now holds
+    case (test_name)
+      "demand": begin
+        if (cycle + 1 == 1500) begin
+          for (int i = 0; i < P; i++) restore_req[i] <= 1'b1;
+        end
+        if (cycle + 1 >= 1600 && cycle + 1 < 2600) restore_req[(cycle+1)%P] <= 1'b1;
+      end
+      "demand_race": begin
+        case (m_window_id)
+          4, 14:   if (m_window == 63) restore_req[3] <= 1'b1;
+          8:       if (m_window == 0) restore_req[5] <= 1'b1;
+          11:      if (m_window == 62) restore_req[0] <= 1'b1;
+          17: begin
+            if (m_window == 63) begin
+              restore_req[1]   <= 1'b1;
+              restore_req[P-1] <= 1'b1;
+            end
+          end
+          default: ;
+        endcase
+      end
+      "demand_random": begin
+        if (chance(3)) restore_req[rand32()%P] <= 1'b1;
+        if (rand32() % 1000 == 0) begin
+          for (int i = 0; i < P; i++) restore_req[i] <= 1'b1;
+        end
+      end
+      default: ;
+    endcase
 
     // The idle test holds a table sweep over its first 100 cycles
     sweep_busy <= test_name == "idle" && cycle + 1 < 100;
@@ -742,6 +911,9 @@ module tb_pwr;
     if (test_name == "burst" && cycle < 3100) all_done = 1'b0;
     if (test_name == "saturate" && cycle < 9100) all_done = 1'b0;
     if (test_name == "restore" && cycle < 3000) all_done = 1'b0;
+    if (test_name == "demand" && cycle < 6000) all_done = 1'b0;
+    if (test_name == "demand_race" && cycle < 2000) all_done = 1'b0;
+    if (test_name == "demand_random" && cycle < 3000) all_done = 1'b0;
     if (test_name == "race" && races < 3) all_done = 1'b0;
     if (test_name == "entry" && races < 1) all_done = 1'b0;
 
@@ -804,11 +976,46 @@ module tb_pwr;
       "restore": begin
         if (restore_wakes == 0) fail("no restore woke a sleeping port");
       end
+      "demand": begin
+        int unsigned burst_restores = 0;
+        int unsigned run_restores = 0;
+        foreach (od_cycles[n]) begin
+          if (od_cycles[n] >= 1500 && od_cycles[n] < 1600) burst_restores++;
+          if (od_cycles[n] >= 1600 && od_cycles[n] < 2700) run_restores++;
+        end
+        if (burst_restores != 1) begin
+          fail($sformatf("a burst from every input restored %0d classes", burst_restores));
+        end
+        if (run_restores < 2) fail($sformatf("%0d restores under steady requests", run_restores));
+        if (min_awake_gap < 35) fail($sformatf("classes restored %0d cycles apart", min_awake_gap));
+        foreach (shed_rise_cycles[n]) begin
+          if (shed_rise_cycles[n] > 1502 && shed_rise_cycles[n] < 2600 + 64) begin
+            fail($sformatf("shed at cycle %0d while requests arrive", shed_rise_cycles[n]));
+          end
+        end
+        if (shed_rise_cycles.size() == 0 || shed_rise_cycles[$] < 2600 + 128) begin
+          fail("shedding did not resume after the requests");
+        end
+      end
+      "demand_race": begin
+        if (race_blocks < 2)
+          fail($sformatf("%0d sheds blocked by a last-cycle request", race_blocks));
+        if (blocked_windows < 8) fail($sformatf("%0d windows blocked", blocked_windows));
+        if (od_events < 3) fail($sformatf("%0d on-demand restores", od_events));
+      end
+      "demand_random": begin
+        if (od_events == 0 || blocked_windows == 0) begin
+          fail($sformatf("%0d on-demand restores, %0d windows blocked", od_events, blocked_windows
+               ));
+        end
+      end
       default: ;
     endcase
 
     $display("stats: %0d cycles, %0d shed, %0d restore, worst wake start %0d, worst block %0d",
              cycle, shed_events, restore_events, worst_wake_start, worst_blocked);
+    $display("demand: %0d on-demand restores, %0d windows blocked, %0d at a window end", od_events,
+             blocked_windows, race_blocks);
     $display("PASS %s", test_name);
     $finish;
   endtask
