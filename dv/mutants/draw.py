@@ -215,6 +215,8 @@ TESTS = [
     ("elh_vc_buf", "", "dv/unit/vc_buf", "+test=random +seed=1"),
     ("elh_adapt", "", "dv/unit/adapt", "+test=adapt_random +seed=1"),
     ("elh_pwr_bank", "", "dv/unit/in_port", "+test=bank_margin +seed=20"),
+    ("elh_pwr", "demand|window_first|restoring|still_waking|shed_commit|shed_more_q", "dv/unit/pwr",
+     "+test=demand_random +seed=11"),
     ("elh_pwr", "shed|restore|class|window|flits", "dv/unit/pwr", "+test=shed +seed=6"),
     ("elh_pwr", "", "dv/unit/pwr", "+test=random +seed=1"),
     ("elh_col|elh_out_port", "sleep|link_asleep", "dv/unit/output", "+test=sleep +seed=8"),
@@ -300,6 +302,22 @@ def pick(seed, key, count):
     return int.from_bytes(digest[:8], "big") % count
 
 
+# Lines of a file added or changed since a git revision
+def changed_lines(relative, revision):
+    out = subprocess.run(
+        ["git", "diff", "-U0", revision, "--", relative],
+        cwd=ROOT,
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", out.stdout, re.MULTILINE):
+        start, count = int(match.group(1)), int(match.group(2) or "1")
+        numbers.update(range(start, start + count))
+    return numbers
+
+
 def read_table():
     rows = []
     if TABLE.exists():
@@ -315,6 +333,8 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--add", action="store_true", help="append rows to an existing table")
     parser.add_argument("--units", default="", help="regular expression of the units to draw from")
+    parser.add_argument("--changed", default="", help="draw only lines changed since this git revision")
+    parser.add_argument("--per-file", type=int, default=PER_FILE, help="rows a file over the whole table")
     args = parser.parse_args()
 
     rows = read_table()
@@ -335,7 +355,10 @@ def main():
     pool = {"control": {}, "other": {}}
     for path in files:
         relative = str(path.relative_to(ROOT))
+        changed = changed_lines(relative, args.changed) if args.changed else None
         for number, code, kind, applicable in candidates(path):
+            if changed is not None and number not in changed:
+                continue
             if (relative, code) not in taken:
                 pool[kind][f"{relative}:{number}"] = (relative, number, code, kind, applicable)
 
@@ -350,7 +373,7 @@ def main():
                 relative = pool[kind][key][0]
                 if added == quota[kind]:
                     break
-                if per_file.get(relative, 0) >= PER_FILE:
+                if per_file.get(relative, 0) >= args.per_file:
                     continue
                 per_file[relative] = per_file.get(relative, 0) + 1
                 chosen.append(pool[kind][key])
