@@ -76,6 +76,10 @@ The testbenches below are run by ``make test``.
                                                    deadlock case, latency
    output       elh_col, elh_out_port              random traffic, stream, one VC, backpressure,
                                                    sleep gating, queued VCs, latency
+   adapt        elh_adapt, elh_route               cost and choice cases for the reset settings and
+                                                   the largest sums, hold on a sleeping port, restore
+                                                   requests, random choices against a model, candidates
+   pwr          elh_pwr                            see Section 4
    csr          elh_csr, elh_apb_bridge            reset values, access errors, waits on copy busy,
                                                    table read, core reset in an access, APB reset in an
                                                    access, abandoned write after an APB reset
@@ -248,7 +252,14 @@ global ports in classes 15 down, and print the role plan on MEASURE lines.
 The in_port bench holds the bank power cases: bank_margin (review case R1),
 bank_return (R5), bank_power (bank-cycles in shutdown at 10 % load) and
 read_rate. The pwr bench checks elh_pwr against a cycle model of its
-slices and consolidation.
+slices and consolidation. Its demand tests also drive restore requests. In
+demand, a burst from every input restores one class, and requests in every
+cycle restore one class at a time, at least 35 cycles apart, and stop
+shedding until two windows after the last request. In demand_race, requests
+fall in the last, second-last and first cycle of a window. demand_random
+mixes requests and bursts into random traffic. Apart from the model, the
+bench checks at the outputs that no shed follows a window in which or before
+which a request arrived.
 
 5. Error Block Tests
 ====================
