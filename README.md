@@ -185,9 +185,14 @@ global ports. The bank figure is measured on one input port in
 its own testbench at 10.1 % of line rate. The mutant table holds the 30 rows
 of the first draw less one whose line is gone, seven rows drawn for the power
 controller, the bank power slice, the adaptive choice and the input port, and
-five drawn for the error block, the counters and the error registers. The
-two rows in the watchdog of `elh_err` run against the error block's own
-testbench (`dv/unit/err`), so `make mutants` builds no top-level model.
+five drawn for the error block, the counters and the error registers, and
+eight drawn from the lines of the adaptive choice and the power controller
+that the cost rule and the on-demand restore changed (`draw.py --changed`).
+The two rows in the watchdog of `elh_err` run against the error block's own
+testbench (`dv/unit/err`), so `make mutants` builds no top-level model. The
+mutant figure above predates the eight rows. They and rows m035 and m036,
+whose lines changed, were run alone with `dv/mutants/run.sh` and all ten are
+killed, m048 by the window-end race test of the pwr bench.
 
 ## 5. Known issues
 
