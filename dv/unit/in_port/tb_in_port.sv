@@ -58,6 +58,7 @@ module tb_in_port;
   pwr_cfg_t                      pwr_cfg;
   logic        [GlobalSlots-1:0] class_awake;
   sel_t                          sel;
+  logic                          restore_req;
   logic                          row_valid;
   iflit_t                        row_flit;
   crd_t                          row_crd     [T];
@@ -92,6 +93,7 @@ module tb_in_port;
       .class_awake_i(class_awake),
       .bank_awake_o (bank_awake),
       .sel_o        (sel),
+      .restore_o    (restore_req),
       .row_valid_o  (row_valid),
       .row_flit_o   (row_flit),
       .row_crd_i    (row_crd),
