@@ -199,8 +199,8 @@ killed, m048 by the window-end race test of the pwr bench.
 Each line names a missing part, a missed target or a known weakness, with its
 reason. Failing tests are also listed in `dv/known_issues.txt`.
 
-- Use case 2 misses: the congestion test accepts 29.05 % of offered on the mid preset (`make test`, top congestion) and 25.58 % on the full preset (`make measure`, congestion, earlier RTL, before the routed-packet backlog term), against 80 %. Under the cost rule of the specification, section 7.2, only 191 of 4,867 routes divert. A run with every neighbour hint held at 0 gave 27.96 % with 244 of 4,971 diverted, so the cause is not the testbench's random hints, and it has not been found. Under the earlier cost rule the test accepted 63.38 %, and the loss came from start-up: traffic starts with every port asleep, and about 200 hot packets were routed to the slow port in the first 1,500 cycles, which at a quarter of line rate take longer to drain than the test runs. The mid-preset test cannot exceed about 85 %, because endpoint ports carry no diverted traffic.
-- Use case 3 misses on the mid preset: the low_load test keeps 3.00 of 3 global ports awake against 2, and 8.00 of 8 against 4 with `+global_ports=8`, and sheds no class (`make test`, top low_load). The same random hints give a minimal port a queue term of 8 or more about half the time, so eligible packets raise restore requests (specification, section 8.7), and a request in every window or the one before keeps consolidation from shedding (section 11.3). With every neighbour hint held at 0 both runs pass, with 2.00 of 3 and 4.00 of 8 awake. The bank and row-buffer figures still pass.
+- Use case 2 misses: the congestion test accepts 29.05 % of offered on the mid preset (`make test`, top congestion) and 25.58 % on the full preset (`make measure`, congestion, earlier RTL, before the routed-packet backlog term), against 80 %. Under the cost rule of the specification, section 7.2, only 191 of 4,867 routes divert. The cause has not been found. Under the earlier cost rule the test accepted 63.38 %, and the loss came from start-up: traffic starts with every port asleep, and about 200 hot packets were routed to the slow port in the first 1,500 cycles, which at a quarter of line rate take longer to drain than the test runs. The mid-preset test cannot exceed about 85 %, because endpoint ports carry no diverted traffic.
+- Use case 3 misses on the mid preset: the low_load test keeps 3.00 of 3 global ports awake against 2, and 8.00 of 8 against 4 with `+global_ports=8`, and sheds no class (`make test`, top low_load). The same random hints give a minimal port a queue term of 8 or more about half the time, so eligible packets raise restore requests (specification, section 8.7), and a request in every window or the one before keeps consolidation from shedding (section 11.3). The bank and row-buffer figures still pass.
 - Use case 1 misses on the full preset after two attempts: 93.96 % with 4-flit and 91.93 % with 9-flit packets against 95 % and 92 %, and 94.59 % and 92.99 % with 170-cycle cables (`make measure`, throughput4, throughput9 and their `_long` runs, earlier RTL). A backed-up VC can take the whole shared part of a row buffer, which leaves the other VCs of that input one entry per credit loop. A cap of six shared entries per VC, lifted while the VC is alone in the buffer, was tried on the mid preset and lowered both figures (throughput4 seed 22 from 92.92 % to 92.19 %, throughput9 seed 23 from 92.92 % to 89.64 %), so it is not built. Each figure comes from one seed, and figures moved by a few points between builds whose random sequences differ.
 - Review case R5 misses after two attempts: with one bank awake, line-rate writes leave reads under half the cycles until a second bank has woken, so a header waits up to 14 cycles against the zero-load 7 of the input port (`make test`, in_port bank_return). The second header arrives about 15 cycles after the first flit, before a 16-cycle bank wake can end. Waking on any blocked read gave 12 cycles but broke the R1 margin test, and waking on the first queued flit gave 11 cycles but lowered bank shutdown to 59.3 %.
 - With one input-buffer bank awake, trains of 9-flit packets at line rate take up to 21 cycles from header in to header out, on minimal and on diverted routes, against 18 and 20 (a train figure of the same run reads up to 24) (`make test`, top latency_paced, review case C3). Most trains start at 15 or 16 cycles and rise to 24 as later packets wait behind the writes, and the first packet of three steered trains already took 21 cycles. With the bank margin raised to 255, which keeps three banks awake, the same trains take at most 15 cycles.
