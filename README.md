@@ -158,17 +158,17 @@ They are marked "full, earlier RTL" below.
 | Throughput, 4-flit, mid, mean of four seeds     | at least 95 % (full)       | 95.77 % (94.40 to 97.84)     | `dv/run_tests.sh` (throughput4)  |
 | Throughput, 9-flit, mid, mean of four seeds     | at least 92 % (full)       | 92.05 % (91.02 to 93.01)     | `dv/run_tests.sh` (throughput9)  |
 | Throughput under congestion, full, earlier RTL  | at least 80 %              | 25.58 %, missed              | `make measure` (congestion)      |
-| Throughput under congestion, mid                | at least 80 %              | 63.38 %, missed              | `make test` (top congestion)     |
+| Throughput under congestion, mid                | at least 80 %              | 29.05 %, missed              | `make test` (top congestion)     |
 | Wait for a sleeping port, random wake times     | at most W + 64 cycles      | met                          | `make test` (top wake_random)    |
 | Wait with a header racing the sleep request     | at most W + 64 cycles      | met                          | `make test` (top sleep_race)     |
 | Wait with a header during sleep entry           | at most W + 64 cycles      | met                          | `make test` (top wake_in_entry)  |
 | Wait with two sleeping ports in one column      | at most W + 64 cycles      | met                          | `make test` (top column_wake)    |
-| Restore of shed ports after a load step, mid    | awake within the bound     | 244 cycles, bound 2,412      | `make test` (top load_step)      |
+| Restore of shed ports after a load step, mid    | awake within the bound     | 144 cycles, bound 2,412      | `make test` (top load_step)      |
 | Accepted of offered at 10 % load, mid           | equal to offered           | 99.99 %                      | `make test` (top low_load)       |
 | Input-buffer bank-cycles in shutdown, 10 %, mid | at least 60 %              | 75.00 %                      | `make test` (top low_load)       |
-| Row-buffer clock enables off, 10 %, mid         | at least 50 %              | 92.69 %                      | `make test` (top low_load)       |
-| Global ports awake, 10 %, mid                   | 8 of 16 full; test: 2 of 3 | 2.00 of 3 on average, max 2  | `make test` (top low_load)       |
-| Global ports awake, 10 %, mid, 8 global ports   | 4 of 8 (minimum 4)         | 4.00 of 8 on average, max 4  | `make test` (top low_load)       |
+| Row-buffer clock enables off, 10 %, mid         | at least 50 %              | 92.75 %                      | `make test` (top low_load)       |
+| Global ports awake, 10 %, mid                   | 8 of 16 full; test: 2 of 3 | 3.00 of 3, max 3, missed     | `make test` (top low_load)       |
+| Global ports awake, 10 %, mid, 8 global ports   | 4 of 8 (minimum 4)         | 8.00 of 8, max 8, missed     | `make test` (top low_load)       |
 | Bank-cycles in shutdown, 10 %, full, earlier RTL| at least 60 %              | 75.00 % (50,000 cycles)      | `make measure` (low_load, 50,000)|
 | Row-buffer enables off, 10 %, full, earlier RTL | at least 50 %              | 96.22 % (50,000 cycles)      | `make measure` (low_load, 50,000)|
 | Global ports awake, 10 %, full, old wiring      | at most 8 of 16            | 9.00 of 15, missed           | `make measure` (low_load, 50,000)|
@@ -193,16 +193,22 @@ global ports. The bank figure is measured on one input port in
 its own testbench at 10.1 % of line rate. The mutant table holds the 30 rows
 of the first draw less one whose line is gone, seven rows drawn for the power
 controller, the bank power slice, the adaptive choice and the input port, and
-five drawn for the error block, the counters and the error registers. The
-two rows in the watchdog of `elh_err` run against the error block's own
-testbench (`dv/unit/err`), so `make mutants` builds no top-level model.
+five drawn for the error block, the counters and the error registers, and
+eight drawn from the lines of the adaptive choice and the power controller
+that the cost rule and the on-demand restore changed (`draw.py --changed`).
+The two rows in the watchdog of `elh_err` run against the error block's own
+testbench (`dv/unit/err`), so `make mutants` builds no top-level model. The
+mutant figure above predates the eight rows. They and rows m035 and m036,
+whose lines changed, were run alone with `dv/mutants/run.sh` and all ten are
+killed, m048 by the window-end race test of the pwr bench.
 
 ## 5. Known issues
 
 Each line names a missing part, a missed target or a known weakness, with its
 reason. Failing tests are also listed in `dv/known_issues.txt`.
 
-- Use case 2 misses after two attempts: the congestion test accepts 63.38 % of offered on the mid preset (`make test`, top congestion) and 25.58 % on the full preset (`make measure`, congestion, earlier RTL, before the routed-packet backlog term), against 80 %. Once running, the adaptive stage diverts about 98 % of the unordered hot packets. The loss comes from start-up: traffic starts with every port asleep, and while the slow port wakes and its candidates are asleep, shed or not yet seen as loaded, about 200 hot packets are routed to it in the first 1,500 cycles. At a quarter of line rate they take longer to drain than the test runs, and they block the input queues behind them. The mid-preset test cannot exceed about 85 %, because endpoint ports carry no diverted traffic.
+- Use case 2 misses: the congestion test accepts 29.05 % of offered on the mid preset (`make test`, top congestion) and 25.58 % on the full preset (`make measure`, congestion, earlier RTL, before the routed-packet backlog term), against 80 %. Under the cost rule of the specification, section 7.2, only 191 of 4,867 routes divert. The cause has not been found. Under the earlier cost rule the test accepted 63.38 %, and the loss came from start-up: traffic starts with every port asleep, and about 200 hot packets were routed to the slow port in the first 1,500 cycles, which at a quarter of line rate take longer to drain than the test runs. The mid-preset test cannot exceed about 85 %, because endpoint ports carry no diverted traffic.
+- Use case 3 misses on the mid preset: the low_load test keeps 3.00 of 3 global ports awake against 2, and 8.00 of 8 against 4 with `+global_ports=8`, and sheds no class (`make test`, top low_load). The same random hints give a minimal port a queue term of 8 or more about half the time, so eligible packets raise restore requests (specification, section 8.7), and a request in every window or the one before keeps consolidation from shedding (section 11.3). The bank and row-buffer figures still pass.
 - Use case 1 misses on the full preset after two attempts: 93.96 % with 4-flit and 91.93 % with 9-flit packets against 95 % and 92 %, and 94.59 % and 92.99 % with 170-cycle cables (`make measure`, throughput4, throughput9 and their `_long` runs, earlier RTL). A backed-up VC can take the whole shared part of a row buffer, which leaves the other VCs of that input one entry per credit loop. A cap of six shared entries per VC, lifted while the VC is alone in the buffer, was tried on the mid preset and lowered both figures (throughput4 seed 22 from 92.92 % to 92.19 %, throughput9 seed 23 from 92.92 % to 89.64 %), so it is not built. Each figure comes from one seed, and figures moved by a few points between builds whose random sequences differ.
 - On the mid preset the throughput tests lose 2.16 % to 5.60 % of the offered output slots with 4-flit packets and 6.99 % to 8.98 % with 9-flit packets (seeds as in Section 4, loss lines of the test plan, section 3.2). Most slots are lost while the next flits of the idle output are already near it. Its column buffers are empty while a flit crosses the column channel (0.96 to 2.80 points), or every buffered head waits for an output VC held by a packet whose next flit is still upstream (0.48 to 2.09 points). Row-buffer heads and flits behind them account for 0.63 to 1.91 points, flits on the row bus for 0.05 to 0.91, and the input ports for 0.04 to 1.76, of which row credit and bank conflicts are at most 0.32. Two changes to the output arbitration were tried and are not built. Preferring body flits and heads of whole packets, and then also heads with four flits buffered, lowered the mean over the same seeds from 95.77 % to 94.23 % with 4-flit packets and from 92.05 % to 90.33 % and 90.34 % with 9-flit packets. The first two seeds alone had shown a gain of one point with 4-flit packets, while the other two lost 3.4 and 4.9 points, so one or two seeds cannot rank two builds whose figures differ by a point or two.
 - Review case R5 misses after two attempts: with one bank awake, line-rate writes leave reads under half the cycles until a second bank has woken, so a header waits up to 14 cycles against the zero-load 7 of the input port (`make test`, in_port bank_return). The second header arrives about 15 cycles after the first flit, before a 16-cycle bank wake can end. Waking on any blocked read gave 12 cycles but broke the R1 margin test, and waking on the first queued flit gave 11 cycles but lowered bank shutdown to 59.3 %.
