@@ -112,6 +112,7 @@ module elh_tb_link #(
   import elh_tb_pkg::*;
 
   localparam int HintPeriod = 50;
+  localparam int HintLineDepth = 512;
 
   // --------------------------------------------------------------------------
   // Upstream sender state
@@ -137,6 +138,7 @@ module elh_tb_link #(
   bit     stalled;
   flit_t  stalled_flit;
   int     hint_timer;
+  int     hint_line     [HintLineDepth];
 
   // --------------------------------------------------------------------------
   // Sleep side state
@@ -173,6 +175,16 @@ module elh_tb_link #(
     end
     if (ready_vcs.size() == 0) return -1;
     return ready_vcs[$urandom%ready_vcs.size()];
+  endfunction
+
+  // The hint the far router would send: its queue beyond the cable allowance
+  // in backlog steps of 32 flits, halved as the router quantizes its own
+  function automatic int far_hint();
+    int backlog;
+    backlog = (far_queue.size() - env.allowance[Port]) / 32;
+    if (backlog < 0) backlog = 0;
+    if (backlog > 15) backlog = 15;
+    return backlog / 2;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -343,6 +355,7 @@ module elh_tb_link #(
       drain_tokens                = 0;
       stalled                     = 1'b0;
       hint_timer                  = 0;
+      foreach (hint_line[i]) hint_line[i] = 0;
       entry_count                 = 0;
       wake_count                  = 0;
       req_seen                    = 1'b0;
@@ -416,8 +429,11 @@ module elh_tb_link #(
       if (ready_tokens > 2 * env.ready_den[Port]) ready_tokens = 2 * env.ready_den[Port];
       out_ready <= !env.ready_hold[Port] && ready_tokens >= env.ready_den[Port];
 
-      // Neighbour hint
-      if (hint_timer == 0) begin
+      // Neighbour hint: random, or the far side's own backlog sent back over the cable
+      hint_line[int'((now_cycle()+longint'(env.cable_up[Port]))%longint'(HintLineDepth))] = far_hint();
+      if (env.far_hint) begin
+        out_hint <= HintWidth'(hint_line[int'(now_cycle()%longint'(HintLineDepth))]);
+      end else if (hint_timer == 0) begin
         hint_timer = HintPeriod;
         out_hint <= HintWidth'($urandom);
       end else begin

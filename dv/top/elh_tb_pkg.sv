@@ -389,6 +389,7 @@ package elh_tb_pkg;
     int cable_up[P];
     int cable_down[P];
     bit interleave;
+    bit far_hint;
     bit generate_on[P];
     int gen_len_min;
     int gen_len_max;
@@ -404,6 +405,7 @@ package elh_tb_pkg;
     dest_t own_dests[$];
     int hot_sent;
     int source_sent;
+    int all_sent;
 
     // Routing rules in force: non-minimal routes allowed, order owed on every output VC
     bit nonmin_allowed;
@@ -823,8 +825,11 @@ package elh_tb_pkg;
       void'(packet_to(src, dst, len));
     endfunction
 
-    // Hot-group mix: global ports send to the own group at level 1, every other
-    // port sends hot_pct of its packets to the hot group at level 0
+    // Hot-group mix: endpoint and local ports send hot_pct of their packets to
+    // the hot group at level 0. The rest, and every packet of a global port, go
+    // to uniform output ports other than the hot port. A global port's packet
+    // is at level 1, and one for a remote group is a transit packet at its
+    // intermediate group.
     function void generate_hot(int src);
       int tclass;
       int level;
@@ -832,17 +837,23 @@ package elh_tb_pkg;
       dest_t dest;
       tclass = int'($urandom % 2);
       level  = 0;
-      if (role[src] == RoleGlobal) begin
-        dest  = own_dests[$urandom%own_dests.size()];
-        level = 1;
-      end else if (rand_range(0, 99) < hot_pct) begin
+      all_sent++;
+      if (role[src] != RoleGlobal && rand_range(0, 99) < hot_pct) begin
         dest = hot_dests[$urandom%hot_dests.size()];
         hot_sent++;
         source_sent++;
       end else begin
         do dst = pick_output(); while (dst == hot_port);
-        do dest = pick_dest(dst); while (dest.group == hot_group);
-        source_sent++;
+        do dest = pick_dest(dst); while (dest.group == hot_group || dest.nonmin);
+        if (role[src] == RoleGlobal) begin
+          level = 1;
+          if (dest.group != own_group) begin
+            dest.nonmin = 1'b1;
+            dest.inter_group = own_group;
+          end
+        end else begin
+          source_sent++;
+        end
       end
       void'(make_packet(
           src,
