@@ -1481,71 +1481,6 @@ module tb_top;
     end
   endtask
 
-  // Half of the traffic to one remote group, whose global port drains at a quarter of line rate
-  task automatic test_congestion(int target_permille);
-    localparam int Warmup = 3000;
-    localparam int Window = 4000;
-    int  global_ports[$];
-    int  fill;
-    int  hot;
-    int  ordered_hot;
-    real offered;
-    real accepted;
-    real hot_share;
-    if (!$value$plusargs("fill=%d", fill)) fill = GroupEntries;
-    boot(-1, fill, RoleGlobal);
-    ports_of(RoleGlobal, global_ports);
-    if (global_ports.size() * 4 != env.active_count())
-      env.fail(
-          $sformatf(
-          "%0d global ports among %0d, not one in four", global_ports.size(), env.active_count()));
-    hot = global_ports[$urandom%global_ports.size()];
-    env.set_hot(env.far_group[hot], hot);
-    env.interleave      = 1'b1;
-    env.gen_len_min     = 4;
-    env.gen_len_max     = 4;
-    env.gen_ordered_pct = 2;
-    set_line_rate();
-    set_cables(170);
-    env.drain_num[hot] = ReadyNum;
-    env.drain_den[hot] = 4 * ReadyDen;
-    $display("congestion: hot group %0d through port %0d, own group %0d, %0d group entries",
-             env.hot_group, hot, env.own_group, fill);
-
-    generate_all(1'b1);
-    run_cycles(Warmup);
-    env.window_on = 1'b1;
-    run_cycles(Window);
-    env.window_on = 1'b0;
-    generate_all(1'b0);
-    env.drain_num[hot] = 1;
-    env.drain_den[hot] = 1;
-    offered = real'(env.active_count()) * real'(Window) * real'(ReadyNum) / real'(ReadyDen);
-    accepted = 100.0 * real'(env.flits_out_window) / offered;
-    hot_share = 100.0 * real'(env.hot_sent) / real'(env.source_sent);
-    $display("MEASURE congestion_percent %0.2f", accepted);
-    $display("hot share of source packets %0.1f%%, routes: %0d minimal, %0d diverted", hot_share,
-             env.minimal_count, env.diverted_count);
-    wait_quiet(60000);
-
-    ordered_hot = 0;
-    foreach (env.pkts[id]) begin
-      if (env.pkts[id].done && env.pkts[id].taken[0].data[HdrOrderedBit] &&
-          int'(env.pkts[id].taken[0].data[HdrGroupLsb+:GroupWidth]) == env.hot_group)
-        ordered_hot++;
-    end
-    if (hot_share < 62.0 || hot_share > 72.0)
-      env.fail($sformatf("hot share of the source ports' packets is %0.1f%%", hot_share));
-    if (ordered_hot == 0) env.fail("no ordered packet to the hot group was delivered");
-    if (accepted * 10.0 < real'(target_permille)) begin
-      env.fail($sformatf(
-               "accepted throughput %0.2f%% under congestion, target %0.1f%%",
-               accepted,
-               real'(target_permille) / 10.0
-               ));
-    end
-  endtask
-
   // Every VC a diverted packet could take is full while the minimal port crawls
   task automatic test_nonmin_full();
     int local_ports[$];
@@ -1869,6 +1804,7 @@ module tb_top;
 
   `include "dv/top/tb_power.svh"
   `include "dv/top/tb_latency.svh"
+  `include "dv/top/tb_adaptive.svh"
 
   // --------------------------------------------------------------------------
   // Sequencer
@@ -1919,13 +1855,13 @@ module tb_top;
       "throughput9":      test_throughput(9, 920, 20);
       "throughput4_long": test_throughput(4, 950, 170);
       "throughput9_long": test_throughput(9, 920, 170);
-      "congestion":       test_congestion(800);
       "nonmin_full":      test_nonmin_full();
       "swap_nonmin":      test_swap_nonmin();
       "hint_move":        test_hint_move();
       "group_ends":       test_group_ends();
       default: begin
         run_error_test(test_name, found);
+        if (!found) run_adaptive_test(test_name, found);
         if (!found) run_power_test(test_name);
       end
     endcase
