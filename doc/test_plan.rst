@@ -49,7 +49,10 @@ time the header was taken.
 A build without non-minimal routing, a BUILD register without bit 0, or the
 plusarg ``+expect_minimal`` makes every packet take exactly its minimal port.
 The testbench can override the neighbour hint of any port, which the
-adaptive tests use to steer the choice.
+adaptive tests use to steer the choice. The link model sends a random hint
+every 50 cycles, or, in the congestion test, the hint its far router would
+send (Section 5.1). The tests of Section 5 check the port that each probe
+packet takes against the cost rule of the specification.
 
 2. Testbenches
 ==============
@@ -79,7 +82,7 @@ The testbenches below are run by ``make test``.
    csr          elh_csr, elh_apb_bridge            reset values, access errors, waits on copy busy,
                                                    table read, core reset in an access, APB reset in an
                                                    access, abandoned write after an APB reset
-   err          elh_err                            see Table 5
+   err          elh_err                            see Table 7
    top          elh_top                            see Table 2
    ===========  =================================  =====================================================
 
@@ -141,12 +144,7 @@ measurements on the full preset in ``make measure``.
    throughput9       accepted throughput with 9-flit packets at line rate (make measure)
    throughput4_long  as throughput4 with 170-cycle cables (make measure)
    throughput9_long  as throughput9 with 170-cycle cables (make measure)
-   congestion        use case 2: two thirds of the packets of every endpoint, local and spare
-                     port go to one remote group, whose global port drains at a quarter of
-                     line rate, and global ports send to the own group, so half of all
-                     packets are hot. 4-flit packets, 2 % of them ordered, 170-cycle cables.
-                     Accepted throughput at least 80 % of offered over 4,000 cycles after
-                     3,000 cycles of warm-up
+   congestion        use case 2, after a warm-up and from a cold start (Section 5.1)
    nonmin_full       every VC that a diverted packet could take is filled exactly to its
                      credit limit while the minimal port drains at a quarter of line rate.
                      Eligible packets leave on the minimal port or wait. After the drains
@@ -250,8 +248,164 @@ bank_return (R5), bank_power (bank-cycles in shutdown at 10 % load) and
 read_rate. The pwr bench checks elh_pwr against a cycle model of its
 slices and consolidation.
 
-5. Error Block Tests
-====================
+5. Adaptive Routing Tests
+=========================
+
+The tests below run on the mid preset in ``make test``. The congestion test
+also runs on the full preset in ``make measure``, with two seeds in the
+steady state and one from a cold start.
+
+5.1 Use case 2
+--------------
+
+The router is booted with every group-table row valid (``+fill=96`` on the
+full preset) and the spare port made global, so one port in four is global.
+One global port is chosen at random as the slow port. Its far group is the
+hot group, and its link model drains the far buffer at a quarter of line
+rate. Every cable is 170 cycles long each way, with the allowance set to the
+flits in flight at line rate, (2 x 170 + 10) x 10 / 17 = 205 flits.
+
+Every used port offers line rate, one flit per 1.7 cycles. The traffic mix is
+given below.
+
+.. table:: Table 5. Congestion traffic
+
+   ==================  =====================================================================
+   Item                Value
+   ==================  =====================================================================
+   packet length       4 flits
+   classes             0 and 1, drawn with equal odds, on level 0 from endpoint and local
+                       ports and on level 1 from global ports
+   hot packets         67 % of the packets of every endpoint and local port, to random
+                       routers and endpoints of the hot group. Global ports send none
+   other packets       uniform over the output ports other than the slow port. A packet
+                       from a global port for a remote group is a transit packet with
+                       nonmin set and the own group as its intermediate group
+   ordered share       1 % of all packets
+   steady state        6,000 cycles of warm-up, then a window of 6,000 cycles
+   cold start          ``+cold=1``: every used port is put to sleep with an idle time of 64,
+                       the idle time returns to 4,000, and the 6,000-cycle window opens
+                       with the first packet
+   ==================  =====================================================================
+
+With 12 endpoint and local ports among 16, the hot packets are 12 x 0.67 = 8
+of the 16 line rates offered, half of all packets. Ordered packets always take
+their minimal route, so the ordered hot traffic must fit in the slow port's
+quarter of line rate: 8 x s <= 0.25, an ordered share s of at most 3.1 %.
+With 1 % the ordered hot packets take 0.08 of line rate, a third of the slow
+port.
+
+The link model returns the hint that its far router would send. Its backlog
+toward the congested port is the far buffer's flit count beyond the cable
+allowance, in steps of 32 flits and limited to 15, and the hint is half of it
+(Section 6.4 of the specification). The hint reaches the router one cable
+delay later. A far buffer that drains at line rate holds no queue and gives
+hint 0. The slow port's far buffer, full at about 334 flits, gives
+(334 - 205) / 32 = 4 steps, or hint 2.
+
+Accepted throughput is bounded by the outputs that can carry the traffic.
+Endpoint ports carry no diverted traffic, because a diverted packet needs a
+group-table entry or a global port, and those lead to local and global ports
+only. In units of line rate, the mid preset gives the following.
+
+* Other packets: 16 - 8 = 8, spread over 15 outputs, or 8 / 15 = 0.533 on
+  each.
+* Endpoint outputs: 4 x 0.533 = 2.13, their uniform share only.
+* Local and other global outputs: 8 + 3 = 11 ports at 1.0 each, 11 x 0.533 =
+  5.87 of uniform traffic and up to 5.13 of diverted hot traffic, below the 8
+  offered.
+* Slow port: 0.25.
+* Total: 2.13 + 11 + 0.25 = 13.38 of 16, a bound of 83.6 %.
+
+The full preset (16 endpoint, 32 local and 16 global ports) gives 32 / 63 =
+0.508 per output, 16 x 0.508 + 47 + 0.25 = 55.4 of 64, a bound of 86.5 %.
+The test computes the same bound from the roles and the drawn hot share (67 %
+rather than two thirds, so 83.58 % on the mid preset) and prints it beside
+the accepted percentage on its MEASURE line (``congestion_percent``, or
+``congestion_cold_percent`` from a cold start). It passes at 80 % or more of
+offered, the specification's target, whatever the bound. It also checks that
+67 % +/- 5 % of the endpoint and local packets were hot and that ordered hot
+packets were delivered, and the scoreboard checks order and levels as in
+every test.
+
+5.2 Cost cases
+--------------
+
+Each cost case writes ADAPT with the specification's reset values (hint
+weight 2, divert threshold 1, return threshold 1, wake cost 6), sets every
+cable to 4 cycles with its allowance, forces every neighbour hint and sends
+probe packets: unordered, level 0, from an endpoint port to a random router
+of the minimal port's far group, one at a time. The expected port of each
+probe comes from the cost rule, evaluated in the testbench with the backlog
+that the far-buffer fill gives (Section 7.1 of the specification). Where the
+queue ahead of the arbiter is not known exactly, the setup leaves a margin
+that covers it.
+
+Sleeping candidates are reached through candidate 1 only, since candidate 2
+must be awake. These cases therefore boot with every group-table row valid.
+A global port kept awake by a one-flit ordered packet every 100 cycles is
+offered as candidate 2 on every probe. Every other local and global port
+sleeps before each probe, with an idle time of 400 cycles. The costs and the
+expected ports are listed below.
+
+.. table:: Table 6. Cost cases
+
+   ==============  ================================  ==========================  ===============
+   Test            Minimal port and its cost         Candidates and their cost   Expected port
+   ==============  ================================  ==========================  ===============
+   cost_saturated  far buffer full, drain 0,         asleep with hint 0: 6,      a sleeping one,
+                   allowance 0: 11 or more           awake with hint 2: 8        which wakes
+   cost_idle       awake, hint 0: 0, then 40 to 52   asleep with hint 0: 6       minimal
+                   flits beyond the allowance: 1
+   cost_wake       asleep, hint 0: 6                 asleep with hint 2: 14,     minimal, which
+                                                     awake with hint 2: 8        wakes
+   cost_wake       asleep, hint 2: 10                as above                    the awake port
+   ==============  ================================  ==========================  ===============
+
+cost_saturated sends 10 probes and checks that none takes the minimal port
+and that each lands on a port that was asleep, or on the awake port. The
+candidate-1 row drawn by the router is not seen at the pins. Rows that lead to
+the minimal port, to the awake port or to no port are rewritten toward local
+ports, so only the rows of the destination group and of the awake port's far
+group, 2 of 512, offer no sleeping candidate. The test therefore requires at
+least 8 of 10 probes on sleeping ports. Every packet that met a port that was
+not awake must leave within W + 64 cycles beyond its zero-load latency.
+
+cost_idle sends 10 probes at each cost. The minimal port is held awake by an
+idle time of 65,535 after the other ports have gone to sleep, and the far
+buffer is filled with the drain stopped for the second cost. Every probe must
+take the minimal port and every other port must stay asleep.
+
+cost_wake waits before each probe until the minimal port sleeps again. Its 10
+probes at cost 6 must take the minimal port within the wake bound, and its 10
+probes at cost 10 must take exactly the awake global port, as 10 > 8 + 1.
+
+5.3 Restore on demand
+---------------------
+
+restore_on_demand boots the dragonfly wiring of the power tests with their
+consolidation settings and runs 10 % load until the shed count reaches the
+one that Section 11.3 of the specification gives (two classes on the mid
+preset). The load then stops and every global port is left to sleep. The
+test picks an unshed global port as the minimal port such that a port of the
+class to be restored first, the last one shed, passes the candidate-2 checks
+for its far group once that class is awake. The minimal port's hint is forced
+to 7, a cost of 14, above the wake cost plus the divert threshold. Eligible
+probes for its far group are sent from endpoint and local ports every 24
+cycles, 80 in all. With the dragonfly tables few group rows are valid, so most
+probes find no candidate and raise a restore request.
+
+The class must be restored, as seen on ``class_awake`` (Table 14 of the
+specification), no later than 18 + 4 cycles after the head of the first
+probe that takes the minimal port enters the router. The choice of that
+probe precedes its head leaving, which takes at most the zero-load figure of
+18 cycles, and the restore follows within four cycles. The restored port must
+be awake within its W + 64 cycles. Every probe that saw the restored port
+awake, unshed and with its onward class awake over 8 cycles either side of
+its head entering must be diverted, and at least 20 probes must see it so.
+
+6. Error Block Tests
+=====================
 
 The err bench checks ``elh_err`` on the mid preset against a cycle model of
 Section 9 of the specification. Every cycle the cause bits, the four
@@ -269,7 +423,7 @@ settings are written with every VC idle for 4 cycles before and after the
 write, except in the test of a settings change, which checks only the window
 from the write.
 
-.. table:: Table 5. Error block tests
+.. table:: Table 7. Error block tests
 
    ========  ===========================================================================
    Test      Checks
