@@ -385,8 +385,9 @@ probes at cost 10 must take exactly the awake global port, as 10 > 8 + 1.
 
 restore_on_demand boots the dragonfly wiring of the power tests with their
 consolidation settings and runs 10 % load until the shed count reaches the
-one that Section 11.3 of the specification gives (two classes on the mid
-preset). The load then stops and every global port is left to sleep. The
+one that Section 11.3 of the specification gives. On the mid preset the
+three global ports sit in classes 15, 14 and 13 with an awake minimum of two,
+so class 15 is shed. The load then stops and every global port is left to sleep. The
 test picks an unshed global port as the minimal port such that a port of the
 class to be restored first, the last one shed, passes the candidate-2 checks
 for its far group once that class is awake. The minimal port's hint is forced
