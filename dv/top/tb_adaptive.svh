@@ -572,7 +572,7 @@ task automatic test_restore_on_demand();
   end
   if (first_minimal < 0) env.fail("no probe took the congested minimal port");
   first_in = probes[first_minimal].t_in / ClkPeriod;
-  bound = first_in + longint'(LatencyLimit + RestoreDelay);
+  bound = first_in + longint'(LatencyLimit) + longint'(RestoreDelay);
   $display("MEASURE restore_on_demand first request head in at cycle %0d, class %0d restored at cycle %0d, bound %0d",
            first_in, restore_class, restore_cycle, bound);
   if (restore_cycle < 0 || restore_cycle > bound)
@@ -580,7 +580,8 @@ task automatic test_restore_on_demand();
              "class %0d restored by cycle %0d, seen %s", restore_class, bound,
              restore_cycle < 0 ? "never" : $sformatf("cycle %0d", restore_cycle))));
   if (restore_awake_cycle < 0 ||
-      restore_awake_cycle > restore_cycle + longint'(elh_tb_sleep_pkg::wake_time[restored] + WakeSlack))
+      restore_awake_cycle > restore_cycle + longint'(elh_tb_sleep_pkg::wake_time[restored]) +
+      longint'(WakeSlack))
     env.fail($sformatf("restored port %0d not awake within W %0d + %0d of cycle %0d", restored,
                        elh_tb_sleep_pkg::wake_time[restored], WakeSlack, restore_cycle));
 
