@@ -609,6 +609,43 @@ endtask
 // ----------------------------------------------------------------------------
 // Use case 2
 // ----------------------------------------------------------------------------
+longint window_in [P];
+longint window_out[P];
+
+always @(posedge clk) begin
+  if (env != null && env.window_on) begin
+    for (int p = 0; p < P; p++) begin
+      if (in_valid[p] && in_ready[p]) window_in[p]++;
+      if (out_valid[p] && out_ready[p]) window_out[p]++;
+    end
+  end
+end
+
+// Flits taken and sent per port in the window, in percent of line rate, and
+// the routes of the delivered hot packets
+function automatic void print_congestion_ports(string name);
+  real line;
+  int minimal;
+  int diverted;
+  line = real'(CongestionWindow) * real'(ReadyNum) / real'(ReadyDen) / 100.0;
+  for (int p = 0; p < P; p++) begin
+    if (env.role[p] == RoleUnused) continue;
+    $display("MEASURE %s_port %0d %s%s in %0.1f out %0.1f", name, p, role_name(env.role[p]),
+             p == env.hot_port ? " slow" : "", real'(window_in[p]) / line,
+             real'(window_out[p]) / line);
+  end
+  minimal  = 0;
+  diverted = 0;
+  foreach (env.pkts[id]) begin
+    if (!env.pkts[id].delivered_head ||
+        int'(env.pkts[id].taken[0].data[HdrGroupLsb+:GroupWidth]) != env.hot_group)
+      continue;
+    if (env.pkts[id].diverted) diverted++;
+    else minimal++;
+  end
+  $display("MEASURE %s_hot_routes minimal %0d diverted %0d", name, minimal, diverted);
+endfunction
+
 // Upper bound on accepted throughput, in percent of offered, from the port
 // roles. Endpoint outputs carry only the uniform traffic meant for them. Local
 // and other global outputs fill up to line rate with diverted hot traffic, and
@@ -688,6 +725,10 @@ task automatic test_congestion(int target_permille);
     name = "congestion_cold";
   end
 
+  foreach (window_in[p]) begin
+    window_in[p]  = 0;
+    window_out[p] = 0;
+  end
   generate_all(1'b1);
   run_cycles(warmup);
   env.window_on = 1'b1;
@@ -701,10 +742,10 @@ task automatic test_congestion(int target_permille);
   hot_share = 100.0 * real'(env.hot_sent) / real'(env.source_sent);
   hot_all = 100.0 * real'(env.hot_sent) / real'(env.all_sent);
   $display("MEASURE %s_percent %0.2f bound %0.2f", name, accepted, bound);
-  $display("MEASURE %s_hot_share %0.1f of all packets, %0.1f of endpoint and local packets", name,
-           hot_all, hot_share);
-  $display("routes: %0d minimal, %0d diverted", env.minimal_count, env.diverted_count);
+  $display("MEASURE %s_hot_share %0.1f of packets sent, %0.1f of endpoint and local packets",
+           name, hot_all, hot_share);
   wait_quiet(60000);
+  print_congestion_ports(name);
 
   ordered_hot = 0;
   foreach (env.pkts[id]) begin
