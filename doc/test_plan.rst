@@ -326,7 +326,9 @@ the accepted percentage on its MEASURE line (``congestion_percent``, or
 offered, the specification's target, whatever the bound. It also checks that
 67 % +/- 5 % of the endpoint and local packets were hot and that ordered hot
 packets were delivered, and the scoreboard checks order and levels as in
-every test.
+every test. For diagnosis it prints the flits taken and sent by every port
+in the window, in percent of line rate, and how many hot packets took the
+slow port and how many were diverted.
 
 5.2 Cost cases
 --------------
