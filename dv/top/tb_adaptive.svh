@@ -624,15 +624,17 @@ end
 // Flits taken and sent per port in the window, in percent of line rate, and
 // the routes of the delivered hot packets
 function automatic void print_congestion_ports(string name);
+  string kind;
   real line;
   int minimal;
   int diverted;
   line = real'(CongestionWindow) * real'(ReadyNum) / real'(ReadyDen) / 100.0;
   for (int p = 0; p < P; p++) begin
     if (env.role[p] == RoleUnused) continue;
-    $display("MEASURE %s_port %0d %s%s in %0.1f out %0.1f", name, p, role_name(env.role[p]),
-             p == env.hot_port ? " slow" : "", real'(window_in[p]) / line,
-             real'(window_out[p]) / line);
+    kind = role_name(env.role[p]);
+    if (p == env.hot_port) kind = {kind, " slow"};
+    $display("MEASURE %s_port %0d %s in %0.1f out %0.1f", name, p, kind,
+             real'(window_in[p]) / line, real'(window_out[p]) / line);
   end
   minimal  = 0;
   diverted = 0;
