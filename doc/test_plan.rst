@@ -334,7 +334,7 @@ slow port and how many were diverted.
 --------------
 
 Each cost case writes ADAPT with the specification's reset values (hint
-weight 2, divert threshold 1, return threshold 1, wake cost 6), sets every
+weight 2, divert threshold 1, return threshold 2, wake cost 6), sets every
 cable to 4 cycles with its allowance, forces every neighbour hint and sends
 probe packets: unordered, level 0, from an endpoint port to a random router
 of the minimal port's far group, one at a time. The expected port of each
@@ -381,6 +381,8 @@ take the minimal port and every other port must stay asleep.
 cost_wake waits before each probe until the minimal port sleeps again. Its 10
 probes at cost 6 must take the minimal port within the wake bound, and its 10
 probes at cost 10 must take exactly the awake global port, as 10 > 8 + 1.
+The hold bit set by the first of them never applies, because the minimal
+port is not awake.
 
 5.3 Restore on demand
 ---------------------
@@ -396,14 +398,14 @@ for its far group once that class is awake. The minimal port's hint is forced
 to 7, a cost of 14, above the wake cost plus the divert threshold. Eligible
 probes for its far group are sent from endpoint and local ports every 24
 cycles, 80 in all. With the dragonfly tables few group rows are valid, so most
-probes find no candidate and raise a restore request.
+probes find no candidate, take the minimal port and raise a restore request.
 
-The class must be restored, as seen on ``class_awake`` (Table 14 of the
-specification), no later than 18 + 4 cycles after the head of the first
-probe that takes the minimal port enters the router. The choice of that
-probe precedes its head leaving, which takes at most the zero-load figure of
-18 cycles, and the restore follows within four cycles. The restored port must
-be awake within its W + 64 cycles. Every probe that saw the restored port
+The choice is made three cycles after the head is taken at ingress, the
+request reaches the controller one cycle later, and the class is awake three
+cycles after that. The class must therefore show awake on ``class_awake``
+(Table 14 of the specification) seven cycles after the head of the first
+probe that takes the minimal port is taken, with one cycle either side for
+the sampling edge. The restored port must be awake within its W + 64 cycles. Every probe that saw the restored port
 awake, unshed and with its onward class awake over 8 cycles either side of
 its head entering must be diverted, and at least 20 probes must see it so.
 

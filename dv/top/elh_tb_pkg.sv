@@ -213,7 +213,7 @@ package elh_tb_pkg;
   // Reset values of the adaptive and power registers
   function automatic logic [31:0] spec_reset(reg_id_e id);
     case (id)
-      RegAdapt:     return 32'h0601_0102;
+      RegAdapt:     return 32'h0602_0102;
       RegPwrIdle:   return 32'h0000_0FA0;
       RegPwrWindow: return 32'h0000_0400;
       RegPwrShed:   return 32'h0A00_0600;

@@ -7,7 +7,7 @@
 // ----------------------------------------------------------------------------
 localparam int AdaptWeight = 2;
 localparam int AdaptDivert = 1;
-localparam int AdaptReturn = 1;
+localparam int AdaptReturn = 2;
 localparam int AdaptWake = 6;
 localparam int BacklogStep = 32;
 localparam int BacklogMax = 15;
@@ -26,6 +26,7 @@ localparam int CongestionWindow = 6000;
 
 localparam int RestoreProbes = 80;
 localparam int RestoreGap = 24;
+localparam int ChoiceStage = 3;
 localparam int RestoreDelay = 4;
 localparam int StatusMargin = 8;
 
@@ -52,9 +53,10 @@ function automatic int model_candidate_cost(int queue, bit down);
   return 2 * queue + (down ? AdaptWake : 0);
 endfunction
 
-function automatic bit model_diverts(int minimal, int candidate, bit hold);
+// The hold rule applies only to an awake, unshed minimal port
+function automatic bit model_diverts(int minimal, int candidate, bit hold, int queue, bit down);
   if (minimal > candidate + AdaptDivert) return 1'b1;
-  return hold && minimal >= AdaptReturn && minimal >= candidate;
+  return hold && !down && queue >= AdaptReturn && minimal >= candidate;
 endfunction
 
 function automatic bit model_restore_request(int minimal);
@@ -266,7 +268,7 @@ task automatic test_cost_saturated();
   c_awake  = model_candidate_cost(model_queue(0, 2), 1'b0);
   $display("cost_saturated: minimal port %0d cost at least %0d, sleeping candidates %0d, port %0d awake at %0d",
            minimal, m, c_asleep, awake_port, c_awake);
-  if (!model_diverts(m, c_awake, 1'b0) || c_asleep >= c_awake)
+  if (!model_diverts(m, c_awake, 1'b0, m, 1'b0) || c_asleep >= c_awake)
     env.fail("setup does not give a diversion onto the sleeping candidate");
 
   trickle_src = minimal;
@@ -361,7 +363,7 @@ task automatic test_cost_idle();
     c = model_candidate_cost(model_queue(0, 0), 1'b1);
     $display("cost_idle: phase %0d, minimal port %0d cost %0d, sleeping candidates %0d", phase,
              minimal, m, c);
-    if (m != phase || model_diverts(m, 0, 1'b0)) env.fail("setup does not give the idle case");
+    if (m != phase || model_diverts(m, 0, 1'b1, m, 1'b0)) env.fail("setup does not give the idle case");
     for (int k = 0; k < CostProbes; k++) begin
       pkt = adapt_probe(sources[$urandom%sources.size()], env.far_group[minimal], 1);
       wait_probe(pkt, ProbeLimit);
@@ -420,7 +422,7 @@ task automatic test_cost_wake();
     c = model_candidate_cost(model_queue(0, 2), 1'b0);
     if (model_candidate_cost(model_queue(0, 2), 1'b1) < c || c <= AdaptWake)
       env.fail("setup does not price every candidate above the wake");
-    expected = model_diverts(m, c, 1'b0) ? awake_port : minimal;
+    expected = model_diverts(m, c, 1'b1, hint_force[minimal] * AdaptWeight, 1'b1) ? awake_port : minimal;
     $display("cost_wake: phase %0d, sleeping minimal port %0d cost %0d, candidates %0d or more, expected port %0d",
              phase, minimal, m, c, expected);
     if (expected != (phase == 0 ? minimal : awake_port))
@@ -543,7 +545,7 @@ task automatic test_restore_on_demand();
   m = model_minimal_cost(model_queue(0, 7), 1'b0);
   $display("restore: minimal port %0d (class %0d) cost %0d, class %0d restores port %0d",
            minimal, port_class(minimal), m, first_class, restored);
-  if (!model_restore_request(m) || !model_diverts(m, model_candidate_cost(0, 1'b0), 1'b0))
+  if (!model_restore_request(m) || !model_diverts(m, model_candidate_cost(0, 1'b0), 1'b0, m, 1'b0))
     env.fail("setup does not give a restore request");
 
   // Probes for the congested port's group
@@ -571,13 +573,16 @@ task automatic test_restore_on_demand();
       first_minimal = i;
   end
   if (first_minimal < 0) env.fail("no probe took the congested minimal port");
+  // The request reaches the controller a cycle after the choice, and the
+  // class is awake three cycles later. One cycle either side allows for the
+  // sampling edge.
   first_in = probes[first_minimal].t_in / ClkPeriod;
-  bound = first_in + longint'(LatencyLimit) + longint'(RestoreDelay);
-  $display("MEASURE restore_on_demand first request head in at cycle %0d, class %0d restored at cycle %0d, bound %0d",
+  bound = first_in + longint'(ChoiceStage) + longint'(RestoreDelay);
+  $display("MEASURE restore_on_demand first request head in at cycle %0d, class %0d awake at cycle %0d, expected %0d",
            first_in, restore_class, restore_cycle, bound);
-  if (restore_cycle < 0 || restore_cycle > bound)
+  if (restore_cycle < bound - 1 || restore_cycle > bound + 1)
     env.fail(probe_text(probes[first_minimal], $sformatf(
-             "class %0d restored by cycle %0d, seen %s", restore_class, bound,
+             "class %0d awake from cycle %0d, seen %s", restore_class, bound,
              restore_cycle < 0 ? "never" : $sformatf("cycle %0d", restore_cycle))));
   if (restore_awake_cycle < 0 ||
       restore_awake_cycle > restore_cycle + longint'(elh_tb_sleep_pkg::wake_time[restored]) +
