@@ -685,6 +685,9 @@ task automatic test_low_load(int cycles);
   power_boot(PwrIdleReset);
   set_load(LowLoadNum, LowLoadDen);
   set_long_cables();
+
+  // A fabric at 10 % load reports its own backlog, not random hints
+  env.far_hint = 1'b1;
   elh_tb_sleep_pkg::idle_check = 1'b1;
   power_gen_on = 1'b1;
   run_cycles(Warmup);
