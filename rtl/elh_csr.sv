@@ -18,6 +18,7 @@ module elh_csr #(
     output elh_pkg::port_cfg_t                            port_cfg_o  [P],
     output elh_pkg::adapt_cfg_t                           adapt_cfg_o,
     output elh_pkg::pwr_cfg_t                             pwr_cfg_o,
+    output logic                                          clk_force_o,
     output elh_pkg::tbl_wr_t                              tbl_wr_o,
     output logic                                          tbl_swap_o,
     output elh_pkg::tbl_rd_req_t                          tbl_rd_req_o[P],
@@ -57,6 +58,7 @@ module elh_csr #(
   localparam logic [AddrW-1:0] AddrPwrWindow = 16'h0804;
   localparam logic [AddrW-1:0] AddrPwrShed = 16'h0808;
   localparam logic [AddrW-1:0] AddrPwrAwake = 16'h080C;
+  localparam logic [AddrW-1:0] AddrPwrClock = 16'h0810;
   localparam logic [AddrW-1:0] AddrCountBase = 16'h1000;
   localparam logic [AddrW-1:0] AddrCountEnd = 16'h3000;
   localparam int unsigned CountPortShift = 7;
@@ -71,6 +73,7 @@ module elh_csr #(
   localparam int unsigned RestoreAboveLsb = 16;
   localparam int unsigned AwakeMinLsb = 0;
   localparam int unsigned BankMarginLsb = 8;
+  localparam int unsigned ClockForceBit = 0;
 
   localparam logic [DataW-1:0] IdValue = 32'h454C_4801;
 
@@ -214,6 +217,7 @@ module elh_csr #(
   logic                           active_copy_q;
   adapt_cfg_t                     adapt_q;
   pwr_cfg_t                       pwr_q;
+  logic                           clk_force_q;
   logic       [ CounterWidth-1:0] count_snapshot;
   logic                           count_done;
 
@@ -240,6 +244,7 @@ module elh_csr #(
   logic                           wr_pwr_window;
   logic                           wr_pwr_shed;
   logic                           wr_pwr_awake;
+  logic                           wr_pwr_clock;
   logic                           err_hit;
   logic                           err_reg_err;
   logic       [        DataW-1:0] err_reg_rdata;
@@ -288,6 +293,7 @@ module elh_csr #(
     wr_pwr_window = 1'b0;
     wr_pwr_shed   = 1'b0;
     wr_pwr_awake  = 1'b0;
+    wr_pwr_clock  = 1'b0;
 
     if (cap_addr_q[1:0] != 2'b00 || (cap_write_q && cap_strb_q != '1) || !ready_q) begin
       dec_err = 1'b1;
@@ -383,6 +389,10 @@ module elh_csr #(
           wr_pwr_awake = cap_write_q;
           dec_rdata[AwakeMinLsb+:PortW] = pwr_q.awake_global_min;
           dec_rdata[BankMarginLsb+:MarginWidth] = pwr_q.bank_margin;
+        end
+        AddrPwrClock: begin
+          wr_pwr_clock = cap_write_q;
+          dec_rdata[ClockForceBit] = clk_force_q;
         end
         default: dec_err = 1'b1;
       endcase
@@ -569,6 +579,21 @@ module elh_csr #(
   assign pwr_cfg_o   = pwr_q;
 
   // --------------------------------------------------------------------------
+  // Buffer clock override
+  // --------------------------------------------------------------------------
+  // Kept apart from the PWR settings because it acts in every build, also
+  // without port sleep, as every build gates its buffer clocks.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clk_force_q <= 1'b0;
+    end else if (decode_now && !dec_err && wr_pwr_clock) begin
+      clk_force_q <= cap_wdata_q[ClockForceBit];
+    end
+  end
+
+  assign clk_force_o = clk_force_q;
+
+  // --------------------------------------------------------------------------
   // Error block registers
   // --------------------------------------------------------------------------
   elh_csr_err u_err (
@@ -700,6 +725,11 @@ module elh_csr #(
   assert property (@(posedge clk) disable iff (!rst_n)
     !(decode_now && !dec_err && cap_write_q) |=> $stable(
       {adapt_q, pwr_q}
+  ));
+  a_clk_force_needs_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(decode_now && !dec_err && wr_pwr_clock) |=> $stable(
+      clk_force_q
   ));
   a_count_done_expected :
   assert property (@(posedge clk) disable iff (!rst_n) count_done |-> state_q == StWaitCount);

@@ -73,6 +73,7 @@ module elh_top #(
   port_cfg_t   port_cfg  [P];
   adapt_cfg_t  adapt_cfg;
   pwr_cfg_t    pwr_cfg;
+  logic        clk_force;
   tbl_wr_t     tbl_wr;
   logic        tbl_swap;
   tbl_rd_req_t tbl_rd_req[P];
@@ -113,6 +114,7 @@ module elh_top #(
       .port_cfg_o  (port_cfg),
       .adapt_cfg_o (adapt_cfg),
       .pwr_cfg_o   (pwr_cfg),
+      .clk_force_o (clk_force),
       .tbl_wr_o    (tbl_wr),
       .tbl_swap_o  (tbl_swap),
       .tbl_rd_req_o(tbl_rd_req),
@@ -308,8 +310,8 @@ module elh_top #(
       assign sub_ch_crd[r][Col][Row] = col_ch_crd[p][r];
     end
 
-    // Each column buffer gates its own clock from its activity report, and
-    // gating is never overridden
+    // Each column buffer gates its own clock from its activity report unless
+    // PWR_CLOCK forces it on
     elh_col #(
         .Cfg    (Cfg),
         .flit_t (flit_t),
@@ -318,7 +320,7 @@ module elh_top #(
     ) u_col (
         .clk            (clk),
         .rst_n          (core_rst_n),
-        .gate_en_i      (1'b1),
+        .gate_en_i      (!clk_force),
         .ch_valid_i     (col_ch_valid[p]),
         .ch_flit_i      (col_ch_flit[p]),
         .ch_crd_o       (col_ch_crd[p]),
@@ -451,8 +453,8 @@ module elh_top #(
     );
 
     for (genvar c = 0; c < T; c++) begin : g_col
-      // Each row buffer gates its own clock from its activity report, and
-      // gating is never overridden
+      // Each row buffer gates its own clock from its activity report unless
+      // PWR_CLOCK forces it on
       elh_sub #(
           .Cfg    (Cfg),
           .iflit_t(iflit_t),
@@ -461,7 +463,7 @@ module elh_top #(
       ) u_sub (
           .clk            (clk),
           .rst_n          (core_rst_n),
-          .gate_en_i      (1'b1),
+          .gate_en_i      (!clk_force),
           .in_valid_i     (tile_valid[r][c]),
           .in_flit_i      (tile_flit[r][c]),
           .in_early_i     (tile_early[r][c]),

@@ -25,6 +25,7 @@
 #define ELH_PWR_WINDOW_OFFSET     0x0804u
 #define ELH_PWR_SHED_OFFSET       0x0808u
 #define ELH_PWR_AWAKE_OFFSET      0x080Cu
+#define ELH_PWR_CLOCK_OFFSET      0x0810u
 #define ELH_IRQ_STATUS_OFFSET     0x0A00u
 #define ELH_IRQ_ENABLE_OFFSET     0x0A04u
 #define ELH_WD_CFG_OFFSET         0x0A08u
@@ -60,6 +61,7 @@
 #define ELH_PWR_WINDOW_RESET      0x00000400u
 #define ELH_PWR_SHED_RESET        0x0A000600u
 #define ELH_PWR_AWAKE_RESET       0x00001808u
+#define ELH_PWR_CLOCK_RESET       0x00000000u
 #define ELH_IRQ_STATUS_RESET      0x00000000u
 #define ELH_IRQ_ENABLE_RESET      0x00000000u
 #define ELH_WD_CFG_RESET          0x00000CFFu
@@ -190,6 +192,13 @@
 #define ELH_PWR_AWAKE_GLOBAL_MIN_MASK    0x0000003Fu
 #define ELH_PWR_AWAKE_BANK_MARGIN_SHIFT  8u
 #define ELH_PWR_AWAKE_BANK_MARGIN_MASK   0x0000FF00u
+
+/* ----------------------------------------------------------------------------
+ * PWR_CLOCK
+ * ----------------------------------------------------------------------------
+ */
+#define ELH_PWR_CLOCK_FORCE_SHIFT        0u
+#define ELH_PWR_CLOCK_FORCE_MASK         0x00000001u
 
 /* ----------------------------------------------------------------------------
  * IRQ_STATUS and IRQ_ENABLE

@@ -32,6 +32,7 @@ int elh_regs_offset(int id)
     case 15: return (int)ELH_PWR_WINDOW_OFFSET;
     case 16: return (int)ELH_PWR_SHED_OFFSET;
     case 17: return (int)ELH_PWR_AWAKE_OFFSET;
+    case 18: return (int)ELH_PWR_CLOCK_OFFSET;
     default: return -1;
   }
 }
@@ -69,6 +70,7 @@ int elh_regs_field(int id)
     case 27: return (int)ELH_PWR_SHED_RESTORE_SHIFT;
     case 28: return (int)ELH_PWR_AWAKE_GLOBAL_MIN_SHIFT;
     case 29: return (int)ELH_PWR_AWAKE_BANK_MARGIN_SHIFT;
+    case 30: return (int)ELH_PWR_CLOCK_FORCE_SHIFT;
     default: return -1;
   }
 }
@@ -106,6 +108,7 @@ int elh_regs_mask(int id)
     case 27: return (int)ELH_PWR_SHED_RESTORE_MASK;
     case 28: return (int)ELH_PWR_AWAKE_GLOBAL_MIN_MASK;
     case 29: return (int)ELH_PWR_AWAKE_BANK_MARGIN_MASK;
+    case 30: return (int)ELH_PWR_CLOCK_FORCE_MASK;
     default: return 0;
   }
 }
@@ -124,6 +127,7 @@ int elh_regs_reset(int id)
     case 15: return (int)ELH_PWR_WINDOW_RESET;
     case 16: return (int)ELH_PWR_SHED_RESET;
     case 17: return (int)ELH_PWR_AWAKE_RESET;
+    case 18: return (int)ELH_PWR_CLOCK_RESET;
     default: return 0;
   }
 }

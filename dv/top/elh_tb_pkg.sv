@@ -70,6 +70,7 @@ package elh_tb_pkg;
     RegPwrWindow,
     RegPwrShed,
     RegPwrAwake,
+    RegPwrClock,
     NumRegIds
   } reg_id_e;
 
@@ -104,6 +105,7 @@ package elh_tb_pkg;
     FldRestoreAbove,
     FldAwakeMin,
     FldBankMargin,
+    FldClockForce,
     NumFldIds
   } fld_id_e;
 
@@ -133,6 +135,7 @@ package elh_tb_pkg;
       RegPwrWindow:       return 'h0804;
       RegPwrShed:         return 'h0808;
       RegPwrAwake:        return 'h080C;
+      RegPwrClock:        return 'h0810;
       default:            return -1;
     endcase
   endfunction
@@ -170,6 +173,7 @@ package elh_tb_pkg;
       FldRestoreAbove:  return 16;
       FldAwakeMin:      return 0;
       FldBankMargin:    return 8;
+      FldClockForce:    return 0;
       default:          return -1;
     endcase
   endfunction
@@ -206,6 +210,7 @@ package elh_tb_pkg;
       FldRestoreAbove:  return 32'hFFFF_0000;
       FldAwakeMin:      return 32'h0000_003F;
       FldBankMargin:    return 32'h0000_FF00;
+      FldClockForce:    return 32'h0000_0001;
       default:          return 32'h0;
     endcase
   endfunction
@@ -218,6 +223,7 @@ package elh_tb_pkg;
       RegPwrWindow: return 32'h0000_0400;
       RegPwrShed:   return 32'h0A00_0600;
       RegPwrAwake:  return 32'h0000_1808;
+      RegPwrClock:  return 32'h0000_0000;
       default:      return 32'h0;
     endcase
   endfunction

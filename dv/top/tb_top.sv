@@ -704,7 +704,7 @@ module tb_top;
     reg_read('h001C, data, 1'b1);
     reg_read('h0028, data, 1'b1);
     reg_read('h0034, data, 1'b1);
-    reg_read('h0810, data, 1'b1);
+    reg_read('h0814, data, 1'b1);
     reg_read('h09FC, data, 1'b1);
     reg_read(reg_addr(RegPortCfg, P), data, 1'b1);
     reg_write(reg_addr(RegPortFar, P), 32'h1, 1'b1);

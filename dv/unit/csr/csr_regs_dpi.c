@@ -19,9 +19,10 @@ int regs_header_offset(int id)
     case 2:  return (int)ELH_PWR_WINDOW_OFFSET;
     case 3:  return (int)ELH_PWR_SHED_OFFSET;
     case 4:  return (int)ELH_PWR_AWAKE_OFFSET;
-    case 5:  return (int)ELH_ERR_RESERVED_BASE;
-    case 6:  return (int)ELH_ERR_LAST;
-    case 7:  return (int)ELH_COUNTER_OFFSET(0, 0);
+    case 5:  return (int)ELH_PWR_CLOCK_OFFSET;
+    case 6:  return (int)ELH_ERR_RESERVED_BASE;
+    case 7:  return (int)ELH_ERR_LAST;
+    case 8:  return (int)ELH_COUNTER_OFFSET(0, 0);
     default: return -1;
   }
 }
@@ -34,6 +35,7 @@ int regs_header_reset(int id)
     case 2:  return (int)ELH_PWR_WINDOW_RESET;
     case 3:  return (int)ELH_PWR_SHED_RESET;
     case 4:  return (int)ELH_PWR_AWAKE_RESET;
+    case 5:  return (int)ELH_PWR_CLOCK_RESET;
     default: return 0;
   }
 }
@@ -51,6 +53,7 @@ int regs_header_shift(int id)
     case 7:  return (int)ELH_PWR_SHED_RESTORE_SHIFT;
     case 8:  return (int)ELH_PWR_AWAKE_GLOBAL_MIN_SHIFT;
     case 9:  return (int)ELH_PWR_AWAKE_BANK_MARGIN_SHIFT;
+    case 10: return (int)ELH_PWR_CLOCK_FORCE_SHIFT;
     default: return -1;
   }
 }
@@ -68,6 +71,7 @@ int regs_header_mask(int id)
     case 7:  return (int)ELH_PWR_SHED_RESTORE_MASK;
     case 8:  return (int)ELH_PWR_AWAKE_GLOBAL_MIN_MASK;
     case 9:  return (int)ELH_PWR_AWAKE_BANK_MARGIN_MASK;
+    case 10: return (int)ELH_PWR_CLOCK_FORCE_MASK;
     default: return 0;
   }
 }

@@ -58,7 +58,7 @@ module tb_csr;
       16'h0300,
       16'h0400,
       16'h07FC,
-      16'h0810,
+      16'h0814,
       16'h09FC,
       16'h0A0C,
       16'h0A24,
@@ -92,6 +92,7 @@ module tb_csr;
     SetPwrWindow,
     SetPwrShed,
     SetPwrAwake,
+    SetPwrClock,
     NumSettings
   } setting_reg_e;
 
@@ -106,12 +107,13 @@ module tb_csr;
     FldRestoreAbove,
     FldAwakeGlobalMin,
     FldBankMargin,
+    FldClockForce,
     NumSettingFields
   } setting_fld_e;
 
-  localparam int HeaderErrBase = 5;
-  localparam int HeaderErrLast = 6;
-  localparam int HeaderCounterBase = 7;
+  localparam int HeaderErrBase = 6;
+  localparam int HeaderErrLast = 7;
+  localparam int HeaderCounterBase = 8;
 
   // Error block registers and their fields, in Table 10 order
   typedef enum int {
@@ -191,7 +193,8 @@ module tb_csr;
       16'h0800,
       16'h0804,
       16'h0808,
-      16'h080C
+      16'h080C,
+      16'h0810
   };
 
   localparam string SettingNames[NumSettings] = '{
@@ -199,7 +202,8 @@ module tb_csr;
       "PWR_IDLE",
       "PWR_WINDOW",
       "PWR_SHED",
-      "PWR_AWAKE"
+      "PWR_AWAKE",
+      "PWR_CLOCK"
   };
 
   import "DPI-C" function int regs_header_offset(input int id);
@@ -223,6 +227,7 @@ module tb_csr;
       FldIdleTime:                                      return SetPwrIdle;
       FldWindow:                                        return SetPwrWindow;
       FldShedBelow, FldRestoreAbove:                    return SetPwrShed;
+      FldClockForce:                                    return SetPwrClock;
       default:                                          return SetPwrAwake;
     endcase
   endfunction
@@ -299,6 +304,7 @@ module tb_csr;
   port_cfg_t                   port_cfg   [P];
   adapt_cfg_t                  adapt_cfg;
   pwr_cfg_t                    pwr_cfg;
+  logic                        clk_force;
   tbl_wr_t                     tbl_wr;
   logic                        tbl_swap;
   tbl_rd_req_t                 tbl_rd_req [P];
@@ -325,6 +331,7 @@ module tb_csr;
       .port_cfg_o  (port_cfg),
       .adapt_cfg_o (adapt_cfg),
       .pwr_cfg_o   (pwr_cfg),
+      .clk_force_o (clk_force),
       .tbl_wr_o    (tbl_wr),
       .tbl_swap_o  (tbl_swap),
       .tbl_rd_req_o(tbl_rd_req),
@@ -890,6 +897,7 @@ module tb_csr;
       FldShedBelow:      return 32'(pwr_cfg.shed_below);
       FldRestoreAbove:   return 32'(pwr_cfg.restore_above);
       FldAwakeGlobalMin: return 32'(pwr_cfg.awake_global_min);
+      FldClockForce:     return 32'(clk_force);
       default:           return 32'(pwr_cfg.bank_margin);
     endcase
   endfunction
