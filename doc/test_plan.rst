@@ -243,6 +243,12 @@ global ports in classes 15 down, and print the role plan on MEASURE lines.
    shed_classes    global ports in classes 15, 14, 14 and 13: shedding stops after class 15
                    with three ports unshed, and goes on to the minimum once the class is split
    no_sleep        a build without port sleep never raises a sleep request
+   clock_force     PWR_CLOCK reads 0 at reset and 1 after a write of all ones under
+                   half-rate traffic. While it is set, the enable input of every row and
+                   column buffer clock gate stays high, under traffic and when idle. While it
+                   is clear, each enable equals the buffer's activity signal of the test
+                   hooks, some enables are low under traffic and every one is low when idle.
+                   The scoreboard checks every packet throughout
    ==============  ===========================================================================
 
 The in_port bench holds the bank power cases: bank_margin (review case R1),

@@ -270,6 +270,114 @@ endfunction
 `endif
 
 // ----------------------------------------------------------------------------
+// Buffer clock gates
+// ----------------------------------------------------------------------------
+localparam int PwrClockOffset = 'h0810;
+
+typedef enum int {
+  GateUnchecked,
+  GateFollow,
+  GateForced
+} gate_check_e;
+
+gate_check_e gate_check;
+longint      gate_samples;
+longint      gate_off;
+longint      gate_errors;
+string       gate_first_error;
+
+// Gate enables read at the clock-gate instances, since the activity enables
+// of Table 14 leave out the override
+logic        row_gate_en      [T][T] [T];
+logic        col_gate_en      [P][T];
+
+`ifndef ELH_TB_NO_DUT
+for (genvar r = 0; r < T; r++) begin : g_gate_row
+  for (genvar c = 0; c < T; c++) begin : g_gate_col
+    for (genvar i = 0; i < T; i++) begin : g_gate_in
+      assign row_gate_en[r][c][i] = u_dut.g_row[r].g_col[c].u_sub.g_rowbuf[i].u_buf.u_clk_gate.en_i;
+    end
+  end
+end
+
+for (genvar p = 0; p < P; p++) begin : g_gate_port
+  for (genvar r = 0; r < T; r++) begin : g_gate_src
+    assign col_gate_en[p][r] = u_dut.g_port[p].u_col.g_buf[r].u_buf.u_clk_gate.en_i;
+  end
+end
+
+function automatic void gate_compare(string name, logic actual, logic activity);
+  logic expected;
+  expected = gate_check == GateForced ? 1'b1 : activity;
+  gate_samples++;
+  if (actual !== 1'b1) gate_off++;
+  if (actual !== expected) begin
+    if (gate_errors == 0)
+      gate_first_error = $sformatf(
+          "%s gate enable %b at cycle %0d, activity %b, expected %b",
+          name,
+          actual,
+          $time / ClkPeriod,
+          activity,
+          expected
+      );
+    gate_errors++;
+  end
+endfunction
+
+always @(posedge clk) begin
+  if (env != null && gate_check != GateUnchecked) begin
+    for (int r = 0; r < T; r++) begin
+      for (int c = 0; c < T; c++) begin
+        for (int i = 0; i < T; i++) begin
+          gate_compare($sformatf("row buffer %0d.%0d.%0d", r, c, i), row_gate_en[r][c][i],
+                       u_dut.rowbuf_clk_en[r][c][i]);
+        end
+      end
+    end
+    for (int p = 0; p < P; p++) begin
+      for (int r = 0; r < T; r++) begin
+        gate_compare($sformatf("column buffer %0d.%0d", p, r), col_gate_en[p][r],
+                     u_dut.colbuf_clk_en[p][r]);
+      end
+    end
+  end
+end
+`else
+for (genvar r = 0; r < T; r++) begin : g_gate_row
+  for (genvar c = 0; c < T; c++) begin : g_gate_col
+    for (genvar i = 0; i < T; i++) begin : g_gate_in
+      assign row_gate_en[r][c][i] = 1'b0;
+    end
+  end
+end
+
+for (genvar p = 0; p < P; p++) begin : g_gate_port
+  for (genvar r = 0; r < T; r++) begin : g_gate_src
+    assign col_gate_en[p][r] = 1'b0;
+  end
+end
+`endif
+
+// Gate enables are checked from gate_start to gate_finish
+task automatic gate_start(gate_check_e mode);
+  gate_samples = 0;
+  gate_off     = 0;
+  gate_errors  = 0;
+  gate_check   = mode;
+endtask
+
+task automatic gate_finish(string phase, output longint off);
+  gate_check = GateUnchecked;
+  off        = gate_off;
+  $display("gate phase %s: %0d samples, %0d enables low, %0d mismatches", phase, gate_samples,
+           gate_off, gate_errors);
+  if (gate_samples == 0) env.fail($sformatf("%s: no clock-gate enable sampled", phase));
+  if (gate_errors != 0)
+    env.fail($sformatf("%s: %0d mismatches, first %s", phase, gate_errors, gate_first_error));
+endtask
+
+// ----------------------------------------------------------------------------
 // Wake waits
 // ----------------------------------------------------------------------------
 // Every delivered packet whose port was not awake between its head going in
@@ -848,6 +956,56 @@ task automatic test_wake_random(int cycles);
   print_sleep_counts();
 endtask
 
+// PWR_CLOCK holds every row and column buffer clock on under traffic and when
+// idle, and clearing it returns the enables to the buffers' activity
+task automatic test_clock_force();
+  localparam int Phase = 3000;
+  longint off;
+  longint delivered;
+  boot();
+  env.interleave = 1'b1;
+  reg_expect(PwrClockOffset, 32'h0, "PWR_CLOCK at reset");
+  set_load(ReadyNum / 2, ReadyDen);
+  generate_all(1'b1);
+  run_cycles(500);
+  gate_start(GateFollow);
+  run_cycles(Phase);
+  gate_finish("traffic, override clear", off);
+  if (off == 0) env.fail("no buffer clock was gated under half-rate traffic");
+
+  // Set under traffic, reserved bits ignored, held through the drain
+  reg_write(PwrClockOffset, 32'hFFFF_FFFF);
+  gate_start(GateForced);
+  reg_expect(PwrClockOffset, 32'h1, "PWR_CLOCK after a write of all ones");
+  run_cycles(Phase);
+  generate_all(1'b0);
+  wait_quiet(60000);
+  run_cycles(200);
+  gate_finish("traffic and idle, override set", off);
+  if (off != 0) env.fail($sformatf("%0d clock-gate enables low under the override", off));
+
+  // Clear under traffic
+  delivered = env.flits_out;
+  generate_all(1'b1);
+  run_cycles(500);
+  reg_write(PwrClockOffset, 32'h0);
+  gate_start(GateFollow);
+  reg_expect(PwrClockOffset, 32'h0, "PWR_CLOCK after clearing");
+  run_cycles(Phase);
+  gate_finish("traffic, override cleared", off);
+  if (off == 0) env.fail("no buffer clock was gated after the override was cleared");
+  generate_all(1'b0);
+  wait_quiet(60000);
+  gate_start(GateFollow);
+  run_cycles(200);
+  gate_finish("idle, override cleared", off);
+  if (off != gate_samples)
+    env.fail($sformatf("%0d clock-gate enables high while idle", gate_samples - off));
+  if (env.flits_out - delivered < longint'(Phase))
+    env.fail($sformatf(
+             "only %0d flits delivered after the override was cleared", env.flits_out - delivered));
+endtask
+
 // A build without port sleep never raises a request, even when idle
 task automatic test_no_sleep();
   logic [31:0] data;
@@ -886,6 +1044,7 @@ task automatic run_power_test(string name);
     "shed_classes":  test_shed_classes();
     "wake_random":   test_wake_random(cycles);
     "no_sleep":      test_no_sleep();
+    "clock_force":   test_clock_force();
     default:         env.fail($sformatf("unknown test %s", name));
   endcase
 endtask
