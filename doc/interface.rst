@@ -940,8 +940,19 @@ fewer than ``awake_global_min`` ports unshed until a window above
 
 Each row buffer and column buffer gates its own clock. Its enable is high
 while it holds flits, while a flit for it is one stage away or is written,
-and while a credit return is pending. The controller never forces a buffer
-clock on, in every build.
+and while a credit return is pending.
+
+PWR_CLOCK bit 0 overrides the gating for bring-up. While it is set, the
+enable of every row and column buffer clock gate is held high, whatever the
+activity. It is 0 at reset, so the enables follow the activity, and
+clearing it returns them to the activity as soon as the write takes effect.
+The override acts in every build, also without port sleep.
+
+The test enable input of each clock gate (``test_en_i`` of ``elh_clk_gate``,
+pin SE of ``ICGx1_ASAP7_75t_R``) is tied low in the RTL. It is ORed with the
+enable ahead of the gate's latch, and it is the pin to which DFT insertion
+connects scan enable, so that every gated flop is clocked while scan chains
+shift. The RTL has no scan port, and scan insertion is not part of this flow.
 
 11.5 Reset values
 -----------------
@@ -1033,6 +1044,8 @@ a C header (``sw/elh_regs.h``).
    0x080C            PWR_AWAKE    RW      [5:0] minimum number of awake global ports,
                                           [15:8] bank wake margin in flits.
                                           Reset 0x00001808 (8 and 24).
+   0x0810            PWR_CLOCK    RW      [0] every row and column buffer clock forced on
+                                          (Section 11.4)
    0x0A00            IRQ_STATUS   RW1C    [4:0] cause bits (Table 9a). Writing 1 clears a bit.
    0x0A04            IRQ_ENABLE   RW      [4:0] interrupt enable of each cause bit
    0x0A08            WD_CFG       RW      [7:0] watchdog limit in ticks (0 off), [12:8] tick
@@ -1100,8 +1113,9 @@ every access to the counter range completes with PSLVERR. In a build without
 non-minimal routing the nonmin counter stays 0, and in a build without port
 sleep the sleep_entries and cycles_asleep counters stay 0.
 
-ADAPT sets the cost comparison of the adaptive stage, and the four PWR
-registers set the power controller of Section 11. Every value is accepted and
+ADAPT sets the cost comparison of the adaptive stage, PWR_IDLE, PWR_WINDOW,
+PWR_SHED and PWR_AWAKE set the power controller of Section 11, and PWR_CLOCK
+sets the clock-gate override of Section 11.4. Every value is accepted and
 stored as written, and a written value reaches the core before its access
 completes. The registers are present in every build, so software sees one
 map. In a build without non-minimal routing (``ELH_NO_NONMIN``) ADAPT is
@@ -1221,5 +1235,8 @@ build without port sleep the sleep state reads ``SleepAwake``, the shed bits
    class_awake[k]              logic                 offset class k is not shed (Section 11.3)
    ==========================  ====================  ================================================
 
-A clock enable is the enable input of the buffer's clock gate, so a cycle
-in which it is low is a cycle in which that buffer receives no clock edge.
+A clock enable shows the buffer's activity, and it is the enable input of
+the buffer's clock gate while PWR_CLOCK bit 0 is clear. A cycle in which it
+is low is then a cycle in which that buffer receives no clock edge. While
+the bit is set, every buffer is clocked, and these signals still show the
+activity.
