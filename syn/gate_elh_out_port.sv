@@ -10,26 +10,31 @@ module elh_out_port_gate_tb;
   localparam int unsigned ResetCycles = 4;
   localparam int unsigned RunCycles = 20;
 
-  logic             clk;
-  logic             rst_n;
-  logic [FlitW-1:0] grant_flit;
-  logic [      7:0] vc_held;
-  logic [     15:0] vc_owner;
-  logic [      7:0] vc_credit_ok;
-  logic             egress_ready;
-  logic             out_valid;
-  logic             sent;
-  logic             sent_tail;
+  logic              clk;
+  logic              rst_n;
+  logic  [FlitW-1:0] grant_flit;
+  logic  [      7:0] vc_held;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [FlitW-1:0] out_flit;
+  logic  [     15:0] vc_owner;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic             in_crd_valid;
-  logic [      2:0] in_crd_vc;
-  logic [      2:0] in_hint;
-  logic [      9:0] status;
-  logic             drained;
-  int               errors;
-  logic [     53:0] control;
+  logic  [      7:0] vc_credit_ok;
+  logic              egress_ready;
+  logic              out_valid;
+  logic              sent;
+  logic              sent_tail;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  [FlitW-1:0] out_flit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic              in_crd_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  [      2:0] in_crd_vc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  [      2:0] in_hint;
+  logic  [      9:0] status;
+  logic              drained;
+  int                errors;
+  int                cycle;
+  string             phase;
 
   // Idle inputs
   assign grant_flit = '0;
@@ -67,6 +72,38 @@ module elh_out_port_gate_tb;
   );
 
   // --------------------------------------------------------------------------
+  // Checks
+  // --------------------------------------------------------------------------
+  // Fields qualified by a valid bit are outside care, as they are not reset
+  // and mean nothing while it is low. A bit inside care that is X fails.
+  task automatic expect_bits(string name, logic [63:0] actual, logic [63:0] expected,
+                             logic [63:0] care);
+    if ((actual & care) !== (expected & care) || (^(actual & care)) === 1'bx) begin
+      errors++;
+      if (errors <= 10) begin
+        $display("%s cycle %0d: %s is %h, expected %h", phase, cycle, name, actual & care,
+                 expected & care);
+      end
+    end
+  endtask
+
+  // Nothing granted or held. Both sides of the credit loop start empty, so
+  // every VC may send, and the empty egress FIFO is ready and drained. The
+  // status word of an awake, unshed port without backlog or hint is 0.
+  task automatic check_outputs();
+    expect_bits("vc_held_o", 64'(vc_held), '0, '1);
+    expect_bits("vc_credit_ok_o", 64'(vc_credit_ok), 64'hff, '1);
+    expect_bits("egress_ready_o", 64'(egress_ready), 64'd1, '1);
+    expect_bits("out_valid_o", 64'(out_valid), '0, '1);
+    expect_bits("sent_o", 64'(sent), '0, '1);
+    expect_bits("sent_tail_o", 64'(sent_tail), '0, '1);
+    expect_bits("in_crd_valid_o", 64'(in_crd_valid), '0, '1);
+    expect_bits("in_hint_o", 64'(in_hint), '0, '1);
+    expect_bits("status_o", 64'(status), '0, '1);
+    expect_bits("drained_o", 64'(drained), 64'd1, '1);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Clock and reset
   // --------------------------------------------------------------------------
   initial begin
@@ -74,41 +111,30 @@ module elh_out_port_gate_tb;
     forever #1.5 clk = !clk;
   end
 
-  // Every flop starts at X. The flit payload is not reset and is left out of
-  // the check, as it means nothing while out_valid is low.
+  // Every flop starts at X. The flit payload, the VC owners and the VC of a
+  // credit return are qualified by out_valid_o, vc_held_o and in_crd_valid_o
+  // and are left out.
   initial begin
     errors = 0;
     rst_n  = 1'b0;
-    repeat (ResetCycles) @(posedge clk);
-    #0.5 rst_n = 1'b1;
-
-    repeat (RunCycles) begin
+    phase  = "reset";
+    for (cycle = 0; cycle < ResetCycles; cycle++) begin
       @(negedge clk);
-      // A reduction is X exactly when some bit is X or Z.
-      control = {
-        vc_held,
-        vc_owner,
-        vc_credit_ok,
-        egress_ready,
-        out_valid,
-        sent,
-        sent_tail,
-        in_crd_valid,
-        in_crd_vc,
-        in_hint,
-        status,
-        drained
-      };
-      if ((^control) === 1'bx) begin
-        errors++;
-        $display("cycle %0t: unknown control output", $time);
-      end
+      if (cycle > 0) check_outputs();
+    end
+    @(posedge clk);
+    #0.5 rst_n = 1'b1;
+    phase = "run";
+
+    for (cycle = 0; cycle < RunCycles; cycle++) begin
+      @(negedge clk);
+      check_outputs();
     end
 
     if (errors == 0) begin
       $display("PASS gate_reset");
     end else begin
-      $display("FAIL gate_reset: %0d cycles with an unknown control output", errors);
+      $display("FAIL gate_reset: %0d wrong or unknown control outputs", errors);
     end
     $finish;
   end
