@@ -37,7 +37,7 @@ SYN_MODELS := syn/asap7_macros.sv syn/asap7_icg.sv
 # preset, so it is refused.
 check_build = $(if $(filter $(1),$(BUILDS)),,$(error unknown build '$(1)'))
 
-.PHONY: all lint lint-format elab test measure mutants model synth pnr clean
+.PHONY: all lint lint-format elab test measure mutants eqy model synth pnr clean
 
 all: lint elab test
 
@@ -144,6 +144,14 @@ measure:
 
 mutants:
 	dv/mutants/run.sh --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
+
+# Equivalence proofs of the waived mutants, each with its own config under
+# dv/mutants/eqy and a limit of 15 minutes. The proof of m015 takes longer
+# and is run alone (dv/mutants/waivers.txt).
+EQY_MUTANTS := m013
+
+eqy:
+	dv/mutants/eqy.sh --build $(BUILD)/eqy $(EQY_MUTANTS)
 
 # ----------------------------------------------------------------------------
 # Synthesis and layout
