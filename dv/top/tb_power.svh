@@ -286,12 +286,12 @@ longint      gate_off;
 longint      gate_errors;
 string       gate_first_error;
 
-// Gate enables read at the clock-gate instances, since the activity enables
-// of Table 14 leave out the override
-logic        row_gate_en      [T][T] [T];
-logic        col_gate_en      [P][T];
-
 `ifndef ELH_TB_NO_DUT
+// The enables are read at the clock-gate instances, because the clock
+// enables among the power state signals show activity only
+logic row_gate_en[T][T] [T];
+logic col_gate_en[P][T];
+
 for (genvar r = 0; r < T; r++) begin : g_gate_row
   for (genvar c = 0; c < T; c++) begin : g_gate_col
     for (genvar i = 0; i < T; i++) begin : g_gate_in
@@ -341,20 +341,6 @@ always @(posedge clk) begin
                      u_dut.colbuf_clk_en[p][r]);
       end
     end
-  end
-end
-`else
-for (genvar r = 0; r < T; r++) begin : g_gate_row
-  for (genvar c = 0; c < T; c++) begin : g_gate_col
-    for (genvar i = 0; i < T; i++) begin : g_gate_in
-      assign row_gate_en[r][c][i] = 1'b0;
-    end
-  end
-end
-
-for (genvar p = 0; p < P; p++) begin : g_gate_port
-  for (genvar r = 0; r < T; r++) begin : g_gate_src
-    assign col_gate_en[p][r] = 1'b0;
   end
 end
 `endif
