@@ -64,7 +64,8 @@ The features below are in the RTL and covered by `make test`.
   ports by offset class. The handshake is model-checked in Murphi
   (`make model`).
 - Input-buffer banks shut down and woken by free space and read pressure,
-  and row and column buffers that gate their own clocks.
+  and row and column buffers that gate their own clocks, with a register
+  bit (PWR_CLOCK) that forces every buffer clock on for bring-up.
 - Single-bit errors corrected; double-bit errors end their packet with a
   poisoned tail, a header error gives a rebuilt one-flit poisoned packet.
 - Row buses, subswitches with a two-stage age-aware allocator that retries on
@@ -102,6 +103,7 @@ The following targets are provided.
 | `make elab`      | Yosys `read_slang` on every preset, checking latches, loops and drivers               |
 | `make test`      | Unit testbenches and the mid-preset top-level testbench in Verilator                  |
 | `make mutants`   | The deliberate test bugs of `dv/mutants/mutants.tsv`, each against its test           |
+| `make eqy`       | eqy proof that the waived mutant m013 is equivalent to the RTL, outside CI            |
 | `make measure`   | Top-level measurements on the full preset (`PRESET=mid` for the mid preset)           |
 | `make model`     | Murphi model of the sleep handshake (`dv/model/sleep.m`), outside CI                  |
 | `make synth`     | Synthesis and slow-corner timing of every unit of the full preset (Section 6.3)       |
@@ -165,6 +167,7 @@ They are marked "full, earlier RTL" below.
 | Accepted of offered at 10 % load, mid           | equal to offered           | 99.99 %                      | `make test` (top low_load)       |
 | Input-buffer bank-cycles in shutdown, 10 %, mid | at least 60 %              | 75.00 %                      | `make test` (top low_load)       |
 | Row-buffer clock enables off, 10 %, mid         | at least 50 %              | 92.69 %                      | `make test` (top low_load)       |
+| Buffer clock gates with PWR_CLOCK set, mid      | every enable high          | met, under traffic and idle  | `make test` (top clock_force)    |
 | Global ports awake, 10 %, mid                   | 8 of 16 full; test: 2 of 3 | 2.00 of 3 on average, max 2  | `make test` (top low_load)       |
 | Global ports awake, 10 %, mid, 8 global ports   | 4 of 8 (minimum 4)         | 4.00 of 8 on average, max 4  | `make test` (top low_load)       |
 | Bank-cycles in shutdown, 10 %, full, earlier RTL| at least 60 %              | 75.00 % (50,000 cycles)      | `make measure` (low_load, 50,000)|
@@ -176,6 +179,7 @@ They are marked "full, earlier RTL" below.
 | Counters against the scoreboard, mid            | equal                      | met, every port              | `make test` (top random)         |
 | Sleep handshake model                           | no error, no deadlock      | 506 states, no error         | `make model`                     |
 | Mutants killed                                  | every row, at most 2 waived| 39 killed, 2 waived of 41    | `make mutants`                   |
+| Waived mutant m013 equivalent                   | proved                     | proved, 11 s                 | `make eqy`                       |
 
 The latency samples on the full preset used seeds 21, 24, 25, 29, 53, 61 and
 62, and every packet was delivered, so the loss seen with seed 21 in an
@@ -200,14 +204,14 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - With one input-buffer bank awake, trains of 9-flit packets at line rate take up to 21 cycles from header in to header out, on minimal and on diverted routes, against 18 and 20 (a train figure of the same run reads up to 24) (`make test`, top latency_paced, review case C3). Most trains start at 15 or 16 cycles and rise to 24 as later packets wait behind the writes, and the first packet of three steered trains already took 21 cycles. With the bank margin raised to 255, which keeps three banks awake, the same trains take at most 15 cycles.
 - Use case 3 was not run on the full preset over 200,000 cycles. The full-preset model of `make measure` runs about 10 to 20 cycles a second, so that run takes three to six hours. In the previous release a 50,000-cycle full-preset run (`low_load +seed=51 +cycles=50000`) kept 9.00 of 15 global ports awake against 8. The cause was the testbench's wiring, not the RTL: its group table led other groups to global ports, so packets for those groups found no candidate with awake offset classes, took their minimal port and woke a shed port. The power tests now wire the router as a dragonfly does (specification, section 11.3), and the mid-preset test with eight global ports keeps 4.00 of 8 awake against a minimum of 4, where the old wiring kept 5.14 (`make test`, top low_load with `+global_ports=8`). The full-preset run on the new wiring had not ended when this release was made.
 - `make synth` was not run again on this release for `elh_sub`, whose full-preset synthesis needs more memory than this machine could spare beside the other runs. Its figures in Section 6.3 come from the previous release, and its RTL has not changed since.
-- Layout: `make pnr` passes for `elh_out_port` and `elh_pwr` at the mid preset (Section 6.4), with a hold slack of only +2.1 ps at the fast corner on `elh_pwr`. The other units were not laid out, and `elh_in_port`, `elh_sub`, `elh_col`, `elh_row` and `elh_csr` have no netlist reset test yet, so `make pnr` over every unit fails. The netlist reset test of `elh_out_port` checks only that its outputs are known.
+- Layout: `make pnr` passes for `elh_out_port` and `elh_pwr` at the mid preset (Section 6.4), with a hold slack of only +2.1 ps at the fast corner on `elh_pwr`. The other units were not laid out. The netlist reset tests of `elh_in_port`, `elh_sub`, `elh_col`, `elh_row` and `elh_csr` were run only on synthesized netlists, not on routed ones.
 - The counter read path takes up to about 260 core cycles on the full preset, within the 400 the specification allows, and the counter sweeper reads or writes its RAM in every cycle.
 - The routed-packet term of the backlog counts four flits for every packet, so long packets are under-counted. An assertion catches the count going below zero, but not a count that drifts upward.
 - The shed count of consolidation is not recomputed when PORT_CFG, PORT_FAR or OWN change, so a change of the wiring can leave fewer global ports unshed than the minimum until a busy window restores a class (specification, section 11.3). A boot that writes the port roles while shedding is allowed can do this.
 - No formal proofs (`make formal`) exist yet, and coverage (`make coverage`) is not collected.
 - The Murphi model leaves out several VCs, the other ports, a core reset during the handshake and wake times above five cycles (specification, section 10.4).
 - Age stamps are 10 bits, so the oldest-first preference is only defined while the waiting packets arrived within 512 cycles of each other; it affects fairness, never correctness.
-- Mutants m013 and m015 survive and are waived as equivalent by reasoning, without an eqy proof (`dv/mutants/waivers.txt`).
+- Mutants m013 and m015 survive and are waived as equivalent (`dv/mutants/waivers.txt`). eqy proves m013 (`make eqy`). For m015 it gave no result within 15 minutes at the mid preset, and it proved `elh_col` equivalent at the formal preset only in 18 minutes (`dv/mutants/eqy.sh --timeout 1800 m015`). The occupancy count of the mid and formal presets is too narrow to reach the limit of 255, so only the reasoning covers the full preset.
 
 ## 6. Synthesis and layout
 
@@ -326,16 +330,18 @@ the same configuration and SDC, checks that every net is routed, that the
 router leaves no DRC violation and that no setup or hold slack is negative at
 WC or BC (`syn/pnr_check.tcl`), and runs the netlist's reset test in Icarus.
 That test (`syn/gate_<unit>.sv`) starts the synthesized and the routed netlist
-from X, holds reset for four cycles and checks every control output for the
-next twenty cycles. Tests exist for `elh_out_port`, `elh_pwr`, `elh_err` and
-`elh_status`, and a unit without one fails `make pnr`. The tests of
-`elh_err`, `elh_status` and `elh_pwr` also compare the outputs with the values
-that idle inputs must give (zero, the column counts, every drained port
-entering sleep). Units past 40,000 cells at the mid preset are listed in
-`PNR_REDUCED` and laid out at the formal preset instead. These are
-`elh_in_port`, `elh_sub` and `elh_col`, chosen from their full-preset sizes
-(Section 6.3). Of these, only `elh_col` has been synthesized at the mid
-preset, with 134,425 cells.
+from X, holds reset for four cycles on idle inputs and checks every control
+output, in reset and in the cycles after it, against the value that idle
+inputs must give: valid, busy and event outputs low, no credit returned,
+buffer clock enables off, every VC free to send, settings at their reset
+values, `in_ready` low until the table sweep has ended and at least one
+input-buffer bank awake. Fields qualified by a valid bit are left out,
+because they are not reset. The test of `elh_csr` also reads ID, PWR_AWAKE
+and PWR_CLOCK over APB after reset. Every unit has a test. Units past
+40,000 cells at the mid preset are listed in `PNR_REDUCED` and laid out at
+the formal preset instead. These are `elh_in_port`, `elh_sub` and `elh_col`,
+chosen from their full-preset sizes (Section 6.3). At the mid preset
+`elh_col` has 134,425 cells.
 
 Hold is repaired twice. The clock tree stage repairs it to zero slack, and
 the repair on global-route parasitics keeps a margin of 10 ps
@@ -370,10 +376,26 @@ runs from `global_q[8]` through one gate into `shed_q[8]`.
 
 The reset tests of `elh_err` and `elh_status` were run only on the netlists
 of `make synth UNIT=elh_err PRESET=mid` (9,186 cells) and
-`make synth UNIT=elh_status PRESET=mid` (4,553 cells), and both pass. These
-two units, `elh_row`, `elh_csr` and the reduced units have not been laid
-out, and `elh_in_port`, `elh_sub`, `elh_col`, `elh_row` and `elh_csr` have
-no reset test yet, so a full `make pnr` still fails.
+`make synth UNIT=elh_status PRESET=mid` (4,553 cells), and both pass. The
+tests below were run on this release in Icarus, with the compile line of
+`make pnr`, on the netlists of the flow's synthesis step at the preset that
+`make pnr` lays out (`make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk
+PRESET=<preset> UNIT=<unit> WORK_HOME=$PWD/build/pnr synth`). They were not
+run on routed netlists, because these units have not been laid out.
+
+| Unit           | Preset | Cells  | Area (um2) | Reset test, synthesized netlist |
+|----------------|--------|-------:|-----------:|---------------------------------|
+| `elh_in_port`  | formal | 31,528 | 4,402.2    | PASS                            |
+| `elh_sub`      | formal | 25,636 | 3,131.0    | PASS                            |
+| `elh_col`      | formal | 26,663 | 3,287.7    | PASS                            |
+| `elh_row`      | mid    | 19,021 | 3,279.9    | PASS                            |
+| `elh_csr`      | mid    | 21,237 | 4,608.6    | PASS                            |
+| `elh_out_port` | mid    | 5,838  | 855.9      | PASS                            |
+
+A copy of the `elh_csr` test that expects ID 0x454C4800 fails with one
+wrong read, and a copy of the `elh_sub` test that expects `ch_valid_o` high
+fails in every cycle, so the tests can fail. `elh_err`, `elh_status`,
+`elh_row`, `elh_csr` and the reduced units have not been laid out.
 
 ### 6.5 Continuous integration time
 
