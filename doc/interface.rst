@@ -260,7 +260,8 @@ sides start empty after a core reset.
 
 The router returns one credit per cycle at most, on ``in_crd_valid`` with its
 VC on ``in_crd_vc``. A credit is returned for every flit taken at ingress,
-once the flit has left the input buffer or has been dropped (Section 9). When
+once the flit has left the input buffer or has been dropped (Section 9). A
+flit that cuts through leaves the buffer in its link stage (Section 6.6). When
 two entries are freed in one cycle the second credit follows in a later
 cycle; none is lost. Credits on ``out_crd_valid`` and ``out_crd_vc`` are
 applied by the router the same way.
@@ -273,6 +274,188 @@ ports: the largest backlog of the ports whose role is global, quantized to 3
 bits (the backlog field of Section 7, divided by two). It is 0 when no port
 is global. ``out_hint`` is sampled every cycle and kept in the port's status
 word, so an idle link never leaves a stale value.
+
+6.5 Input-buffer pipeline
+-------------------------
+
+Every flit taken at ingress passes the stages of Table 6b. Cycle 0 is the
+cycle of the ingress handshake. The stages up to the link stage hold one
+flit each and never stall, so a flit taken in cycle 0 is in the link stage
+in cycle 3. The stages are listed below.
+
+.. table:: Table 6b. Input-port stages
+
+   ========  =============  ================================================================
+   Stage     Cycle          Work
+   ========  =============  ================================================================
+   ingress   0              the flit is taken into the ingress register
+   check     1              ingress checks and drops (Table 9), entry allocation in a usable
+                            bank, SECDED encode, route lookup of a head
+   write     2              the flit and its check bits are written to its entry
+   link      3              route result and adaptive choice of a head, route result written
+                            beside the entry, cut-through decision (Section 6.6). A flit
+                            that does not cut through is appended to the queue of its VC
+   read      4 or later     the read scheduler grants one queue head, which reads its word
+                            and, for a head flit, its route result
+   decode    read + 1 or    SECDED decode of a word read from a bank, header rewrite
+             link + 1       (Section 8.5), squash of a flit that follows a failing one
+   row       decode + 1     the flit is driven on the row bus from a flop
+   ========  =============  ================================================================
+
+The read scheduler grants at most one queue head per cycle, the oldest
+first. A head can be granted when it is to be discarded, or when the row
+credit it needs is free and its bank is not written in that cycle (for a
+head flit, its route RAM is not written either). The row credit is the
+credit of the flit's input VC toward the row buffer of the subswitch in the
+tile column of its output port, under the rule of Section 6.2 with N = 16
+(10 on the formal preset). A discard reads nothing and takes no row credit.
+
+At zero load a buffered flit is granted in cycle 4 and is on the row bus in
+cycle 6. A flit that cuts through enters the decode stage from the link
+stage in cycle 4 and is on the row bus in cycle 5, so the input port adds 5
+cycles to the zero-load latency of a header.
+
+6.6 Cut-through
+---------------
+
+A flit in the link stage goes straight to the decode stage when its VC has
+nothing queued and the row credit it needs is free. The flit with input VC v
+in the link stage in cycle t cuts through exactly when every condition of
+Table 6c holds in cycle t. Otherwise it is appended to the queue of v.
+
+.. table:: Table 6c. Cut-through conditions
+
+   ===  ======================================================================================
+   No.  Condition
+   ===  ======================================================================================
+   1    the queue of v is empty. Every earlier flit of v has been granted or has cut through
+   2    v is not discarding a packet. v discards from the cycle after a grant that discards a
+        head with a route miss or a level error, and from the cycle after a flit of v shows a
+        double-bit error in the decode stage, in both cases only when that flit is not a tail.
+        It stops in the cycle after the packet's tail is discarded or squashed
+   3    a head flit has a route result that is neither a route miss nor a level error
+   4    the read scheduler grants nothing in cycle t, neither a read nor a discard
+   5    the row credit of v toward the tile column of the flit's output port is free in cycle
+        t. For a head flit, the output port is the one chosen by the adaptive stage in cycle t
+        (Section 8.7). For any other flit, it is the output port of its packet
+   ===  ======================================================================================
+
+A flit of v in the write or check stage is younger than the flit in the link
+stage, and a flit of v in the decode or row stage has already left the
+queue in order, so neither enters the decision.
+
+6.6.1 Entry and credits
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A flit that cuts through is written to its entry in the write stage like
+every other flit, because its bank and entry are fixed in the check stage,
+two cycles before the route result and the row credit that decide the
+cut-through are known. The write lets a flit that fails a condition be
+appended without a stall or a second write. Its word is never read.
+
+The entry is freed in cycle t, the cycle of the cut-through, and the free
+takes effect in cycle t + 1 like the free of a granted flit. The flit
+therefore holds its entry from its allocation in cycle 1 to cycle t. When
+the flit arrived with occ[v] = 0 it holds the reserved entry of v (Section
+6.2) for the same cycles. The free count of the entry's bank falls and rises
+again by the same allocation and free. The link credit of the flit is owed
+from cycle t and is returned under Section 6.3, at the earliest in cycle
+t + 2. The credit rule holds unchanged, because every credit is still
+returned after its entry is freed.
+
+A cut-through happens only in a cycle without a grant, so the input buffer
+still frees at most one entry and takes at most one row credit per cycle.
+The row credit of a flit that cuts through is taken in cycle t and comes
+back from the row buffer as for a granted flit.
+
+6.6.2 Order
+~~~~~~~~~~~
+
+A granted flit and a flit that cuts through in cycle t both enter the decode
+stage in cycle t + 1, and conditions 1 and 4 keep every earlier flit of v
+ahead of the flit that cuts through. Table 6d gives the outcome for the flit
+of v in the link stage in cycle t, with g the cycle in which the last flit
+queued on v is granted.
+
+.. table:: Table 6d. Queue that empties around a link-stage flit
+
+   ===========  ===========================================================================
+   Offset       Outcome
+   ===========  ===========================================================================
+   t < g        the queue of v is not empty. The flit is appended behind the queued flits
+   t = g        the queue empties and refills in the same cycle. Conditions 1 and 4 fail,
+                the flit is appended as the new head of v and can be granted from t + 1
+   t > g        the queue of v is empty. The flit cuts through when conditions 2, 3 and 5
+                hold and nothing is granted in cycle t. It reaches the row bus one cycle or
+                more after the flit granted in cycle g
+   ===========  ===========================================================================
+
+Once a flit of v is appended, every later flit of v is appended too until
+the queue of v has emptied.
+
+6.6.3 Route result
+~~~~~~~~~~~~~~~~~~
+
+A head flit that cuts through is routed exactly as a buffered head. Its
+route lookup starts in the check stage, and the route result and the
+adaptive choice are made in the link stage. The route result is written
+beside its entry, the select for the port wake (Section 11.1) and the route
+events are raised, and the packet enters the backlog count (Section 7.1), as
+for a buffered head. The route result passes from the link stage to the
+decode stage with the flit, where the header rewrite of Section 8.5 is
+applied. It then becomes the route of the open packet of v, so the flits
+that follow take their output port, output VC and age from it whether they
+cut through or are buffered.
+
+6.6.4 Errors
+~~~~~~~~~~~~
+
+A flit that cuts through leaves from flops without check bits. It has no
+SECDED decode, raises neither ECC cause of Table 9a, and carries the tail
+and poison marks set by the ingress checks (Table 9).
+
+A flit that cuts through has no double-bit error, but it can follow a
+buffered flit of its packet that has one. When a buffered flit of v that is
+not a tail shows a double-bit error in the decode stage in cycle d, the next
+flit of v can cut through in cycle d, because the queue of v is empty. That
+flit is squashed in the decode stage in cycle d + 1, like a read that
+follows a failing flit. It is not sent, its row credit is restored, and its
+entry and link credit have already been released. From cycle d + 1
+condition 2 fails, so the rest of the packet is appended and discarded
+from the queue.
+
+A malformed header, a headless flit, a flit without a credit and the flits
+after the ninth of an over-long packet are dropped in the check stage and
+never reach the link stage. A head with a route miss or a level error never
+cuts through (condition 3). It is appended and discarded when it reaches
+the front of its queue, as in Table 9, and the rest of its packet is
+appended and discarded behind it by conditions 1 and 2. The ninth flit of an
+over-long packet can cut through with the tail and poison marks set.
+
+6.6.5 Read scheduler
+~~~~~~~~~~~~~~~~~~~~
+
+When the read scheduler grants a head and a flit in the link stage could
+otherwise cut through in the same cycle, the grant wins and the flit is
+appended (condition 4). The grants never depend on whether the flit in the
+link stage cuts through, so cut-through never delays a buffered head. A
+flit that loses is read later under the scheduler's own order.
+
+6.6.6 Banks and reset
+~~~~~~~~~~~~~~~~~~~~~
+
+Cut-through reads no bank, so a bank that wakes or shuts down during a
+train does not change which flits cut through. The entry of a flit that
+cuts through is allocated from the usable banks in the check stage as for
+every flit, and it keeps its bank from being empty until cycle t, so the
+bank is never shut down with the flit in flight. The bank power slice
+(Section 11.2) sees its write in cycle 2 and its entry as stored until the
+free, and sees no read and no queued flit for it.
+
+A core reset during a train discards every flit in the input port, including
+flits between the link stage and the row bus, as Section 3.2 describes.
+After the reset every queue is empty and every row credit free, so the
+first flit taken after the table sweep cuts through.
 
 7. Congestion Status
 ====================
@@ -878,7 +1061,9 @@ block reads while more than one packet is queued; writes are then steered
 away from the bank being read. An empty bank is shut down only when the
 free space of the remaining awake banks stays above the margin plus a
 hysteresis of one packet. A flit taken at ingress is never lost to a bank
-shutdown.
+shutdown. A flit that cuts through (Section 6.6) is written and freed
+without a read, so only flits that wait for a row credit or behind their own
+VC are read from the banks.
 
 11.3 Consolidation
 ------------------
@@ -1133,6 +1318,8 @@ Where two requests meet on one resource, the outcome is as follows.
    table read and lookup                 the lookup goes first. The read waits for an idle cycle.
    sleep request and header              a header for the port withdraws the request (Section 10, rule
                                          2) and waits at most one wake time plus 64 cycles.
+   buffered read and cut-through         the read scheduler's grant wins. The flit in the link stage is
+                                         appended to its queue and read later (Section 6.6.5)
    core reset and APB access             the access completes with PSLVERR.
    APB reset and core access             the abandoned access may take effect. The next access waits
                                          until the core has finished it (Section 3.3).
@@ -1164,12 +1351,21 @@ the make target that measured each.
                                                                          make test (mid)
    global ports awake at 10 % load                          <= 8 of 16   make measure,
                                                                          make test (mid)
+   latency at line rate with one input-buffer bank awake,   <= 18        make test (mid)
+   trains of 9-flit packets, minimal route (cycles)
+   the same, non-minimal route (cycles)                     <= 20        make test (mid)
+   header latency through one input port at line rate with  <= 5         make test
+   one bank awake (cycles)
    wait of a packet bound for a sleeping port               <= W + 64    make test
    =======================================================  ===========  ==================
 
 Latency is counted from the cycle in which a head flit is taken at ingress to
 the cycle in which it is taken at egress, with ``out_ready`` high and the
-port idle. Line rate is one flit per 1.7 cycles on average. Accepted
+port idle. The line-rate rows are counted the same way while trains
+arrive at line rate, each started with one input-buffer bank awake. Through one input port, latency is counted
+from the ingress handshake to the cycle in which the head is on the row bus,
+and 5 cycles is the zero-load figure of Section 6.5. Line rate is one flit
+per 1.7 cycles on average. Accepted
 throughput is the number of flits delivered divided by the number offered
 over the measurement window.
 
@@ -1195,7 +1391,9 @@ flit data in its low bits, the poison bit above them and the SECDED check
 bits on top (10 check bits for 256 data bits, 8 for 64). The head and tail
 marks and the VC are kept outside the word. A flit can be located by its data
 bits, and flipping one or two bits of a word gives a single-bit or double-bit
-error on its next read.
+error on its next read. The word of a flit that cuts through (Section 6.6)
+is never read, so a test that injects an error must keep the flit in the
+buffer, for example by holding back the row credits of its VC.
 
 
 Power state is read through the signals below, all declared in the scope of
