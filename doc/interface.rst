@@ -303,7 +303,7 @@ in cycle 3. The stages are listed below.
    ========  =============  ================================================================
 
 The read scheduler grants at most one queue head per cycle, the oldest
-first. A head can be granted when it is to be discarded, or when the row
+packet first. A head can be granted when it is to be discarded, or when the row
 credit it needs is free and its bank is not written in that cycle (for a
 head flit, its route RAM is not written either). The row credit is the
 credit of the flit's input VC toward the row buffer of the subswitch in the
@@ -312,8 +312,9 @@ tile column of its output port, under the rule of Section 6.2 with N = 16
 
 At zero load a buffered flit is granted in cycle 4 and is on the row bus in
 cycle 6. A flit that cuts through enters the decode stage from the link
-stage in cycle 4 and is on the row bus in cycle 5, so the input port adds 5
-cycles to the zero-load latency of a header.
+stage in cycle 4 and is on the row bus in cycle 5. The zero-load figure of
+the input port, from the ingress handshake of a head to its cycle on the row
+bus, is therefore 5 cycles.
 
 6.6 Cut-through
 ---------------
@@ -328,7 +329,8 @@ Table 6c holds in cycle t. Otherwise it is appended to the queue of v.
    ===  ======================================================================================
    No.  Condition
    ===  ======================================================================================
-   1    the queue of v is empty. Every earlier flit of v has been granted or has cut through
+   1    the queue of v is empty. Every earlier flit of v that reached the link stage has been
+        granted or has cut through
    2    v is not discarding a packet. v discards from the cycle after a grant that discards a
         head with a route miss or a level error, and from the cycle after a flit of v shows a
         double-bit error in the decode stage, in both cases only when that flit is not a tail.
@@ -357,8 +359,8 @@ The entry is freed in cycle t, the cycle of the cut-through, and the free
 takes effect in cycle t + 1 like the free of a granted flit. The flit
 therefore holds its entry from its allocation in cycle 1 to cycle t. When
 the flit arrived with occ[v] = 0 it holds the reserved entry of v (Section
-6.2) for the same cycles. The free count of the entry's bank falls and rises
-again by the same allocation and free. The link credit of the flit is owed
+6.2) for the same cycles. The free count of the entry's bank is one lower
+from cycle 2 to cycle t and is restored in cycle t + 1. The link credit of the flit is owed
 from cycle t and is returned under Section 6.3, at the earliest in cycle
 t + 2. The credit rule holds unchanged, because every credit is still
 returned after its entry is freed.
@@ -403,16 +405,16 @@ beside its entry, the select for the port wake (Section 11.1) and the route
 events are raised, and the packet enters the backlog count (Section 7.1), as
 for a buffered head. The route result passes from the link stage to the
 decode stage with the flit, where the header rewrite of Section 8.5 is
-applied. It then becomes the route of the open packet of v, so the flits
-that follow take their output port, output VC and age from it whether they
-cut through or are buffered.
+applied. It then becomes the route of the open packet of v for the flits
+that follow, whether they cut through or are buffered.
 
 6.6.4 Errors
 ~~~~~~~~~~~~
 
 A flit that cuts through leaves from flops without check bits. It has no
-SECDED decode, raises neither ECC cause of Table 9a, and carries the tail
-and poison marks set by the ingress checks (Table 9).
+SECDED decode and raises neither ECC cause of Table 9a. It carries its
+poison bit as received, with the tail and poison marks that the ingress
+checks set (Table 9).
 
 A flit that cuts through has no double-bit error, but it can follow a
 buffered flit of its packet that has one. When a buffered flit of v that is
@@ -454,8 +456,9 @@ free, and sees no read and no queued flit for it.
 
 A core reset during a train discards every flit in the input port, including
 flits between the link stage and the row bus, as Section 3.2 describes.
-After the reset every queue is empty and every row credit free, so the
-first flit taken after the table sweep cuts through.
+After the reset every queue is empty, no VC is discarding and every row
+credit is free, so a flit taken after the table sweep meets conditions 1, 2
+and 4 until a queue has formed.
 
 7. Congestion Status
 ====================
