@@ -196,7 +196,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 
 - Use case 2 misses after two attempts: the congestion test accepts 63.38 % of offered on the mid preset (`make test`, top congestion) and 25.58 % on the full preset (`make measure`, congestion, earlier RTL, before the routed-packet backlog term), against 80 %. Once running, the adaptive stage diverts about 98 % of the unordered hot packets. The loss comes from start-up: traffic starts with every port asleep, and while the slow port wakes and its candidates are asleep, shed or not yet seen as loaded, about 200 hot packets are routed to it in the first 1,500 cycles. At a quarter of line rate they take longer to drain than the test runs, and they block the input queues behind them. The mid-preset test cannot exceed about 85 %, because endpoint ports carry no diverted traffic.
 - Use case 1 misses on the full preset after two attempts: 93.96 % with 4-flit and 91.93 % with 9-flit packets against 95 % and 92 %, and 94.59 % and 92.99 % with 170-cycle cables (`make measure`, throughput4, throughput9 and their `_long` runs, earlier RTL). A backed-up VC can take the whole shared part of a row buffer, which leaves the other VCs of that input one entry per credit loop. A cap of six shared entries per VC, lifted while the VC is alone in the buffer, was tried on the mid preset and lowered both figures (throughput4 seed 22 from 92.92 % to 92.19 %, throughput9 seed 23 from 92.92 % to 89.64 %), so it is not built. Each figure comes from one seed, and figures moved by a few points between builds whose random sequences differ.
-- Review case R5 misses after two attempts: with one bank awake, line-rate writes leave reads under half the cycles until a second bank has woken, so a header waits up to 14 cycles against the zero-load 7 of the input port (`make test`, in_port bank_return). The second header arrives about 15 cycles after the first flit, before a 16-cycle bank wake can end. Waking on any blocked read gave 12 cycles but broke the R1 margin test, and waking on the first queued flit gave 11 cycles but lowered bank shutdown to 59.3 %.
+- Review case R5 misses after two attempts: with one bank awake, line-rate writes leave reads under half the cycles until a second bank has woken, so a header waits up to 14 cycles against the zero-load 7 of the input port (`make test`, in_port bank_return). The second header arrives about 15 cycles after the first flit, before a 16-cycle bank wake can end. Waking on any blocked read gave 12 cycles but broke the R1 margin test, and waking on the first queued flit gave 11 cycles but lowered bank shutdown to 59.3 %. Cut-through for a VC with an empty queue is specified in the Interface Specification, Section 6.6, for this case and for the next one. It is not yet built, so no figure here reflects it.
 - With one input-buffer bank awake, trains of 9-flit packets at line rate take up to 21 cycles from header in to header out, on minimal and on diverted routes, against 18 and 20 (a train figure of the same run reads up to 24) (`make test`, top latency_paced, review case C3). Most trains start at 15 or 16 cycles and rise to 24 as later packets wait behind the writes, and the first packet of three steered trains already took 21 cycles. With the bank margin raised to 255, which keeps three banks awake, the same trains take at most 15 cycles.
 - Use case 3 was not run on the full preset over 200,000 cycles. The full-preset model of `make measure` runs about 10 to 20 cycles a second, so that run takes three to six hours. In the previous release a 50,000-cycle full-preset run (`low_load +seed=51 +cycles=50000`) kept 9.00 of 15 global ports awake against 8. The cause was the testbench's wiring, not the RTL: its group table led other groups to global ports, so packets for those groups found no candidate with awake offset classes, took their minimal port and woke a shed port. The power tests now wire the router as a dragonfly does (specification, section 11.3), and the mid-preset test with eight global ports keeps 4.00 of 8 awake against a minimum of 4, where the old wiring kept 5.14 (`make test`, top low_load with `+global_ports=8`). The full-preset run on the new wiring had not ended when this release was made.
 - `make synth` was not run again on this release for `elh_sub`, whose full-preset synthesis needs more memory than this machine could spare beside the other runs. Its figures in Section 6.3 come from the previous release, and its RTL has not changed since.
