@@ -98,6 +98,14 @@ full and mid presets) that starts when the reset is released. The link
 partners must be reset together with the core, so both sides of every credit
 loop start empty.
 
+A core reset in the middle of a train ends every flit inside the router,
+including a flit that has cut through the input buffer and is between the
+link stage and the row bus (Section 6.6). A credit owed to the link partner
+for such a flit, or for any flit taken before the reset, is never returned,
+because the partner is reset too and restarts its credit counts full. Flits
+that the partner had placed on the cable are its own to discard. A flit
+presented while ``in_ready`` is low is not taken.
+
 The first flit presented in the cycle in which ``in_ready`` rises is
 accepted. The first APB access that starts after the sweep ends completes
 normally.
@@ -262,8 +270,8 @@ The router returns one credit per cycle at most, on ``in_crd_valid`` with its
 VC on ``in_crd_vc``. A credit is returned for every flit taken at ingress,
 once the flit has left the input buffer or has been dropped (Section 9). A
 flit that cuts through leaves the buffer in its link stage (Section 6.6). When
-two entries are freed in one cycle the second credit follows in a later
-cycle; none is lost. Credits on ``out_crd_valid`` and ``out_crd_vc`` are
+two credits fall due in one cycle (a drop at ingress and a free) the second
+follows in a later cycle, and none is lost. Credits on ``out_crd_valid`` and ``out_crd_vc`` are
 applied by the router the same way.
 
 6.4 Hints
@@ -294,11 +302,13 @@ in cycle 3. The stages are listed below.
    write     2              the flit and its check bits are written to its entry
    link      3              route result and adaptive choice of a head, route result written
                             beside the entry, cut-through decision (Section 6.6). A flit
-                            that does not cut through is appended to the queue of its VC
+                            that does not cut through is appended to the queue of its VC.
+                            A head that cuts through sets the column of its open packet
    read      4 or later     the read scheduler grants one queue head, which reads its word
                             and, for a head flit, its route result
    decode    read + 1 or    SECDED decode of a word read from a bank, header rewrite
-             link + 1       (Section 8.5), squash of a flit that follows a failing one
+             link + 1       (Section 8.5), squash of a flit that follows a failing flit
+                            of its packet that is not a tail
    row       decode + 1     the flit is driven on the row bus from a flop
    ========  =============  ================================================================
 
@@ -322,7 +332,8 @@ bus, is therefore 5 cycles.
 A flit in the link stage goes straight to the decode stage when its VC has
 nothing queued and the row credit it needs is free. The flit with input VC v
 in the link stage in cycle t cuts through exactly when every condition of
-Table 6c holds in cycle t. Otherwise it is appended to the queue of v.
+Table 6c holds in cycle t. Column c is the tile column of the flit's output
+port. Otherwise it is appended to the queue of v.
 
 .. table:: Table 6c. Cut-through conditions
 
@@ -337,9 +348,10 @@ Table 6c holds in cycle t. Otherwise it is appended to the queue of v.
         It stops in the cycle after the packet's tail is discarded or squashed
    3    a head flit has a route result that is neither a route miss nor a level error
    4    the read scheduler grants nothing in cycle t, neither a read nor a discard
-   5    the row credit of v toward the tile column of the flit's output port is free in cycle
-        t. For a head flit, the output port is the one chosen by the adaptive stage in cycle t
-        (Section 8.7). For any other flit, it is the output port of its packet
+   5    the row credit of v toward column c is free in cycle t. For a head flit, the output
+        port is the one chosen by the adaptive stage in cycle t (Section 8.7). For any other
+        flit, it is the output port of its packet (Section 6.6.3)
+   6    no queue of the port has a head toward column c that is not to be discarded
    ===  ======================================================================================
 
 A flit of v in the write or check stage is younger than the flit in the link
@@ -357,7 +369,8 @@ appended without a stall or a second write. Its word is never read.
 
 The entry is freed in cycle t, the cycle of the cut-through, and the free
 takes effect in cycle t + 1 like the free of a granted flit. The flit
-therefore holds its entry from its allocation in cycle 1 to cycle t. When
+therefore holds its entry from its allocation in cycle 1 to cycle t, and its
+bank counts it as stored for the same cycles (Section 11.2). When
 the flit arrived with occ[v] = 0 it holds the reserved entry of v (Section
 6.2) for the same cycles. The free count of the entry's bank is one lower
 from cycle 2 to cycle t and is restored in cycle t + 1. The link credit of the flit is owed
@@ -385,8 +398,8 @@ queued on v is granted.
    Offset       Outcome
    ===========  ===========================================================================
    t < g        the queue of v is not empty. The flit is appended behind the queued flits
-   t = g        the queue empties and refills in the same cycle. Conditions 1 and 4 fail,
-                the flit is appended as the new head of v and can be granted from t + 1
+   t = g        the queue empties and refills in the same cycle. Condition 4 fails, so the
+                flit is appended as the new head of v and can be granted from t + 1
    t > g        the queue of v is empty. The flit cuts through when conditions 2, 3 and 5
                 hold and nothing is granted in cycle t. It reaches the row bus one cycle or
                 more after the flit granted in cycle g
@@ -408,6 +421,24 @@ decode stage with the flit, where the header rewrite of Section 8.5 is
 applied. It then becomes the route of the open packet of v for the flits
 that follow, whether they cut through or are buffered.
 
+The column of the open packet of v, which conditions 5 and 6 use for a flit
+that is not a head, is set from the head's route result at the end of the
+cycle in which the head cuts through or is granted. The next flit of v, one
+cycle behind the head in the link stage, therefore checks the credit toward
+its own packet's column. A flit whose head is still queued fails condition 1
+and never uses the column of an earlier packet. Table 6e lists the cases.
+
+.. table:: Table 6e. Column used by the flit behind a head
+
+   ==================================  =========================================================
+   Head of v in cycle t                Flit of v in the link stage in cycle t + 1
+   ==================================  =========================================================
+   cuts through                        uses the head's column, set at the end of cycle t
+   appended, granted in cycle g        appended while t + 1 <= g (conditions 1 and 4). From
+                                       g + 1 it uses the head's column, set at the end of g
+   appended and discarded              appended (conditions 1 and 2) and discarded behind it
+   ==================================  =========================================================
+
 6.6.4 Errors
 ~~~~~~~~~~~~
 
@@ -421,10 +452,13 @@ buffered flit of its packet that has one. When a buffered flit of v that is
 not a tail shows a double-bit error in the decode stage in cycle d, the next
 flit of v can cut through in cycle d, because the queue of v is empty. That
 flit is squashed in the decode stage in cycle d + 1, like a read that
-follows a failing flit. It is not sent, its row credit is restored, and its
-entry and link credit have already been released. From cycle d + 1
+follows a failing flit. It is not sent, and its entry and link credit have
+already been released. Its row credit is given back through a pending count
+and is free again from cycle d + 3 at the earliest, or one cycle after the
+first later cycle in which its column returns no credit. From cycle d + 1
 condition 2 fails, so the rest of the packet is appended and discarded
-from the queue.
+from the queue. A double-bit error on a tail squashes nothing, and the next
+packet of v is handled as if no error had occurred.
 
 A malformed header, a headless flit, a flit without a credit and the flits
 after the ninth of an over-long packet are dropped in the check stage and
@@ -440,8 +474,12 @@ over-long packet can cut through with the tail and poison marks set.
 When the read scheduler grants a head and a flit in the link stage could
 otherwise cut through in the same cycle, the grant wins and the flit is
 appended (condition 4). The grants never depend on whether the flit in the
-link stage cuts through, so cut-through never delays a buffered head. A
-flit that loses is read later under the scheduler's own order.
+link stage cuts through. A head that waits for column c, whether for its row
+credit or for a cycle in which its bank is not written, keeps every flit
+toward c from cutting through (condition 6), so a flit that cuts through
+never takes a row credit that an older buffered head needs, and cut-through
+never delays a buffered head. A flit that loses is read later under the
+scheduler's own order.
 
 6.6.6 Banks and reset
 ~~~~~~~~~~~~~~~~~~~~~
@@ -449,10 +487,11 @@ flit that loses is read later under the scheduler's own order.
 Cut-through reads no bank, so a bank that wakes or shuts down during a
 train does not change which flits cut through. The entry of a flit that
 cuts through is allocated from the usable banks in the check stage as for
-every flit, and it keeps its bank from being empty until cycle t, so the
-bank is never shut down with the flit in flight. The bank power slice
-(Section 11.2) sees its write in cycle 2 and its entry as stored until the
-free, and sees no read and no queued flit for it.
+every flit. The bank power slice (Section 11.2) sees the allocation in
+cycle 1, the write in cycle 2 and the entry as stored until the free, and
+sees no read and no queued flit for it. A bank is therefore never shut down
+with the flit in flight, including in the cycles between the free of one
+flit and the allocation of the next.
 
 A core reset during a train discards every flit in the input port, including
 flits between the link stage and the row bus, as Section 3.2 describes.
@@ -487,7 +526,12 @@ is the larger of the flits held in the port's column buffers and four times
 the number of packets routed to the port whose head flit has not yet been
 granted there, limited to 255. A packet enters the count three cycles after
 its adaptive choice, so packets still held in the input buffers are seen
-long before they reach the column buffers. With A set to the flits in flight
+long before they reach the column buffers. It leaves the count in the cycle
+after its head is granted at the output arbiter, whether the head cut
+through the input buffer or was read from it. A packet whose later flits are
+squashed or dropped after a double-bit error has left with its head, and a
+packet discarded at the front of its input queue never enters the count,
+because its head raises no select. With A set to the flits in flight
 on the cable, one backlog step is 32 flits of real queue. One hint step is
 two backlog steps of the neighbour (Section 6.4).
 
@@ -922,7 +966,9 @@ or the shift clears every count, so the new setting applies from the write.
 The watchdog only reports. It never
 drops or flushes a flit, because the only wait inside the router is for
 downstream credits on the VC's own output VC (Section 6), which the link
-partner must return. Every stuck input VC waits behind some output VC, so
+partner must return. In the input buffer, a head that waits for a row
+credit gets the next credit that its row returns, because no flit cuts
+through toward that column while it waits (Section 6.6, condition 6). Every stuck input VC waits behind some output VC, so
 watching the output VCs covers the input side too.
 
 10. Sleep Handshake
@@ -1104,15 +1150,35 @@ and it keeps the lane safe if that ever fails.
 -----------------------
 
 At least one bank of every input port stays awake. A further bank is woken
-when the free space in the awake banks falls below the bank wake margin,
-which covers the bank wake time at one write per cycle, and also when writes
-block reads while more than one packet is queued; writes are then steered
-away from the bank being read. An empty bank is shut down only when the
-free space of the remaining awake banks stays above the margin plus a
-hysteresis of one packet. A flit taken at ingress is never lost to a bank
-shutdown. A flit that cuts through (Section 6.6) is written and freed
-without a read, so only flits that wait for a row credit or behind their own
-VC are read from the banks.
+in two cases, when no bank is already waking:
+
+* the free space in the awake banks falls below the bank wake margin, which
+  covers the bank wake time at one write per cycle, or
+* a queue head that has its row credit is held back only by a write to its
+  bank in a cycle in which nothing is granted.
+
+A bank takes 16 cycles from the cycle after the wake decision to its first
+write or read (the bank wake time). Every flit taken at ingress is written to
+a bank, also one that later cuts through (Section 6.6), so with one bank
+awake a queue that forms behind one flit that failed to cut through is read
+only in cycles without a write, 7 of 17 at line rate. The second case wakes
+a second bank at the first blocked read, so the queue grows for at most the
+wake time. Writes are steered away from the bank that the next read of a
+queue in progress uses, from the banks that hold a queue head, and from the
+bank of the flit in the link stage, where another usable bank has room. A
+queue that drains at one read per cycle and is fed at line rate empties in
+about 2.4 cycles per flit queued, after which the flits of its VC cut
+through again.
+
+An entry counts against its bank from the cycle of its allocation in the
+check stage until its free. An empty bank is shut down only when the free
+space of the remaining awake banks stays above the margin plus a hysteresis
+of one packet, and never in a cycle in which an entry is allocated in it,
+written or read. The bank leaves the usable set in the cycle after the
+shutdown is decided, so an allocation always finds its bank awake for the
+write that follows (Table 11). A flit taken at ingress is never lost to a
+bank shutdown. Only flits that wait for a row credit or behind their own VC
+are read from the banks.
 
 11.3 Consolidation
 ------------------
@@ -1399,6 +1465,8 @@ Where two requests meet on one resource, the outcome is as follows.
                                          2) and waits at most one wake time plus 64 cycles.
    buffered read and cut-through         the read scheduler's grant wins. The flit in the link stage is
                                          appended to its queue and read later (Section 6.6.5)
+   entry allocation and bank shutdown    the allocation wins. The shutdown of that bank waits for a
+                                         cycle without an allocation, write or read in it (Section 11.2).
    core reset and APB access             the access completes with PSLVERR.
    APB reset and core access             the abandoned access may take effect. The next access waits
                                          until the core has finished it (Section 3.3).
@@ -1434,17 +1502,20 @@ the make target that measured each.
    trains of 9-flit packets, minimal route (cycles)
    the same, non-minimal route (cycles)                     <= 20        make test (mid)
    header latency through one input port at line rate with  <= 5         make test
-   one bank awake (cycles)
+   one bank awake, every flit cut through (cycles)
    wait of a packet bound for a sleeping port               <= W + 64    make test
    =======================================================  ===========  ==================
 
 Latency is counted from the cycle in which a head flit is taken at ingress to
 the cycle in which it is taken at egress, with ``out_ready`` high and the
 port idle. The line-rate rows are counted the same way while trains
-arrive at line rate, each started with one input-buffer bank awake. Through one input port, latency is counted
-from the ingress handshake to the cycle in which the head is on the row bus,
-and 5 cycles is the zero-load figure of Section 6.5. Line rate is one flit
-per 1.7 cycles on average. Accepted
+arrive at line rate, each started with one input-buffer bank awake, and
+their bounds include any wait for a second bank to wake (Section 11.2).
+Through one input port, latency is counted from the ingress handshake to the
+cycle in which the head is on the row bus, and 5 cycles is the zero-load
+figure of Section 6.5. A head queued behind a flit that failed to cut
+through waits longer, for at most the bank wake time and the reads of the
+flits ahead of it. Line rate is one flit per 1.7 cycles on average. Accepted
 throughput is the number of flits delivered divided by the number offered
 over the measurement window.
 
