@@ -13,6 +13,7 @@ module elh_in_free #(
     input  logic                rst_n,
     input  logic [NumBanks-1:0] usable_i,
     input  logic [NumBanks-1:0] avoid_i,
+    input  logic [NumBanks-1:0] avoid_queued_i,
     input  logic [NumBanks-1:0] avoid_read_i,
     input  logic                alloc_i,
     output logic                place_ok_o,
@@ -21,7 +22,7 @@ module elh_in_free #(
     input  logic                free_i,
     input  logic [   BankW-1:0] free_bank_i,
     input  logic [   AddrW-1:0] free_addr_i,
-    output logic [  CountW-1:0] free_count_o[NumBanks]
+    output logic [  CountW-1:0] free_count_o  [NumBanks]
 );
 
   // --------------------------------------------------------------------------
@@ -30,6 +31,7 @@ module elh_in_free #(
   logic [CountW-1:0] count_q[NumBanks];
   logic [NumBanks-1:0] eligible;
   logic [NumBanks-1:0] preferred;
+  logic [NumBanks-1:0] off_queued;
   logic [NumBanks-1:0] off_read;
   logic [NumBanks-1:0] request;
   logic [NumBanks-1:0] grant;
@@ -40,11 +42,14 @@ module elh_in_free #(
 
   // Steer away from the banks to avoid when another bank has room. With two
   // banks awake both are often to be avoided, and then the bank of a queue
-  // read in progress is kept clear before the bank of the flit in the link
-  // stage, because a backlog drains only while its reads are not blocked.
+  // read in progress is kept clear first and the banks of queue heads next,
+  // because a backlog drains only while its reads are not blocked.
   assign preferred = eligible & ~avoid_i;
-  assign off_read  = eligible & ~avoid_read_i;
-  assign request   = preferred != '0 ? preferred : off_read != '0 ? off_read : eligible;
+  assign off_queued = eligible & ~avoid_queued_i;
+  assign off_read = eligible & ~avoid_read_i;
+  assign request    = preferred != '0 ? preferred :
+                      off_queued != '0 ? off_queued :
+                      off_read != '0 ? off_read : eligible;
 
   elh_arb_rr #(
       .N(NumBanks)

@@ -145,10 +145,11 @@ module elh_in_port #(
   logic [   WordW-1:0] store_word;
   logic [NumBanks-1:0] bank_usable;
   logic [NumBanks-1:0] bank_avoid;
+  logic [NumBanks-1:0] bank_avoid_queued;
   logic [NumBanks-1:0] bank_avoid_read;
   /* verilator lint_off UNUSEDSIGNAL */
   // Read only by the bank power slice, which a build without sleep leaves out.
-  logic [   FreeW-1:0] bank_free       [NumBanks];
+  logic [   FreeW-1:0] bank_free         [NumBanks];
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign ingress_hdr = hdr_t'(ingress_flit_q.data[HdrWidth-1:0]);
@@ -185,28 +186,42 @@ module elh_in_port #(
       .code_o(store_word)
   );
 
-  // Pop side of the queues, driven by the scheduler below
+  // Pop side of the queues, driven by the scheduler below, and the
+  // cut-through of the link stage, which frees its entry in a cycle without
+  // a pop
   logic               pop;
   logic [VcWidth-1:0] pop_vc;
   ptr_t               pop_ptr;
   logic               pop_read;
+  logic               cut;
+  logic               leave;
+  logic [VcWidth-1:0] leave_vc;
+  ptr_t               leave_ptr;
+  logic               link_valid_q;
+  ptr_t               link_ptr_q;
+  logic [VcWidth-1:0] link_vc_q;
+
+  assign leave     = pop || cut;
+  assign leave_vc  = cut ? link_vc_q : pop_vc;
+  assign leave_ptr = cut ? link_ptr_q : pop_ptr;
 
   elh_in_free #(
       .BankDepth(BankDepth)
   ) u_free (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .usable_i    (bank_usable),
-      .avoid_i     (bank_avoid),
-      .avoid_read_i(bank_avoid_read),
-      .alloc_i     (store),
-      .place_ok_o  (place_ok),
-      .alloc_bank_o(alloc_bank),
-      .alloc_addr_o(alloc_addr),
-      .free_i      (pop),
-      .free_bank_i (pop_ptr.bank),
-      .free_addr_i (pop_ptr.addr),
-      .free_count_o(bank_free)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .usable_i      (bank_usable),
+      .avoid_i       (bank_avoid),
+      .avoid_queued_i(bank_avoid_queued),
+      .avoid_read_i  (bank_avoid_read),
+      .alloc_i       (store),
+      .place_ok_o    (place_ok),
+      .alloc_bank_o  (alloc_bank),
+      .alloc_addr_o  (alloc_addr),
+      .free_i        (leave),
+      .free_bank_i   (leave_ptr.bank),
+      .free_addr_i   (leave_ptr.addr),
+      .free_count_o  (bank_free)
   );
 
   // Link credit mirror: stored flits until their entry is freed
@@ -221,8 +236,8 @@ module elh_in_port #(
       .rst_n      (rst_n),
       .take_i     (store),
       .take_vc_i  (ingress_vc),
-      .free_i     (pop),
-      .free_vc_i  (pop_vc),
+      .free_i     (leave),
+      .free_vc_i  (leave_vc),
       .ok_o       (link_ok),
       .occupancy_o(link_occupancy),
       .total_o    (link_total)
@@ -235,8 +250,8 @@ module elh_in_port #(
       .rst_n    (rst_n),
       .drop_i   (drop),
       .drop_vc_i(ingress_vc),
-      .free_i   (pop),
-      .free_vc_i(pop_vc),
+      .free_i   (leave),
+      .free_vc_i(leave_vc),
       .crd_o    (crd_o)
   );
 
@@ -317,12 +332,11 @@ module elh_in_port #(
   // --------------------------------------------------------------------------
   // Candidate choice stage
   // --------------------------------------------------------------------------
-  logic                  link_valid_q;
-  ptr_t                  link_ptr_q;
-  logic   [ VcWidth-1:0] link_vc_q;
   logic                  link_head_q;
   logic                  link_tail_q;
   logic   [AgeWidth-1:0] link_age_q;
+  logic   [   DataW-1:0] link_data_q;
+  logic                  link_poison_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // Class and nonmin come from the route result, the reserved bit stays in the
   // stored flit.
@@ -340,12 +354,13 @@ module elh_in_port #(
 
   always_ff @(posedge clk) begin
     if (write_valid_q) begin
-      link_ptr_q  <= write_ptr_q;
-      link_vc_q   <= write_vc_q;
+      link_ptr_q <= write_ptr_q;
+      link_vc_q <= write_vc_q;
       link_head_q <= write_head_q;
       link_tail_q <= write_tail_q;
-      link_age_q  <= write_age_q;
-      link_hdr_q  <= write_hdr_q;
+      link_age_q <= write_age_q;
+      link_hdr_q <= write_hdr_q;
+      {link_poison_q, link_data_q} <= write_word_q[DataW:0];
     end
   end
 
@@ -421,9 +436,9 @@ module elh_in_port #(
   // --------------------------------------------------------------------------
   // Queues and read scheduling
   // --------------------------------------------------------------------------
-  logic [  NumVcs-1:0] row_ok      [     T];
+  logic [  NumVcs-1:0] row_ok        [     T];
   logic [  NumVcs-1:0] dropping;
-  logic [  CountW-1:0] count       [NumVcs];
+  logic [  CountW-1:0] count         [NumVcs];
   logic                read_valid;
   logic [ VcWidth-1:0] read_vc;
   logic                pop_first;
@@ -432,6 +447,9 @@ module elh_in_port #(
   logic [    ColW-1:0] pop_col;
   logic [AgeWidth-1:0] pop_age;
   logic                pop_discard;
+  logic [       T-1:0] column_wanted;
+  logic [    ColW-1:0] follow_col    [NumVcs];
+  logic [AgeWidth-1:0] follow_age    [NumVcs];
   /* verilator lint_off UNUSEDSIGNAL */
   // Read only by the bank power slice, which a build without sleep leaves out.
   logic [  NumVcs-1:0] blocked;
@@ -442,34 +460,71 @@ module elh_in_port #(
       .ptr_t  (ptr_t),
       .front_t(front_t)
   ) u_queue (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .append_i      (link_valid_q),
-      .append_vc_i   (link_vc_q),
-      .append_ptr_i  (link_ptr_q),
-      .append_front_i(link_front),
-      .write_i       (write_valid_q),
-      .write_bank_i  (write_ptr_q.bank),
-      .read_valid_i  (read_valid),
-      .read_vc_i     (read_vc),
-      .drop_i        (dropping),
-      .row_ok_i      (row_ok),
-      .pop_o         (pop),
-      .pop_vc_o      (pop_vc),
-      .pop_ptr_o     (pop_ptr),
-      .pop_first_o   (pop_first),
-      .pop_last_o    (pop_last),
-      .pop_miss_o    (pop_miss),
-      .pop_col_o     (pop_col),
-      .pop_age_o     (pop_age),
-      .pop_discard_o (pop_discard),
-      .blocked_o     (blocked),
-      .avoid_o       (bank_avoid),
-      .avoid_read_o  (bank_avoid_read),
-      .count_o       (count)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .append_i       (link_valid_q),
+      .append_vc_i    (link_vc_q),
+      .append_ptr_i   (link_ptr_q),
+      .append_front_i (link_front),
+      .cut_i          (cut),
+      .write_i        (write_valid_q),
+      .write_bank_i   (write_ptr_q.bank),
+      .read_valid_i   (read_valid),
+      .read_vc_i      (read_vc),
+      .drop_i         (dropping),
+      .row_ok_i       (row_ok),
+      .pop_o          (pop),
+      .pop_vc_o       (pop_vc),
+      .pop_ptr_o      (pop_ptr),
+      .pop_first_o    (pop_first),
+      .pop_last_o     (pop_last),
+      .pop_miss_o     (pop_miss),
+      .pop_col_o      (pop_col),
+      .pop_age_o      (pop_age),
+      .pop_discard_o  (pop_discard),
+      .blocked_o      (blocked),
+      .column_wanted_o(column_wanted),
+      .follow_col_o   (follow_col),
+      .follow_age_o   (follow_age),
+      .avoid_o        (bank_avoid),
+      .avoid_queued_o (bank_avoid_queued),
+      .avoid_read_o   (bank_avoid_read),
+      .count_o        (count)
   );
 
   assign pop_read = pop && !pop_discard;
+
+  // --------------------------------------------------------------------------
+  // Cut-through
+  // --------------------------------------------------------------------------
+  // The column of a head is known only after the adaptive choice, late in
+  // the link stage, so the credit check is made for the minimal route and
+  // both candidates and the choice picks one result at the end.
+  logic [       T-1:0] column_free;
+  logic                min_free;
+  logic [         1:0] cand_free;
+  logic                head_free;
+  logic                follow_free;
+  logic [    ColW-1:0] cut_col;
+  logic [AgeWidth-1:0] cut_age;
+
+  always_comb begin
+    for (int unsigned c = 0; c < T; c++) begin
+      column_free[c] = row_ok[c][link_vc_q] && !column_wanted[c];
+    end
+  end
+
+  assign min_free = column_free[route_port[ColW-1:0]];
+  assign cand_free[0] = column_free[route_cand[0].port[ColW-1:0]];
+  assign cand_free[1] = column_free[route_cand[1].port[ColW-1:0]];
+  assign head_free = divert ? cand_free[pick] : min_free;
+  assign follow_free = column_free[follow_col[link_vc_q]];
+
+  assign cut = link_valid_q && count[link_vc_q] == '0 && !dropping[link_vc_q] && !pop &&
+      (link_head_q ? !link_front.bad && head_free : follow_free);
+
+  assign cut_col = link_head_q ? link_front.col : follow_col[link_vc_q];
+  assign cut_age = link_head_q ? link_age_q : follow_age[link_vc_q];
 
   // --------------------------------------------------------------------------
   // Banks
@@ -558,7 +613,6 @@ module elh_in_port #(
         .ready_i       (bank_ready),
         .access_i      (bank_access),
         .read_blocked_i(read_blocked),
-        .queued_i      (link_total),
         .awake_o       (bank_awake_o)
     );
   end else begin : g_bank_always
@@ -591,6 +645,15 @@ module elh_in_port #(
       .pop_col_i        (pop_col),
       .pop_age_i        (pop_age),
       .pop_discard_i    (pop_discard),
+      .cut_i            (cut),
+      .cut_vc_i         (link_vc_q),
+      .cut_first_i      (link_head_q),
+      .cut_last_i       (link_tail_q),
+      .cut_col_i        (cut_col),
+      .cut_age_i        (cut_age),
+      .cut_data_i       (link_data_q),
+      .cut_poison_i     (link_poison_q),
+      .cut_route_i      (chosen),
       .bank_rdata_i     (bank_rdata),
       .route_rdata_i    (route_rdata),
       .row_valid_o      (row_valid_o),
@@ -613,9 +676,9 @@ module elh_in_port #(
   ) u_row_credit (
       .clk          (clk),
       .rst_n        (rst_n),
-      .take_i       (pop_read),
-      .take_col_i   (pop_col),
-      .take_vc_i    (pop_vc),
+      .take_i       (pop_read || cut),
+      .take_col_i   (cut ? cut_col : pop_col),
+      .take_vc_i    (cut ? link_vc_q : pop_vc),
       .restore_i    (squash),
       .restore_col_i(squash_col),
       .restore_vc_i (read_vc),
@@ -725,6 +788,13 @@ module elh_in_port #(
   a_divert_routed :
   assert property (@(posedge clk) disable iff (!rst_n)
       divert |-> route_valid && !route_miss && !route_level_err);
+  a_cut_routed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cut && link_head_q |-> !route_miss && !route_level_err);
+  a_cut_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) cut |-> row_ok[cut_col][link_vc_q]);
+  a_cut_no_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) cut |-> !pop);
   a_row_port :
   assert property (@(posedge clk) disable iff (!rst_n)
       row_valid_o |-> 32'(row_flit_o.out_port) < P);

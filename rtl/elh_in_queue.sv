@@ -21,12 +21,13 @@ module elh_in_queue #(
     input  logic   [ VcWidth-1:0] append_vc_i,
     input  ptr_t                  append_ptr_i,
     input  front_t                append_front_i,
+    input  logic                  cut_i,
     input  logic                  write_i,
     input  logic   [   BankW-1:0] write_bank_i,
     input  logic                  read_valid_i,
     input  logic   [ VcWidth-1:0] read_vc_i,
     input  logic   [  NumVcs-1:0] drop_i,
-    input  logic   [  NumVcs-1:0] row_ok_i      [     T],
+    input  logic   [  NumVcs-1:0] row_ok_i       [     T],
     output logic                  pop_o,
     output logic   [ VcWidth-1:0] pop_vc_o,
     output ptr_t                  pop_ptr_o,
@@ -37,9 +38,13 @@ module elh_in_queue #(
     output logic   [AgeWidth-1:0] pop_age_o,
     output logic                  pop_discard_o,
     output logic   [  NumVcs-1:0] blocked_o,
+    output logic   [       T-1:0] column_wanted_o,
+    output logic   [    ColW-1:0] follow_col_o   [NumVcs],
+    output logic   [AgeWidth-1:0] follow_age_o   [NumVcs],
     output logic   [NumBanks-1:0] avoid_o,
+    output logic   [NumBanks-1:0] avoid_queued_o,
     output logic   [NumBanks-1:0] avoid_read_o,
-    output logic   [  CountW-1:0] count_o       [NumVcs]
+    output logic   [  CountW-1:0] count_o        [NumVcs]
 );
 
   localparam int unsigned BankDepth = Cfg.bank_depth;
@@ -92,6 +97,8 @@ module elh_in_queue #(
     logic append;
     logic remove;
 
+    // A flit that cuts through leaves the count alone. It is taken only from
+    // an empty queue, so the pointers and the front it overwrites are unused.
     assign append = append_i && append_vc_i == VcWidth'(v);
     assign remove = pop && pop_vc == VcWidth'(v);
 
@@ -102,7 +109,7 @@ module elh_in_queue #(
         count_q[v] <= '0;
         front_q[v] <= '0;
       end else begin
-        count_q[v] <= count_q[v] + CountW'(append) - CountW'(remove);
+        count_q[v] <= count_q[v] + CountW'(append && !cut_i) - CountW'(remove);
         if (append) begin
           tail_q[v] <= append_ptr_i;
         end
@@ -171,10 +178,28 @@ module elh_in_queue #(
   assign pop_ptr   = head_q[pop_vc];
   assign pop_front = front_q[pop_vc];
 
+  // Route of the open packet, from its head's grant or cut-through
   always_ff @(posedge clk) begin
     if (pop && !discard[pop_vc] && pop_front.first) begin
       follow_col_q[pop_vc] <= pop_front.col;
       follow_age_q[pop_vc] <= pop_front.age;
+    end
+    if (cut_i && append_front_i.first) begin
+      follow_col_q[append_vc_i] <= append_front_i.col;
+      follow_age_q[append_vc_i] <= append_front_i.age;
+    end
+  end
+
+  assign follow_col_o = follow_col_q;
+  assign follow_age_o = follow_age_q;
+
+  // Columns that a queued head waits for, closed to cut-through
+  always_comb begin
+    column_wanted_o = '0;
+    for (int unsigned v = 0; v < NumVcs; v++) begin
+      if (count_q[v] != '0 && !discard[v]) begin
+        column_wanted_o[want_col[v]] = 1'b1;
+      end
     end
   end
 
@@ -192,9 +217,10 @@ module elh_in_queue #(
   // Bank steering
   // --------------------------------------------------------------------------
   // The write fixed now lands in the next cycle, when the queue read in the
-  // last cycle reads the entry behind its present head and a flit in the link
-  // stage can be read at zero load. Both banks are avoided where another bank
-  // has room, and the bank of the queue read comes first.
+  // last cycle reads the entry behind its present head. The bank of that read
+  // is kept clear first, then the banks of the queue heads, so a queue that
+  // formed in one bank drains once a second bank is awake, and last the bank
+  // of the flit in the link stage, which is read if it fails to cut through.
   logic stream_follows;
 
   assign stream_head    = head_q[read_vc_i];
@@ -205,7 +231,13 @@ module elh_in_queue #(
     if (stream_follows) begin
       avoid_read_o[bank_stream[stream_head.bank].bank] = 1'b1;
     end
-    avoid_o = avoid_read_o;
+    avoid_queued_o = avoid_read_o;
+    for (int unsigned v = 0; v < NumVcs; v++) begin
+      if (count_q[v] != '0) begin
+        avoid_queued_o[head_q[v].bank] = 1'b1;
+      end
+    end
+    avoid_o = avoid_queued_o;
     if (append_i) begin
       avoid_o[append_ptr_i.bank] = 1'b1;
     end
@@ -232,6 +264,10 @@ module elh_in_queue #(
   assert property (@(posedge clk) disable iff (!rst_n)
       pop |-> pop_front.first == stored_front[pop_ptr.bank].first &&
               pop_front.last == stored_front[pop_ptr.bank].last);
+  a_cut_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_i |-> append_i && !pop);
+  a_cut_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_i |-> count_q[append_vc_i] == '0);
   a_read_routed :
   assert property (@(posedge clk) disable iff (!rst_n)
       pop && !pop_discard_o && pop_front.first |-> !pop_front.bad);

@@ -26,6 +26,15 @@ module elh_in_read #(
     input  logic   [    ColW-1:0] pop_col_i,
     input  logic   [AgeWidth-1:0] pop_age_i,
     input  logic                  pop_discard_i,
+    input  logic                  cut_i,
+    input  logic   [ VcWidth-1:0] cut_vc_i,
+    input  logic                  cut_first_i,
+    input  logic                  cut_last_i,
+    input  logic   [    ColW-1:0] cut_col_i,
+    input  logic   [AgeWidth-1:0] cut_age_i,
+    input  logic   [   DataW-1:0] cut_data_i,
+    input  logic                  cut_poison_i,
+    input  route_t                cut_route_i,
     input  logic   [   WordW-1:0] bank_rdata_i     [NumBanks],
     input  route_t                route_rdata_i    [NumBanks],
     output logic                  row_valid_o,
@@ -47,6 +56,10 @@ module elh_in_read #(
   // --------------------------------------------------------------------------
   logic                  pop_read;
   logic                  check_valid_q;
+  logic                  check_cut_q;
+  logic   [   DataW-1:0] cut_data_q;
+  logic                  cut_poison_q;
+  route_t                cut_route_q;
   ptr_t                  check_ptr_q;
   logic   [ VcWidth-1:0] check_vc_q;
   logic                  check_first_q;
@@ -62,11 +75,15 @@ module elh_in_read #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_valid_q <= 1'b0;
+      check_cut_q   <= 1'b0;
     end else begin
-      check_valid_q <= pop_read;
+      check_valid_q <= pop_read || cut_i;
+      check_cut_q   <= cut_i;
     end
   end
 
+  // A grant and a cut-through never meet, so the cut-through takes the read
+  // stage's registers, and its word and route come from their own.
   always_ff @(posedge clk) begin
     if (pop_read) begin
       check_ptr_q   <= pop_ptr_i;
@@ -75,13 +92,29 @@ module elh_in_read #(
       check_last_q  <= pop_last_i;
       check_col_q   <= pop_col_i;
       check_age_q   <= pop_age_i;
+    end else if (cut_i) begin
+      check_vc_q    <= cut_vc_i;
+      check_first_q <= cut_first_i;
+      check_last_q  <= cut_last_i;
+      check_col_q   <= cut_col_i;
+      check_age_q   <= cut_age_i;
+    end
+    if (cut_i) begin
+      cut_data_q   <= cut_data_i;
+      cut_poison_q <= cut_poison_i;
+    end
+    if (cut_i && cut_first_i) begin
+      cut_route_q <= cut_route_i;
     end
   end
 
   // --------------------------------------------------------------------------
   // Check and rewrite
   // --------------------------------------------------------------------------
+  logic   [DataW:0] decoded;
   logic   [DataW:0] corrected;
+  logic             single_found;
+  logic             double_found;
   logic             single_error;
   logic             double_error;
   logic             squash;
@@ -93,16 +126,29 @@ module elh_in_read #(
       .DataWidth(DataW + 1)
   ) u_decode (
       .code_i(bank_rdata_i[check_ptr_q.bank]),
-      .data_o(corrected),
-      .sbe_o (single_error),
-      .dbe_o (double_error)
+      .data_o(decoded),
+      .sbe_o (single_found),
+      .dbe_o (double_found)
   );
+
+  // A flit that cut through comes from flops and has no check bits
+  assign corrected    = check_cut_q ? {cut_poison_q, cut_data_q} : decoded;
+  assign single_error = single_found && !check_cut_q;
+  assign double_error = double_found && !check_cut_q;
 
   // A flit read right behind a failing one of the same packet is squashed.
   assign squash = check_valid_q && drop_q[check_vc_q] && !check_first_q;
   assign deliver = check_valid_q && !squash;
 
-  assign check_route = check_first_q ? route_rdata_i[check_ptr_q.bank] : current_q[check_vc_q];
+  always_comb begin
+    if (!check_first_q) begin
+      check_route = current_q[check_vc_q];
+    end else if (check_cut_q) begin
+      check_route = cut_route_q;
+    end else begin
+      check_route = route_rdata_i[check_ptr_q.bank];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (check_valid_q && check_first_q) begin
@@ -182,7 +228,7 @@ module elh_in_read #(
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  assign read_valid_o      = check_valid_q;
+  assign read_valid_o      = check_valid_q && !check_cut_q;
   assign read_vc_o         = check_vc_q;
   assign drop_o            = drop_q;
   assign squash_o          = squash;
@@ -210,6 +256,8 @@ module elh_in_read #(
   a_head_not_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
       check_valid_q && check_first_q |-> !drop_q[check_vc_q]);
+  a_cut_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cut_i && pop_i));
   a_route_known :
   assert property (@(posedge clk) disable iff (!rst_n)
       check_valid_q && !check_first_q |-> route_known_q[check_vc_q]);

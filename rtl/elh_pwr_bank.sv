@@ -16,7 +16,6 @@ module elh_pwr_bank #(
     input  logic [            NumBanks-1:0] ready_i,
     input  logic [            NumBanks-1:0] access_i,
     input  logic                            read_blocked_i,
-    input  logic [              TotalW-1:0] queued_i,
     output logic [            NumBanks-1:0] awake_o
 );
 
@@ -30,10 +29,6 @@ module elh_pwr_bank #(
   localparam int unsigned MarginFloor = WakeCycles + 4;
   localparam int unsigned IdleCycles = 32;
 
-  // Reads starved by writes wake a bank once more than two flits wait, well
-  // short of one packet. The queue keeps growing through the wake, and a
-  // wake started at one packet would leave it above a packet at line rate.
-  localparam int unsigned QueueWake = 2;
   localparam int unsigned SumW = TotalW + 2;
   localparam int unsigned IdleW = $clog2(IdleCycles + 1);
   localparam int unsigned BankW = $clog2(NumBanks);
@@ -72,7 +67,10 @@ module elh_pwr_bank #(
   logic [BankW-1:0] wake_bank;
 
   assign space_low = free_awake < margin;
-  assign reads_starved = read_blocked_i && 32'(queued_i) > QueueWake && waking == '0;
+  // A read blocked by a write wakes a bank at once. With one bank awake every
+  // flit is written, also one that cuts through, so a queue that formed would
+  // otherwise be read only between writes and grow at line rate.
+  assign reads_starved = read_blocked_i && waking == '0;
   assign wake = (space_low || reads_starved) && awake_q != '1;
 
   always_comb begin

@@ -13,8 +13,8 @@ module tb_in_port;
   // --------------------------------------------------------------------------
   // Limits
   // --------------------------------------------------------------------------
-  localparam int unsigned ClaimedLatency = 6;
-  localparam int unsigned LatencyLimit = 7;
+  localparam int unsigned ClaimedLatency = 5;
+  localparam int unsigned LatencyLimit = 5;
   localparam longint SweepLimit = longint'(G) - 1 + 8;
   localparam longint ReadLimit = 20000;
   localparam longint DrainLimit = 40000;
