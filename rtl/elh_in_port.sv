@@ -354,13 +354,14 @@ module elh_in_port #(
 
   always_ff @(posedge clk) begin
     if (write_valid_q) begin
-      link_ptr_q <= write_ptr_q;
-      link_vc_q <= write_vc_q;
-      link_head_q <= write_head_q;
-      link_tail_q <= write_tail_q;
-      link_age_q <= write_age_q;
-      link_hdr_q <= write_hdr_q;
-      {link_poison_q, link_data_q} <= write_word_q[DataW:0];
+      link_ptr_q    <= write_ptr_q;
+      link_vc_q     <= write_vc_q;
+      link_head_q   <= write_head_q;
+      link_tail_q   <= write_tail_q;
+      link_age_q    <= write_age_q;
+      link_hdr_q    <= write_hdr_q;
+      link_data_q   <= write_word_q[DataW-1:0];
+      link_poison_q <= write_word_q[DataW];
     end
   end
 

@@ -97,8 +97,6 @@ module elh_in_queue #(
     logic append;
     logic remove;
 
-    // A flit that cuts through leaves the count alone. It is taken only from
-    // an empty queue, so the pointers and the front it overwrites are unused.
     assign append = append_i && append_vc_i == VcWidth'(v);
     assign remove = pop && pop_vc == VcWidth'(v);
 
@@ -109,7 +107,12 @@ module elh_in_queue #(
         count_q[v] <= '0;
         front_q[v] <= '0;
       end else begin
-        count_q[v] <= count_q[v] + CountW'(append && !cut_i) - CountW'(remove);
+        // A cut-through meets no pop and takes an empty queue, so it holds the
+        // count, and the pointers and front it writes are unused. The late
+        // decision then reaches only this enable.
+        if (!cut_i) begin
+          count_q[v] <= count_q[v] + CountW'(append) - CountW'(remove);
+        end
         if (append) begin
           tail_q[v] <= append_ptr_i;
         end
