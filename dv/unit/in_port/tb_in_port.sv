@@ -319,6 +319,11 @@ module tb_in_port;
   int                         port_flits         [       P];
   int                         flits_in;
   int                         flits_out;
+  int                         offset_vc;
+  longint                     grant_cycle;
+  int                         offset_seen        [       4];
+  int                         offset_cut         [       4];
+  int                         cut_squashed;
 
   // --------------------------------------------------------------------------
   // Data and packet construction
@@ -1023,6 +1028,24 @@ module tb_in_port;
     if (link_total() > max_queue) max_queue = link_total();
   endfunction
 
+  // Link-stage flits of one VC against the last grant of that VC. Condition
+  // 4 of the cut-through rules forbids a cut-through in the cycle of a grant.
+  function automatic void watch_cut();
+    int offset;
+    bit granted;
+    if (dut.u_read.squash && dut.u_read.check_cut_q) cut_squashed++;
+    if (offset_vc < 0) return;
+    granted = dut.pop && !dut.pop_discard && int'(dut.pop_vc) == offset_vc;
+    if (dut.link_valid_q && int'(dut.link_vc_q) == offset_vc) begin
+      offset = granted ? 0 : int'(cycle - grant_cycle);
+      if (offset > 3) offset = 3;
+      offset_seen[offset]++;
+      if (dut.cut) offset_cut[offset]++;
+      if (granted && dut.cut) fail($sformatf("cycle %0d: cut-through beside a grant", cycle));
+    end
+    if (granted) grant_cycle = cycle;
+  endfunction
+
   always @(posedge clk) begin
     cycle++;
     if (cycle > cycle_limit) fail($sformatf("watchdog: cycle %0d", cycle));
@@ -1113,6 +1136,7 @@ module tb_in_port;
       end
 
       watch_banks();
+      watch_cut();
       if (sel.valid === 1'bx) fail("sel_o unknown");
       if (sel.valid) begin
         if (!sel_count.exists(int'(sel.port))) sel_count[int'(sel.port)] = 0;
@@ -2121,6 +2145,176 @@ module tb_in_port;
     wait_random_done();
   endtask
 
+  // A bank margin of 255 keeps three banks awake
+  task automatic keep_banks_awake(bit keep);
+    pwr_cfg.bank_margin = keep ? MarginWidth'(255) : PwrCfgReset.bank_margin;
+    wait_cycles(60);
+  endtask
+
+  // A queue that empties and refills around the cut-through. The row credits
+  // of one VC toward one column are used up, a packet is queued behind them,
+  // the credits are released, and the next packet arrives after a gap that
+  // moves its flits across the cycle in which the queue empties.
+  task automatic test_cut_refill();
+    flit_t packet[$];
+    int    column;
+    int    vc;
+    row_delay_min = 1;
+    row_delay_max = 3;
+    for (int round = 0; round < 64; round++) begin
+      // A flit can follow the last grant of its queue by one cycle only when
+      // its write goes to another bank, so half the rounds keep three awake.
+      if (round % 32 == 0) keep_banks_awake(round >= 32);
+      column           = rand_below(int'(T));
+      vc               = rand_below(NumVcs);
+      offset_vc        = vc;
+      grant_cycle      = -1000;
+      row_hold[column] = 1'b1;
+      queue_packet(vc, probe_head(column, vc), MaxPacketFlits);
+      queue_packet(vc, probe_head(column, vc), 1 + (round / 8) % 4);
+      wait_sent();
+      wait_cycles(rand_range(2, 8));
+      row_hold[column] = 1'b0;
+      build_packet(vc, probe_head(chance(50) ? column : rand_below(int'(T)), vc), rand_range(
+                   1, MaxPacketFlits), packet);
+      foreach (packet[i]) queue_flit(packet[i], 1'b0, (i == 0) ? round % 8 : rand_range(0, 2));
+      if (chance(30)) begin
+        wait_cycles(rand_range(2, 12));
+        row_hold[column] = 1'b1;
+        wait_cycles(rand_range(4, 30));
+        row_hold[column] = 1'b0;
+      end
+      drain();
+    end
+    offset_vc = -1;
+    for (int offset = 0; offset < 4; offset++) begin
+      $display("offset %0d%s: %0d link-stage flits, %0d cut through", offset,
+               offset == 3 ? " or more" : "", offset_seen[offset], offset_cut[offset]);
+    end
+    if (offset_seen[0] == 0)
+      fail("no flit reached the link stage in the cycle of its queue's grant");
+    if (offset_cut[1] == 0 || offset_cut[2] == 0)
+      fail("no flit cut through one or two cycles after its queue emptied");
+  endtask
+
+  // A head and a body back to back, toward a column other than the previous
+  // packet's. The body must check the credit of its own packet's column.
+  task automatic test_new_column();
+    flit_t  packet     [$];
+    int     old_column;
+    int     new_column;
+    int     vc;
+    longint head_at;
+    longint body_at;
+    row_delay_min = 1;
+    row_delay_max = 3;
+    for (int round = 0; round < 16; round++) begin
+      vc                   = rand_below(NumVcs);
+      old_column           = rand_below(int'(T));
+      new_column           = (old_column + 1 + rand_below(int'(T) - 1)) % int'(T);
+
+      // One credit left toward the new column: the head takes it, the body waits
+      row_hold[new_column] = 1'b1;
+      queue_packet(vc, probe_head(new_column, vc), MaxPacketFlits - 1);
+      queue_packet(vc, probe_head(old_column, vc), 2);
+      build_packet(vc, probe_head(new_column, vc), 3, packet);
+      foreach (packet[i]) queue_flit(packet[i]);
+      wait_sent();
+      wait_cycles(20);
+      if (expect_q[vc].size() != 2)
+        fail($sformatf(
+             "%0d flits outstanding on VC %0d with the new column out of credits, expected 2",
+             expect_q[vc].size(),
+             vc
+             ));
+      drain();
+
+      // The old column out of credits: head and body cut through back to back
+      row_hold[old_column] = 1'b1;
+      queue_packet(vc, probe_head(old_column, vc), MaxPacketFlits);
+      wait_sent();
+      wait_cycles(20);
+      build_packet(vc, probe_head(new_column, vc), 2, packet);
+      foreach (packet[i]) queue_flit(packet[i]);
+      head_at = -1;
+      body_at = -1;
+      for (int wait_count = 0; wait_count < 40 && body_at < 0; wait_count++) begin
+        @(posedge clk);
+        if (row_valid && int'(row_flit.in_vc) == vc) begin
+          if (row_flit.flit.data[DataW-1-:SerialW] == packet[0].data[DataW-1-:SerialW])
+            head_at = cycle;
+          if (row_flit.flit.data[DataW-1-:SerialW] == packet[1].data[DataW-1-:SerialW])
+            body_at = cycle;
+        end
+      end
+      if (head_at < 0 || body_at - head_at != 1)
+        fail($sformatf(
+             "head and body to a new column left at cycles %0d and %0d, expected back to back",
+             head_at,
+             body_at
+             ));
+      drain();
+    end
+  endtask
+
+  // A double-bit error on the last buffered flit of a packet, with the next
+  // flit of the packet arriving at every offset around the failing read
+  task automatic test_dbe_cut();
+    flit_t packet[$];
+    int    column;
+    int    vc;
+    int    payload;
+    int    gap;
+    payload = HdrWidth + 3;
+    row_delay_min = 1;
+    row_delay_max = 2;
+    for (int round = 0; round < 32; round++) begin
+      gap = round % 16;
+      if (gap == 0) keep_banks_awake(round >= 16);
+      column           = rand_below(int'(T));
+      vc               = rand_below(NumVcs);
+      row_hold[column] = 1'b1;
+      queue_packet(vc, probe_head(column, vc), MaxPacketFlits);
+      build_packet(vc, probe_head(column, vc), 6, packet);
+      for (int i = 0; i < 3; i++) queue_flit(packet[i]);
+      wait_sent();
+      wait_cycles(30);
+      offset_vc = vc;
+      flip_bits(packet[2].data, payload, payload + 4);
+      expect_cut(vc, packet[2].data);
+      row_hold[column] = 1'b0;
+      // The rest keeps away from the failing read, which any write blocks while
+      // one bank is awake
+      queue_flit(packet[3], 1'b0, gap);
+      queue_flit(packet[4], 1'b0, 12);
+      queue_flit(packet[5]);
+      queue_packet(vc, probe_head(column, vc), 3);
+      drain();
+    end
+    $display("%0d flits squashed after a cut-through", cut_squashed);
+    if (cut_squashed == 0) fail("no flit cut through behind a double-bit error");
+  endtask
+
+  // Core reset while trains cut through, with a head at each stage
+  task automatic test_reset_train();
+    for (int offset = 0; offset < 8; offset++) begin
+      start_random(100000, 100, MaxPacketFlits, MaxPacketFlits);
+      random_paced    = 1'b1;
+      random_start_pm = 1000;
+      row_delay_min   = 1;
+      row_delay_max   = 3;
+      wait_cycles(rand_range(100, 300));
+      do @(posedge clk); while (!(in_valid && in_ready && in_flit.head));
+      wait_cycles(offset);
+      $display("cycle %0d: reset %0d cycles after a head", cycle, offset);
+      apply_reset(3);
+      wait_ready();
+      fill_tables();
+    end
+    start_random(400, 100, 1, MaxPacketFlits);
+    wait_random_done();
+  endtask
+
   // --------------------------------------------------------------------------
   // Main
   // --------------------------------------------------------------------------
@@ -2150,6 +2344,11 @@ module tb_in_port;
     shut_bank_cycles   = 0;
     shut_window_cycles = 0;
     shut_counting      = 1'b0;
+    offset_vc          = -1;
+    grant_cycle        = -1000;
+    cut_squashed       = 0;
+    offset_seen        = '{default: 0};
+    offset_cut         = '{default: 0};
     random_paced       = 1'b0;
     random_start_pm    = 0;
     pace               = 0;
@@ -2210,6 +2409,10 @@ module tb_in_port;
       "swap":        test_swap();
       "sweep":       test_sweep();
       "reset":       test_reset();
+      "cut_refill":  test_cut_refill();
+      "new_column":  test_new_column();
+      "dbe_cut":     test_dbe_cut();
+      "reset_train": test_reset_train();
       default:       fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
