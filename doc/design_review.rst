@@ -298,3 +298,67 @@ and the review found the cases in the following table.
        cycle in which the pending one wins stage 2. When it loses, the next
        proposal is picked from the list heads alone.
      - sub boundary, matching, random with the ownership assertions
+
+Review of the Input-Buffer Cut-Through
+======================================
+
+Cut-through of the input buffer for a VC with an empty queue changed the
+plan of the input port. It was reviewed from the requirements and the
+specification text alone, and the review found the cases in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 9 35 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - X1
+     - With one bank awake every flit writes the bank, also one that cuts
+       through. Once one flit fails to cut through (a discard grant, a busy
+       row credit), its queue is read only in cycles without a write, 7 of 17
+       at line rate with 9-flit packets, and heads wait 8, 15, 22 and 27
+       cycles and more. The wake trigger needed more than two flits queued.
+     - Serious
+     - A second bank is woken at the first read blocked by a write while no
+       bank is waking, and writes are steered away from the banks of queue
+       heads. The bank wake time is stated, and the line-rate latency bounds
+       include it.
+     - in_port bank_return, read_rate; top latency_paced
+   * - X2
+     - A flit that cuts through takes the row credit that an older buffered
+       head waits for, in a cycle in which that head is blocked by the write
+       to its bank and nothing is granted. The head can starve.
+     - Serious
+     - No flit cuts through toward a column that a queued head waits for
+       (condition 6). The read scheduler and watchdog text say so.
+     - in_port cut_refill, random
+   * - X3
+     - A bank whose flits all cut through looks empty between the free of one
+       flit and the allocation of the next, and is shut down under the next
+       write.
+     - Serious
+     - An entry counts against its bank from its allocation. A shutdown is
+       not decided in a cycle that allocates in the bank, and the bank leaves
+       the usable set in the next cycle, so the allocation wins.
+     - in_port bank_power, onebank (write-awake assertion)
+   * - X4
+     - A body flit right behind a head checks the row credit of the previous
+       packet's column, because the open packet's column was set only when
+       the head was granted.
+     - Serious
+     - The column is set at the end of the cycle in which the head cuts
+       through or is granted, and a flit behind a queued head is appended
+       (Table 6e of the specification).
+     - in_port new_column
+   * - X5
+     - Table 6d blamed condition 1 at t = g, the credit text spoke of two
+       entries, the squash applied behind a failing tail, and the restore
+       cycle of a squashed credit, the backlog count and the reset outcome
+       of a cut-through flit were not given.
+     - Minor
+     - The text is corrected and the missing cycles and outcomes are stated.
+     - in_port dbe_cut, reset_train

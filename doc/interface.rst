@@ -526,9 +526,9 @@ is the larger of the flits held in the port's column buffers and four times
 the number of packets routed to the port whose head flit has not yet been
 granted there, limited to 255. A packet enters the count three cycles after
 its adaptive choice, so packets still held in the input buffers are seen
-long before they reach the column buffers. It leaves the count in the cycle
-after its head is granted at the output arbiter, whether the head cut
-through the input buffer or was read from it. A packet whose later flits are
+long before they reach the column buffers. It leaves the count when its head
+is granted at the output arbiter, whether the head cut through the input
+buffer or was read from it. A packet whose later flits are
 squashed or dropped after a double-bit error has left with its head, and a
 packet discarded at the front of its input queue never enters the count,
 because its head raises no select. With A set to the flits in flight
@@ -1150,25 +1150,25 @@ and it keeps the lane safe if that ever fails.
 -----------------------
 
 At least one bank of every input port stays awake. A further bank is woken
-in two cases, when no bank is already waking:
+in two cases:
 
 * the free space in the awake banks falls below the bank wake margin, which
   covers the bank wake time at one write per cycle, or
-* a queue head that has its row credit is held back only by a write to its
-  bank in a cycle in which nothing is granted.
+* no bank is waking, and a queue head that has its row credit is held back
+  only by a write to its bank in a cycle in which nothing is granted.
 
-A bank takes 16 cycles from the cycle after the wake decision to its first
-write or read (the bank wake time). Every flit taken at ingress is written to
-a bank, also one that later cuts through (Section 6.6), so with one bank
-awake a queue that forms behind one flit that failed to cut through is read
-only in cycles without a write, 7 of 17 at line rate. The second case wakes
-a second bank at the first blocked read, so the queue grows for at most the
-wake time. Writes are steered away from the bank that the next read of a
-queue in progress uses, from the banks that hold a queue head, and from the
-bank of the flit in the link stage, where another usable bank has room. A
-queue that drains at one read per cycle and is fed at line rate empties in
-about 2.4 cycles per flit queued, after which the flits of its VC cut
-through again.
+A bank woken by a decision in cycle w wakes over the 16 cycles from w + 1
+(the bank wake time) and takes its first allocation in cycle w + 17. Every
+flit taken at ingress is written to a bank, also one that later cuts through
+(Section 6.6), so with one bank awake a queue that forms behind a flit that
+failed to cut through is read only in cycles without a write, 7 of 17 at
+line rate. The second case wakes a second bank at the first blocked read, so
+the queue grows for at most the wake time. Writes are steered away from the
+bank that the next read of a queue in progress uses, then from the banks
+that hold a queue head, then from the bank of the flit in the link stage,
+as long as another usable bank has room. A queue that drains at one read per
+cycle while its VC is fed at line rate empties in about 2.4 cycles per flit
+queued, after which the flits of its VC cut through again.
 
 An entry counts against its bank from the cycle of its allocation in the
 check stage until its free. An empty bank is shut down only when the free

@@ -71,7 +71,7 @@ The testbenches below are run by ``make test``.
                                                    fill, single VC, clock gating
    in_port      elh_in_port, elh_route             random traffic, every error case, one bank awake,
                                                    buffer one entry from full, ECC, swap, sweep, reset,
-                                                   latency
+                                                   latency, cut-through (Table 1a)
    sub          elh_row, elh_sub                   random traffic, hot VC, stream, the four-packet
                                                    deadlock case, latency
    output       elh_col, elh_out_port              random traffic, stream, one VC, backpressure,
@@ -82,6 +82,33 @@ The testbenches below are run by ``make test``.
    err          elh_err                            see Table 5
    top          elh_top                            see Table 2
    ===========  =================================  =====================================================
+
+The cut-through cases of the in_port bench are listed in the table below.
+Their expected flits come from the same order model as every in_port test,
+and the timing checks come from the cut-through rules of the specification.
+
+.. table:: Table 1a. Cut-through tests of the in_port bench
+
+   ===========  ===========================================================================
+   Test         Case and check
+   ===========  ===========================================================================
+   cut_refill   64 rounds in which the row credits of one VC toward one column are used
+                up, a packet is queued behind them, the credits are released (and at
+                times withheld again) and the next packet arrives after a gap of 0 to 15
+                cycles. The flits of the VC must reach the link stage in the cycle of a
+                grant of their queue and cut through one and two cycles after it, and none
+                may cut through beside a grant
+   new_column   a head and a body back to back toward a column other than the previous
+                packet's. With one credit left toward the new column the body must wait,
+                and with the old column out of credits both must leave on consecutive
+                cycles
+   dbe_cut      a double-bit error on the last buffered flit of a packet, with the next
+                flit arriving 0 to 15 cycles after the credits are released. At least one
+                flit must be squashed after cutting through, and the next packet must
+                arrive whole
+   reset_train  core reset 0 to 7 cycles after a head of a line-rate train is taken, then
+                random traffic. No credit or flit from before the reset may appear
+   ===========  ===========================================================================
 
 3. Top-Level Tests
 ==================
