@@ -214,6 +214,7 @@ TESTS = [
     ("elh_vc_buf", "gate|early|clk_on", "dv/unit/vc_buf", "+test=gating +seed=6"),
     ("elh_vc_buf", "", "dv/unit/vc_buf", "+test=random +seed=1"),
     ("elh_adapt", "", "dv/unit/adapt", "+test=adapt_random +seed=1"),
+    ("elh_pwr_bank", "starved|blocked", "dv/unit/in_port", "+test=bank_return +seed=21"),
     ("elh_pwr_bank", "", "dv/unit/in_port", "+test=bank_margin +seed=20"),
     ("elh_pwr", "shed|restore|class|window|flits", "dv/unit/pwr", "+test=shed +seed=6"),
     ("elh_pwr", "", "dv/unit/pwr", "+test=random +seed=1"),
@@ -223,6 +224,8 @@ TESTS = [
     ("elh_in_check", "room|no_credit", "dv/unit/in_port", "+test=nocredit +seed=5"),
     ("elh_in_check", "", "dv/unit/in_port", "+test=errors +seed=4"),
     ("elh_in_(free|port)", "usable|awake", "dv/unit/in_port", "+test=onebank +seed=6"),
+    ("elh_in_", "check_cut|cut_data|cut_poison|_found", "dv/unit/in_port", "+test=dbe_cut +seed=27"),
+    ("elh_in_", "cut|follow|column|leave", "dv/unit/in_port", "+test=cut_refill +seed=25"),
     ("elh_in_|elh_route", "ecc|sbe|dbe|secded|squash|poison|syndrome", "dv/unit/in_port", "+test=ecc +seed=8"),
     ("elh_in_|elh_route", "swap|copy|shadow|active|table_read|tbl_rd|rd_req|rd_rsp", "dv/unit/in_port", "+test=swap +seed=9"),
     ("elh_in_|elh_route", "sweep", "dv/unit/in_port", "+test=sweep +seed=10"),
@@ -300,6 +303,18 @@ def pick(seed, key, count):
     return int.from_bytes(digest[:8], "big") % count
 
 
+def changed_lines(ref, relative):
+    out = subprocess.run(
+        ["git", "diff", "-U0", ref, "--", relative], cwd=ROOT, capture_output=True, text=True, check=True
+    )
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", out.stdout, re.MULTILINE):
+        start = int(match.group(1))
+        count = int(match.group(2)) if match.group(2) is not None else 1
+        numbers.update(range(start, start + count))
+    return numbers
+
+
 def read_table():
     rows = []
     if TABLE.exists():
@@ -315,6 +330,8 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--add", action="store_true", help="append rows to an existing table")
     parser.add_argument("--units", default="", help="regular expression of the units to draw from")
+    parser.add_argument("--changed-since", default="", metavar="REF",
+                        help="draw only from lines added or changed since a git revision")
     args = parser.parse_args()
 
     rows = read_table()
@@ -335,7 +352,10 @@ def main():
     pool = {"control": {}, "other": {}}
     for path in files:
         relative = str(path.relative_to(ROOT))
+        changed = changed_lines(args.changed_since, relative) if args.changed_since else None
         for number, code, kind, applicable in candidates(path):
+            if changed is not None and number not in changed:
+                continue
             if (relative, code) not in taken:
                 pool[kind][f"{relative}:{number}"] = (relative, number, code, kind, applicable)
 
