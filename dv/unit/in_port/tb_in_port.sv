@@ -2257,6 +2257,50 @@ module tb_in_port;
     end
   endtask
 
+  // A queued head waits for its row credit toward one column. A one-flit
+  // packet of another VC, which still has its reserved row entry, must not cut
+  // through toward that column (condition 6) and is read from the buffer
+  // instead, while toward any other column it cuts through.
+  task automatic test_cut_held();
+    int column;
+    int other_column;
+    int waiting_vc;
+    int vc;
+    row_delay_min = 1;
+    row_delay_max = 3;
+    for (int round = 0; round < 16; round++) begin
+      column           = rand_below(int'(T));
+      other_column     = (column + 1 + rand_below(int'(T) - 1)) % int'(T);
+      waiting_vc       = rand_below(NumVcs);
+      vc               = (waiting_vc + 1 + rand_below(NumVcs - 1)) % NumVcs;
+      row_hold[column] = 1'b1;
+      queue_packet(waiting_vc, probe_head(column, waiting_vc), MaxPacketFlits);
+      queue_packet(waiting_vc, probe_head(column, waiting_vc), 2);
+      wait_sent();
+      wait_cycles(20);
+
+      queue_packet(vc, probe_head(column, vc), 1);
+      wait_sent();
+      wait_cycles(20);
+      if (last_latency <= int'(ClaimedLatency))
+        fail($sformatf(
+             "head toward a column with a waiting head left after %0d cycles, as a cut-through",
+             last_latency
+             ));
+
+      queue_packet(vc, probe_head(other_column, vc), 1);
+      wait_sent();
+      wait_cycles(20);
+      if (last_latency != int'(ClaimedLatency))
+        fail($sformatf(
+             "head toward a free column left after %0d cycles, cut-through takes %0d",
+             last_latency,
+             ClaimedLatency
+             ));
+      drain();
+    end
+  endtask
+
   // A double-bit error on the last buffered flit of a packet, with the next
   // flit of the packet arriving at every offset around the failing read
   task automatic test_dbe_cut();
@@ -2412,6 +2456,7 @@ module tb_in_port;
       "cut_refill":  test_cut_refill();
       "new_column":  test_new_column();
       "dbe_cut":     test_dbe_cut();
+      "cut_held":    test_cut_held();
       "reset_train": test_reset_train();
       default:       fail($sformatf("unknown test %s", test_name));
     endcase
