@@ -181,15 +181,23 @@ module elh_in_queue #(
   assign pop_ptr   = head_q[pop_vc];
   assign pop_front = front_q[pop_vc];
 
-  // Route of the open packet, from its head's grant or cut-through
+  // Route of the open packet, from its head's grant or cut-through, which
+  // never meet in one cycle
+  logic                follow_load;
+  logic [ VcWidth-1:0] follow_vc;
+  logic [    ColW-1:0] follow_col;
+  logic [AgeWidth-1:0] follow_age;
+
+  assign follow_load = (pop && !discard[pop_vc] && pop_front.first) ||
+                       (cut_i && append_front_i.first);
+  assign follow_vc = cut_i ? append_vc_i : pop_vc;
+  assign follow_col = cut_i ? append_front_i.col : pop_front.col;
+  assign follow_age = cut_i ? append_front_i.age : pop_front.age;
+
   always_ff @(posedge clk) begin
-    if (pop && !discard[pop_vc] && pop_front.first) begin
-      follow_col_q[pop_vc] <= pop_front.col;
-      follow_age_q[pop_vc] <= pop_front.age;
-    end
-    if (cut_i && append_front_i.first) begin
-      follow_col_q[append_vc_i] <= append_front_i.col;
-      follow_age_q[append_vc_i] <= append_front_i.age;
+    if (follow_load) begin
+      follow_col_q[follow_vc] <= follow_col;
+      follow_age_q[follow_vc] <= follow_age;
     end
   end
 
