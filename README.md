@@ -52,7 +52,9 @@ The features below are in the RTL and covered by `make test`.
   a credit, and a poisoned ninth flit for over-long packets.
 - A 384-flit input buffer per port in four one-port banks with SECDED,
   per-VC linked lists, one reserved entry per VC and write priority over
-  reads. Route results sit in one RAM beside each bank.
+  reads. Route results sit in one RAM beside each bank. A flit whose VC has
+  nothing queued cuts through from the link stage to the row bus when its row
+  credit is free, 5 cycles after the ingress handshake.
 - Group, router and endpoint tables with active and shadow copies, atomic swap
   and background copy-back, and a table sweep after core reset.
 - Adaptive routing: a prefetched intermediate group and an awake global port
@@ -147,10 +149,11 @@ They are marked "full, earlier RTL" below.
 
 | Figure                                          | Target                     | Measured                     | Run                              |
 |-------------------------------------------------|----------------------------|------------------------------|----------------------------------|
-| Zero-load latency, every port pair, mid         | at most 18 cycles          | 16 cycles (worst pair)       | `make test` (top latency)        |
-| Zero-load latency, diverted, every pair, mid    | at most 20 cycles          | 16 cycles (132 pairs)        | `make test` (top latency_nonmin) |
+| Zero-load latency, every port pair, mid         | at most 18 cycles          | 14 cycles (worst pair)       | `make test` (top latency)        |
+| Zero-load latency, diverted, every pair, mid    | at most 20 cycles          | 14 cycles (132 pairs)        | `make test` (top latency_nonmin) |
 | Zero-load latency, sampled, full, earlier RTL   | at most 18 and 20 cycles   | 16 and 16 cycles, 7 seeds    | `make measure` (latency_sample)  |
-| Latency at line rate, one bank awake, mid       | 18 and 20 cycles           | 21 and 21 cycles, missed     | `make test` (top latency_paced)  |
+| Latency at line rate, one bank awake, mid       | 18 and 20 cycles           | 14 and 14 cycles             | `make test` (top latency_paced)  |
+| Header through one input port, line rate, one bank | at most 5 cycles (zero-load) | 5 cycles, queue at most 4 flits | `make test` (in_port bank_return)|
 | Throughput, 4-flit, full, earlier RTL           | at least 95 %              | 93.96 %, missed              | `make measure` (throughput4)     |
 | Throughput, 9-flit, full, earlier RTL           | at least 92 %              | 91.93 %, missed              | `make measure` (throughput9)     |
 | Throughput, 4-flit, 170-cycle cables, same      | at least 95 %              | 94.59 %, missed              | `make measure` (throughput4_long)|
@@ -170,7 +173,7 @@ They are marked "full, earlier RTL" below.
 | Bank-cycles in shutdown, 10 %, full, earlier RTL| at least 60 %              | 75.00 % (50,000 cycles)      | `make measure` (low_load, 50,000)|
 | Row-buffer enables off, 10 %, full, earlier RTL | at least 50 %              | 96.22 % (50,000 cycles)      | `make measure` (low_load, 50,000)|
 | Global ports awake, 10 %, full, old wiring      | at most 8 of 16            | 9.00 of 15, missed           | `make measure` (low_load, 50,000)|
-| Input-buffer bank-cycles in shutdown, one port  | at least 60 %              | 68.4 %                       | `make test` (in_port bank_power) |
+| Input-buffer bank-cycles in shutdown, one port  | at least 60 %              | 75.0 %                       | `make test` (in_port bank_power) |
 | Watchdog event after a stall, mid               | limit x 2^shift to (limit + 1) x 2^shift cycles | met     | `make test` (top watchdog)       |
 | Watchdog quiet while a port wakes, mid          | no event                   | met                          | `make test` (top watchdog_sleep) |
 | Counters against the scoreboard, mid            | equal                      | met, every port              | `make test` (top random)         |
@@ -196,9 +199,8 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 
 - Use case 2 misses after two attempts: the congestion test accepts 63.38 % of offered on the mid preset (`make test`, top congestion) and 25.58 % on the full preset (`make measure`, congestion, earlier RTL, before the routed-packet backlog term), against 80 %. Once running, the adaptive stage diverts about 98 % of the unordered hot packets. The loss comes from start-up: traffic starts with every port asleep, and while the slow port wakes and its candidates are asleep, shed or not yet seen as loaded, about 200 hot packets are routed to it in the first 1,500 cycles. At a quarter of line rate they take longer to drain than the test runs, and they block the input queues behind them. The mid-preset test cannot exceed about 85 %, because endpoint ports carry no diverted traffic.
 - Use case 1 misses on the full preset after two attempts: 93.96 % with 4-flit and 91.93 % with 9-flit packets against 95 % and 92 %, and 94.59 % and 92.99 % with 170-cycle cables (`make measure`, throughput4, throughput9 and their `_long` runs, earlier RTL). A backed-up VC can take the whole shared part of a row buffer, which leaves the other VCs of that input one entry per credit loop. A cap of six shared entries per VC, lifted while the VC is alone in the buffer, was tried on the mid preset and lowered both figures (throughput4 seed 22 from 92.92 % to 92.19 %, throughput9 seed 23 from 92.92 % to 89.64 %), so it is not built. Each figure comes from one seed, and figures moved by a few points between builds whose random sequences differ.
-- Review case R5 misses after two attempts: with one bank awake, line-rate writes leave reads under half the cycles until a second bank has woken, so a header waits up to 14 cycles against the zero-load 7 of the input port (`make test`, in_port bank_return). The second header arrives about 15 cycles after the first flit, before a 16-cycle bank wake can end. Waking on any blocked read gave 12 cycles but broke the R1 margin test, and waking on the first queued flit gave 11 cycles but lowered bank shutdown to 59.3 %. Cut-through for a VC with an empty queue is specified in the Interface Specification, Section 6.6, for this case and for the next one. It is not yet built, so no figure here reflects it.
-- With one input-buffer bank awake, trains of 9-flit packets at line rate take up to 21 cycles from header in to header out, on minimal and on diverted routes, against 18 and 20 (a train figure of the same run reads up to 24) (`make test`, top latency_paced, review case C3). Most trains start at 15 or 16 cycles and rise to 24 as later packets wait behind the writes, and the first packet of three steered trains already took 21 cycles. With the bank margin raised to 255, which keeps three banks awake, the same trains take at most 15 cycles.
 - Use case 3 was not run on the full preset over 200,000 cycles. The full-preset model of `make measure` runs about 10 to 20 cycles a second, so that run takes three to six hours. In the previous release a 50,000-cycle full-preset run (`low_load +seed=51 +cycles=50000`) kept 9.00 of 15 global ports awake against 8. The cause was the testbench's wiring, not the RTL: its group table led other groups to global ports, so packets for those groups found no candidate with awake offset classes, took their minimal port and woke a shed port. The power tests now wire the router as a dragonfly does (specification, section 11.3), and the mid-preset test with eight global ports keeps 4.00 of 8 awake against a minimum of 4, where the old wiring kept 5.14 (`make test`, top low_load with `+global_ports=8`). The full-preset run on the new wiring had not ended when this release was made.
+- `make synth` was not run on `elh_in_port` after the cut-through was added, so its row in Section 6.3 is from the RTL before it. The cut-through adds 555 flops a port at the full preset (35,520 in the full router), mostly the flit data in the link stage and beside the decode stage, and about 450 multiplexer bits a port. Its decision depends on the adaptive choice, which ends late in the link stage on a path that had +158.6 ps of slack, so the credit check is made for all three route choices ahead of it and the choice only selects one result. The chosen column still reaches the row-credit take, and the decision reaches the free list, the link credit counts and the enables of the queue counts. Those paths are not yet timed.
 - `make synth` was not run again on this release for `elh_sub`, whose full-preset synthesis needs more memory than this machine could spare beside the other runs. Its figures in Section 6.3 come from the previous release, and its RTL has not changed since.
 - Layout: `make pnr` passes for `elh_out_port` and `elh_pwr` at the mid preset (Section 6.4), with a hold slack of only +2.1 ps at the fast corner on `elh_pwr`. The other units were not laid out, and `elh_in_port`, `elh_sub`, `elh_col`, `elh_row` and `elh_csr` have no netlist reset test yet, so `make pnr` over every unit fails. The netlist reset test of `elh_out_port` checks only that its outputs are known.
 - The counter read path takes up to about 260 core cycles on the full preset, within the 400 the specification allows, and the counter sweeper reads or writes its RAM in every cycle.
