@@ -93,19 +93,24 @@ and the timing checks come from the cut-through rules of the specification.
    Test         Case and check
    ===========  ===========================================================================
    cut_refill   64 rounds in which the row credits of one VC toward one column are used
-                up, a packet is queued behind them, the credits are released (and at
-                times withheld again) and the next packet arrives after a gap of 0 to 15
-                cycles. The flits of the VC must reach the link stage in the cycle of a
-                grant of their queue and cut through one and two cycles after it, and none
-                may cut through beside a grant
+                up, a packet of 1 to 4 flits is queued behind them, the credits are
+                released (and at times withheld again) and the next packet arrives after
+                a gap of 0 to 7 cycles, half the rounds with three banks awake. The flits
+                of the VC must reach the link stage in the cycle of a grant of their
+                queue and cut through one and two cycles after it, and none may cut
+                through beside a grant
    new_column   a head and a body back to back toward a column other than the previous
                 packet's. With one credit left toward the new column the body must wait,
                 and with the old column out of credits both must leave on consecutive
                 cycles
+   cut_held     a head queued for want of a row credit toward one column, then a one-flit
+                packet of another VC toward that column and one toward another column.
+                The first must be read from the buffer (condition 6) and the second must
+                cut through in 5 cycles
    dbe_cut      a double-bit error on the last buffered flit of a packet, with the next
-                flit arriving 0 to 15 cycles after the credits are released. At least one
-                flit must be squashed after cutting through, and the next packet must
-                arrive whole
+                flit arriving 0 to 15 cycles after the credits are released, with one and
+                with three banks awake. At least one flit must be squashed after cutting
+                through, and the next packet must arrive whole
    reset_train  core reset 0 to 7 cycles after a head of a line-rate train is taken, then
                 random traffic. No credit or flit from before the reset may appear
    ===========  ===========================================================================
