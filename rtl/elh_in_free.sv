@@ -44,12 +44,21 @@ module elh_in_free #(
   // banks awake both are often to be avoided, and then the bank of a queue
   // read in progress is kept clear first and the banks of queue heads next,
   // because a backlog drains only while its reads are not blocked.
-  assign preferred = eligible & ~avoid_i;
+  assign preferred  = eligible & ~avoid_i;
   assign off_queued = eligible & ~avoid_queued_i;
-  assign off_read = eligible & ~avoid_read_i;
-  assign request    = preferred != '0 ? preferred :
-                      off_queued != '0 ? off_queued :
-                      off_read != '0 ? off_read : eligible;
+  assign off_read   = eligible & ~avoid_read_i;
+
+  always_comb begin
+    if (preferred != '0) begin
+      request = preferred;
+    end else if (off_queued != '0) begin
+      request = off_queued;
+    end else if (off_read != '0) begin
+      request = off_read;
+    end else begin
+      request = eligible;
+    end
+  end
 
   elh_arb_rr #(
       .N(NumBanks)

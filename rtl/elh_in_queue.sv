@@ -183,16 +183,17 @@ module elh_in_queue #(
 
   // Route of the open packet, from its head's grant or cut-through, which
   // never meet in one cycle
+  logic                follow_pop;
   logic                follow_load;
   logic [ VcWidth-1:0] follow_vc;
   logic [    ColW-1:0] follow_col;
   logic [AgeWidth-1:0] follow_age;
 
-  assign follow_load = (pop && !discard[pop_vc] && pop_front.first) ||
-                       (cut_i && append_front_i.first);
-  assign follow_vc = cut_i ? append_vc_i : pop_vc;
-  assign follow_col = cut_i ? append_front_i.col : pop_front.col;
-  assign follow_age = cut_i ? append_front_i.age : pop_front.age;
+  assign follow_pop  = pop && !discard[pop_vc] && pop_front.first;
+  assign follow_load = follow_pop || (cut_i && append_front_i.first);
+  assign follow_vc   = cut_i ? append_vc_i : pop_vc;
+  assign follow_col  = cut_i ? append_front_i.col : pop_front.col;
+  assign follow_age  = cut_i ? append_front_i.age : pop_front.age;
 
   always_ff @(posedge clk) begin
     if (follow_load) begin
