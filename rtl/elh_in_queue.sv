@@ -177,7 +177,9 @@ module elh_in_queue #(
 
   front_t pop_front;
 
-  assign pop       = |grant;
+  // The arbiter grants whenever any head wants, so the pop and the
+  // cut-through decision behind it skip the age tree.
+  assign pop       = |want;
   assign pop_ptr   = head_q[pop_vc];
   assign pop_front = front_q[pop_vc];
 
@@ -276,6 +278,8 @@ module elh_in_queue #(
   assert property (@(posedge clk) disable iff (!rst_n)
       pop |-> pop_front.first == stored_front[pop_ptr.bank].first &&
               pop_front.last == stored_front[pop_ptr.bank].last);
+  a_pop_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) pop == (grant != '0));
   a_cut_alone :
   assert property (@(posedge clk) disable iff (!rst_n) cut_i |-> append_i && !pop);
   a_cut_empty :
