@@ -335,7 +335,7 @@ table.
      - Serious
      - No flit cuts through toward a column that a queued head waits for
        (condition 6). The read scheduler and watchdog text say so.
-     - in_port cut_refill, random
+     - in_port cut_held, cut_refill
    * - X3
      - A bank whose flits all cut through looks empty between the free of one
        flit and the allocation of the next, and is shut down under the next
