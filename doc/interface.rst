@@ -305,7 +305,8 @@ in cycle 3. The stages are listed below.
                             that does not cut through is appended to the queue of its VC.
                             A head that cuts through sets the column of its open packet
    read      4 or later     the read scheduler grants one queue head, which reads its word
-                            and, for a head flit, its route result
+                            and, for a head flit, its route result. A granted head sets
+                            the column of its open packet (Section 6.6.3)
    decode    read + 1 or    SECDED decode of a word read from a bank, header rewrite
              link + 1       (Section 8.5), squash of a flit that follows a failing flit
                             of its packet that is not a tail
