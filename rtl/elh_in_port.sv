@@ -499,31 +499,43 @@ module elh_in_port #(
   // Cut-through
   // --------------------------------------------------------------------------
   // The column of a head is known only after the adaptive choice, late in
-  // the link stage, so the credit check is made for the minimal route and
-  // both candidates and the choice picks one result at the end.
+  // the link stage, so the row credit is checked and taken per column for the
+  // minimal route and both candidates, and the choice picks one result at
+  // the end.
+  logic                cut_ready;
   logic [       T-1:0] column_free;
-  logic                min_free;
-  logic [         1:0] cand_free;
-  logic                head_free;
-  logic                follow_free;
+  logic [       T-1:0] min_take;
+  logic [       T-1:0] cand_take   [2];
+  logic [       T-1:0] follow_take;
+  logic [       T-1:0] cut_take;
+  logic [       T-1:0] pop_take;
   logic [    ColW-1:0] cut_col;
   logic [AgeWidth-1:0] cut_age;
 
+  assign cut_ready = link_valid_q && count[link_vc_q] == '0 && !dropping[link_vc_q] && !pop &&
+      !(link_head_q && link_front.bad);
+
   always_comb begin
     for (int unsigned c = 0; c < T; c++) begin
-      column_free[c] = row_ok[c][link_vc_q] && !column_wanted[c];
+      column_free[c]  = row_ok[c][link_vc_q] && !column_wanted[c];
+      min_take[c]     = column_free[c] && route_port[ColW-1:0] == ColW'(c);
+      cand_take[0][c] = column_free[c] && route_cand[0].port[ColW-1:0] == ColW'(c);
+      cand_take[1][c] = column_free[c] && route_cand[1].port[ColW-1:0] == ColW'(c);
+      follow_take[c]  = column_free[c] && follow_col[link_vc_q] == ColW'(c);
+      pop_take[c]     = pop_read && pop_col == ColW'(c);
+    end
+    if (!cut_ready) begin
+      cut_take = '0;
+    end else if (!link_head_q) begin
+      cut_take = follow_take;
+    end else if (divert) begin
+      cut_take = cand_take[pick];
+    end else begin
+      cut_take = min_take;
     end
   end
 
-  assign min_free = column_free[route_port[ColW-1:0]];
-  assign cand_free[0] = column_free[route_cand[0].port[ColW-1:0]];
-  assign cand_free[1] = column_free[route_cand[1].port[ColW-1:0]];
-  assign head_free = divert ? cand_free[pick] : min_free;
-  assign follow_free = column_free[follow_col[link_vc_q]];
-
-  assign cut = link_valid_q && count[link_vc_q] == '0 && !dropping[link_vc_q] && !pop &&
-      (link_head_q ? !link_front.bad && head_free : follow_free);
-
+  assign cut     = cut_take != '0;
   assign cut_col = link_head_q ? link_front.col : follow_col[link_vc_q];
   assign cut_age = link_head_q ? link_age_q : follow_age[link_vc_q];
 
@@ -677,9 +689,8 @@ module elh_in_port #(
   ) u_row_credit (
       .clk          (clk),
       .rst_n        (rst_n),
-      .take_i       (pop_read || cut),
-      .take_col_i   (cut ? cut_col : pop_col),
-      .take_vc_i    (cut ? link_vc_q : pop_vc),
+      .take_i       (pop_take | cut_take),
+      .take_vc_i    (pop_read ? pop_vc : link_vc_q),
       .restore_i    (squash),
       .restore_col_i(squash_col),
       .restore_vc_i (read_vc),
@@ -794,6 +805,8 @@ module elh_in_port #(
       cut && link_head_q |-> !route_miss && !route_level_err);
   a_cut_credit :
   assert property (@(posedge clk) disable iff (!rst_n) cut |-> row_ok[cut_col][link_vc_q]);
+  a_cut_column :
+  assert property (@(posedge clk) disable iff (!rst_n) cut |-> cut_take == T'(1) << cut_col);
   a_cut_no_grant :
   assert property (@(posedge clk) disable iff (!rst_n) cut |-> !pop);
   a_row_port :

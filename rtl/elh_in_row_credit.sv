@@ -9,8 +9,7 @@ module elh_in_row_credit #(
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
-    input  logic                                 take_i,
-    input  logic          [            ColW-1:0] take_col_i,
+    input  logic          [               T-1:0] take_i,
     input  logic          [elh_pkg::VcWidth-1:0] take_vc_i,
     input  logic                                 restore_i,
     input  logic          [            ColW-1:0] restore_col_i,
@@ -72,7 +71,7 @@ module elh_in_row_credit #(
     ) u_mirror (
         .clk        (clk),
         .rst_n      (rst_n),
-        .take_i     (take_i && take_col_i == ColW'(c)),
+        .take_i     (take_i[c]),
         .take_vc_i  (take_vc_i),
         .free_i     (row_crd_i[c].valid || restore),
         .free_vc_i  (row_crd_i[c].valid ? row_crd_i[c].vc : restore_vc),
