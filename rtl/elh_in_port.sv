@@ -201,9 +201,11 @@ module elh_in_port #(
   ptr_t               link_ptr_q;
   logic [VcWidth-1:0] link_vc_q;
 
+  // A pop and a cut-through never meet, so the early pop picks the entry
+  // and the late cut-through only enables the free.
   assign leave     = pop || cut;
-  assign leave_vc  = cut ? link_vc_q : pop_vc;
-  assign leave_ptr = cut ? link_ptr_q : pop_ptr;
+  assign leave_vc  = pop ? pop_vc : link_vc_q;
+  assign leave_ptr = pop ? pop_ptr : link_ptr_q;
 
   elh_in_free #(
       .BankDepth(BankDepth)
@@ -503,6 +505,10 @@ module elh_in_port #(
   // minimal route and both candidates, and the choice picks one result at
   // the end.
   logic                cut_ready;
+  logic                min_free;
+  logic [         1:0] cand_free;
+  logic                head_free;
+  logic                follow_free;
   logic [       T-1:0] column_free;
   logic [       T-1:0] min_take;
   logic [       T-1:0] cand_take   [2];
@@ -535,9 +541,16 @@ module elh_in_port #(
     end
   end
 
-  assign cut     = cut_take != '0;
-  assign cut_col = link_head_q ? link_front.col : follow_col[link_vc_q];
-  assign cut_age = link_head_q ? link_age_q : follow_age[link_vc_q];
+  // The decision itself picks one bit, not the column vector
+  assign min_free     = column_free[route_port[ColW-1:0]];
+  assign cand_free[0] = column_free[route_cand[0].port[ColW-1:0]];
+  assign cand_free[1] = column_free[route_cand[1].port[ColW-1:0]];
+  assign head_free    = divert ? cand_free[pick] : min_free;
+  assign follow_free  = column_free[follow_col[link_vc_q]];
+
+  assign cut          = cut_ready && (link_head_q ? head_free : follow_free);
+  assign cut_col      = link_head_q ? link_front.col : follow_col[link_vc_q];
+  assign cut_age      = link_head_q ? link_age_q : follow_age[link_vc_q];
 
   // --------------------------------------------------------------------------
   // Banks

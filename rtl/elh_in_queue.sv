@@ -193,9 +193,9 @@ module elh_in_queue #(
 
   assign follow_pop  = pop && !discard[pop_vc] && pop_front.first;
   assign follow_load = follow_pop || (cut_i && append_front_i.first);
-  assign follow_vc   = cut_i ? append_vc_i : pop_vc;
-  assign follow_col  = cut_i ? append_front_i.col : pop_front.col;
-  assign follow_age  = cut_i ? append_front_i.age : pop_front.age;
+  assign follow_vc   = pop ? pop_vc : append_vc_i;
+  assign follow_col  = pop ? pop_front.col : append_front_i.col;
+  assign follow_age  = pop ? pop_front.age : append_front_i.age;
 
   always_ff @(posedge clk) begin
     if (follow_load) begin
