@@ -200,7 +200,6 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - Use case 2 misses after two attempts: the congestion test accepts 63.38 % of offered on the mid preset (`make test`, top congestion) and 25.58 % on the full preset (`make measure`, congestion, earlier RTL, before the routed-packet backlog term), against 80 %. Once running, the adaptive stage diverts about 98 % of the unordered hot packets. The loss comes from start-up: traffic starts with every port asleep, and while the slow port wakes and its candidates are asleep, shed or not yet seen as loaded, about 200 hot packets are routed to it in the first 1,500 cycles. At a quarter of line rate they take longer to drain than the test runs, and they block the input queues behind them. The mid-preset test cannot exceed about 85 %, because endpoint ports carry no diverted traffic.
 - Use case 1 misses on the full preset after two attempts: 93.96 % with 4-flit and 91.93 % with 9-flit packets against 95 % and 92 %, and 94.59 % and 92.99 % with 170-cycle cables (`make measure`, throughput4, throughput9 and their `_long` runs, earlier RTL). A backed-up VC can take the whole shared part of a row buffer, which leaves the other VCs of that input one entry per credit loop. A cap of six shared entries per VC, lifted while the VC is alone in the buffer, was tried on the mid preset and lowered both figures (throughput4 seed 22 from 92.92 % to 92.19 %, throughput9 seed 23 from 92.92 % to 89.64 %), so it is not built. Each figure comes from one seed, and figures moved by a few points between builds whose random sequences differ.
 - Use case 3 was not run on the full preset over 200,000 cycles. The full-preset model of `make measure` runs about 10 to 20 cycles a second, so that run takes three to six hours. In the previous release a 50,000-cycle full-preset run (`low_load +seed=51 +cycles=50000`) kept 9.00 of 15 global ports awake against 8. The cause was the testbench's wiring, not the RTL: its group table led other groups to global ports, so packets for those groups found no candidate with awake offset classes, took their minimal port and woke a shed port. The power tests now wire the router as a dragonfly does (specification, section 11.3), and the mid-preset test with eight global ports keeps 4.00 of 8 awake against a minimum of 4, where the old wiring kept 5.14 (`make test`, top low_load with `+global_ports=8`). The full-preset run on the new wiring had not ended when this release was made.
-- `make synth` was not run on `elh_in_port` after the cut-through was added, so its row in Section 6.3 is from the RTL before it. The cut-through adds 555 flops a port at the full preset (35,520 in the full router), mostly the flit data in the link stage and beside the decode stage, and about 450 multiplexer bits a port. Its decision depends on the adaptive choice, which ends late in the link stage on a path that had +158.6 ps of slack, so the credit check is made for all three route choices ahead of it and the choice only selects one result. The chosen column still reaches the row-credit take, and the decision reaches the free list, the link credit counts and the enables of the queue counts. Those paths are not yet timed.
 - `make synth` was not run again on this release for `elh_sub`, whose full-preset synthesis needs more memory than this machine could spare beside the other runs. Its figures in Section 6.3 come from the previous release, and its RTL has not changed since.
 - Layout: `make pnr` passes for `elh_out_port` and `elh_pwr` at the mid preset (Section 6.4), with a hold slack of only +2.1 ps at the fast corner on `elh_pwr`. The other units were not laid out, and `elh_in_port`, `elh_sub`, `elh_col`, `elh_row` and `elh_csr` have no netlist reset test yet, so `make pnr` over every unit fails. The netlist reset test of `elh_out_port` checks only that its outputs are known.
 - The counter read path takes up to about 260 core cycles on the full preset, within the 400 the specification allows, and the counter sweeper reads or writes its RAM in every cycle.
@@ -276,7 +275,7 @@ and leave out the top's own logic.
 
 | Unit           | Cells   | Macros | Area (um2) | Setup WNS (ps) | Failing ends | Instances | Total cells |
 |----------------|--------:|-------:|-----------:|---------------:|-------------:|----------:|------------:|
-| `elh_in_port`  | 108,523 | 26     | 23,831.2   | +158.6         | 0            | 64        | 6,945,472   |
+| `elh_in_port`  | 113,029 | 26     | 24,310.3   | +34.7          | 0            | 64        | 7,233,856   |
 | `elh_sub`      | 331,996 | 0      | 41,772.7   | +671.9         | 0            | 64        | 21,247,744  |
 | `elh_col`      | 268,932 | 0      | 36,435.6   | +573.7         | 0            | 64        | 17,211,648  |
 | `elh_out_port` | 5,866   | 0      | 859.2      | +1108.8        | 0            | 64        | 375,424     |
@@ -285,7 +284,7 @@ and leave out the top's own logic.
 | `elh_pwr`      | 51,885  | 0      | 6,769.1    | +925.1         | 0            | 1         | 51,885      |
 | `elh_err`      | 35,042  | 0      | 5,115.0    | +1567.8        | 0            | 1         | 35,042      |
 | `elh_status`   | 38,059  | 0      | 4,952.8    | +774.6         | 0            | 1         | 38,059      |
-| Total          |         | 1,672  | 6,711,893  |                |              |           | 46,537,525  |
+| Total          |         | 1,672  | 6,742,555  |                |              |           | 46,825,909  |
 
 A unit's cells include its macros. The `elh_col` row was measured again by
 `make synth UNIT=elh_col PRESET=full` after its output arbitration was
@@ -307,12 +306,18 @@ box with a type parameter, and reading it with the units elaborated needs the
 17 GB noted above.
 
 Every unit meets 333 MHz. The `elh_in_port` row was measured again by
-`make synth UNIT=elh_in_port PRESET=full` after the candidate 2 search of
-`elh_route` was rebuilt. The terms of each port that depend on the
-destination are registered in the lookup cycle (320 flops per input port),
-and the read cycle searches with a tree of two-way picks from a pointer held
-as a mask. The worst path now runs from `status_i` into the queue front
-(+158.6 ps), and the worst path inside `elh_route` has +560.6 ps.
+`make synth UNIT=elh_in_port PRESET=full` after the cut-through of the input
+buffer was added. The cut-through adds 555 flops a port (the flit data in the
+link stage and beside the decode stage, and the route of a head that cuts
+through), 4,506 cells and 479.1 um2 against the previous 108,523 cells and
+23,831.2 um2, or 288,384 cells in the full router. Its decision waits for the
+adaptive choice, so the row credit is checked for the minimal route and both
+candidates ahead of it, and the entry to free is picked by the pop, which is
+known early. The worst path now runs from `status_i` through the decision
+into the free list of the banks (+34.7 ps, against +158.6 ps into the queue
+front before). The candidate 2 search of `elh_route` registers the terms of
+each port that depend on the destination in the lookup cycle (320 flops per
+input port), and its worst path has +560.6 ps.
 
 The next-pointer and queue-front arrays of `elh_in_port` are declared per
 bank (1,632 and 864 bits each), so the unit is synthesized with the memory
