@@ -178,7 +178,7 @@ They are marked "full, earlier RTL" below.
 | Watchdog quiet while a port wakes, mid          | no event                   | met                          | `make test` (top watchdog_sleep) |
 | Counters against the scoreboard, mid            | equal                      | met, every port              | `make test` (top random)         |
 | Sleep handshake model                           | no error, no deadlock      | 506 states, no error         | `make model`                     |
-| Mutants killed                                  | every row, at most 2 waived| 39 killed, 2 waived of 41    | `make mutants`                   |
+| Mutants killed                                  | every row, at most 2 waived| 43 killed, 2 waived of 45    | `make mutants`, in_port rows again after the cut-through |
 
 The latency samples on the full preset used seeds 21, 24, 25, 29, 53, 61 and
 62, and every packet was delivered, so the loss seen with seed 21 in an
