@@ -52,7 +52,9 @@ The features below are in the RTL and covered by `make test`.
   a credit, and a poisoned ninth flit for over-long packets.
 - A 384-flit input buffer per port in four one-port banks with SECDED,
   per-VC linked lists, one reserved entry per VC and write priority over
-  reads. Route results sit in one RAM beside each bank.
+  reads. Route results sit in one RAM beside each bank. A flit whose VC has
+  nothing queued cuts through from the link stage to the row bus when its row
+  credit is free, 5 cycles after the ingress handshake.
 - Group, router and endpoint tables with active and shadow copies, atomic swap
   and background copy-back, and a table sweep after core reset.
 - Adaptive routing: a prefetched intermediate group and an awake global port
@@ -149,10 +151,11 @@ They are marked "full, earlier RTL" below.
 
 | Figure                                          | Target                     | Measured                     | Run                              |
 |-------------------------------------------------|----------------------------|------------------------------|----------------------------------|
-| Zero-load latency, every port pair, mid         | at most 18 cycles          | 16 cycles (worst pair)       | `make test` (top latency)        |
-| Zero-load latency, diverted, every pair, mid    | at most 20 cycles          | 16 cycles (132 pairs)        | `make test` (top latency_nonmin) |
+| Zero-load latency, every port pair, mid         | at most 18 cycles          | 14 cycles (worst pair)       | `make test` (top latency)        |
+| Zero-load latency, diverted, every pair, mid    | at most 20 cycles          | 14 cycles (132 pairs)        | `make test` (top latency_nonmin) |
 | Zero-load latency, sampled, full, earlier RTL   | at most 18 and 20 cycles   | 16 and 16 cycles, 7 seeds    | `make measure` (latency_sample)  |
-| Latency at line rate, one bank awake, mid       | 18 and 20 cycles           | 21 and 21 cycles, missed     | `make test` (top latency_paced)  |
+| Latency at line rate, one bank awake, mid       | 18 and 20 cycles           | 14 and 14 cycles             | `make test` (top latency_paced)  |
+| Header through one input port, line rate, one bank | at most 5 cycles (zero-load) | 5 cycles, queue at most 4 flits | `make test` (in_port bank_return)|
 | Throughput, 4-flit, full, earlier RTL           | at least 95 %              | 93.96 %, missed              | `make measure` (throughput4)     |
 | Throughput, 9-flit, full, earlier RTL           | at least 92 %              | 91.93 %, missed              | `make measure` (throughput9)     |
 | Throughput, 4-flit, 170-cycle cables, same      | at least 95 %              | 94.59 %, missed              | `make measure` (throughput4_long)|
@@ -175,7 +178,7 @@ They are marked "full, earlier RTL" below.
 | Bank-cycles in shutdown, 10 %, full, earlier RTL| at least 60 %              | 75.00 % (50,000 cycles)      | `make measure` (low_load, 50,000)|
 | Row-buffer enables off, 10 %, full, earlier RTL | at least 50 %              | 96.22 % (50,000 cycles)      | `make measure` (low_load, 50,000)|
 | Global ports awake, 10 %, full, old wiring      | at most 8 of 16            | 9.00 of 15, missed           | `make measure` (low_load, 50,000)|
-| Input-buffer bank-cycles in shutdown, one port  | at least 60 %              | 68.4 %                       | `make test` (in_port bank_power) |
+| Input-buffer bank-cycles in shutdown, one port  | at least 60 %              | 75.0 %                       | `make test` (in_port bank_power) |
 | Watchdog event after a stall, mid               | limit x 2^shift to (limit + 1) x 2^shift cycles | met     | `make test` (top watchdog)       |
 | Watchdog quiet while a port wakes, mid          | no event                   | met                          | `make test` (top watchdog_sleep) |
 | Counters against the scoreboard, mid            | equal                      | met, every port              | `make test` (top random)         |
@@ -215,8 +218,6 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - Use case 3 misses on the mid preset: the low_load test keeps 3.00 of 3 global ports awake against 2, and 8.00 of 8 against 4 with `+global_ports=8`, and sheds no class (`make test`, top low_load). The same random hints give a minimal port a queue term of 8 or more about half the time, so eligible packets raise restore requests (specification, section 8.7), and a request in every window or the one before keeps consolidation from shedding (section 11.3). The bank and row-buffer figures still pass.
 - Use case 1 misses on the full preset after two attempts: 93.96 % with 4-flit and 91.93 % with 9-flit packets against 95 % and 92 %, and 94.59 % and 92.99 % with 170-cycle cables (`make measure`, throughput4, throughput9 and their `_long` runs, earlier RTL). A backed-up VC can take the whole shared part of a row buffer, which leaves the other VCs of that input one entry per credit loop. A cap of six shared entries per VC, lifted while the VC is alone in the buffer, was tried on the mid preset and lowered both figures (throughput4 seed 22 from 92.92 % to 92.19 %, throughput9 seed 23 from 92.92 % to 89.64 %), so it is not built. Each figure comes from one seed, and figures moved by a few points between builds whose random sequences differ.
 - On the mid preset the throughput tests lose 2.16 % to 5.60 % of the offered output slots with 4-flit packets and 6.99 % to 8.98 % with 9-flit packets (seeds as in Section 4, loss lines of the test plan, section 3.2). Most slots are lost while the next flits of the idle output are already near it. Its column buffers are empty while a flit crosses the column channel (0.96 to 2.80 points), or every buffered head waits for an output VC held by a packet whose next flit is still upstream (0.48 to 2.09 points). Row-buffer heads and flits behind them account for 0.63 to 1.91 points, flits on the row bus for 0.05 to 0.91, and the input ports for 0.04 to 1.76, of which row credit and bank conflicts are at most 0.32. Two changes to the output arbitration were tried and are not built. Preferring body flits and heads of whole packets, and then also heads with four flits buffered, lowered the mean over the same seeds from 95.77 % to 94.23 % with 4-flit packets and from 92.05 % to 90.33 % and 90.34 % with 9-flit packets. The first two seeds alone had shown a gain of one point with 4-flit packets, while the other two lost 3.4 and 4.9 points, so one or two seeds cannot rank two builds whose figures differ by a point or two.
-- Review case R5 misses after two attempts: with one bank awake, line-rate writes leave reads under half the cycles until a second bank has woken, so a header waits up to 14 cycles against the zero-load 7 of the input port (`make test`, in_port bank_return). The second header arrives about 15 cycles after the first flit, before a 16-cycle bank wake can end. Waking on any blocked read gave 12 cycles but broke the R1 margin test, and waking on the first queued flit gave 11 cycles but lowered bank shutdown to 59.3 %.
-- With one input-buffer bank awake, trains of 9-flit packets at line rate take up to 21 cycles from header in to header out, on minimal and on diverted routes, against 18 and 20 (a train figure of the same run reads up to 24) (`make test`, top latency_paced, review case C3). Most trains start at 15 or 16 cycles and rise to 24 as later packets wait behind the writes, and the first packet of three steered trains already took 21 cycles. With the bank margin raised to 255, which keeps three banks awake, the same trains take at most 15 cycles.
 - Use case 3 was not run on the full preset over 200,000 cycles. The full-preset model of `make measure` runs about 10 to 20 cycles a second, so that run takes three to six hours. In the previous release a 50,000-cycle full-preset run (`low_load +seed=51 +cycles=50000`) kept 9.00 of 15 global ports awake against 8. The cause was the testbench's wiring, not the RTL: its group table led other groups to global ports, so packets for those groups found no candidate with awake offset classes, took their minimal port and woke a shed port. The power tests now wire the router as a dragonfly does (specification, section 11.3), and the mid-preset test with eight global ports keeps 4.00 of 8 awake against a minimum of 4, where the old wiring kept 5.14 (`make test`, top low_load with `+global_ports=8`). The full-preset run on the new wiring had not ended when this release was made.
 - `make synth` was not run again on this release for `elh_sub`, whose full-preset synthesis needs more memory than this machine could spare beside the other runs. Its figures in Section 6.3 come from the previous release, and its RTL has not changed since.
 - Layout: `make pnr` passes for `elh_out_port` and `elh_pwr` at the mid preset (Section 6.4), with a hold slack of only +2.1 ps at the fast corner on `elh_pwr`. The other units were not laid out. The netlist reset tests of `elh_in_port`, `elh_sub`, `elh_col`, `elh_row` and `elh_csr` were run only on synthesized netlists, not on routed ones.
@@ -293,7 +294,7 @@ and leave out the top's own logic.
 
 | Unit           | Cells   | Macros | Area (um2) | Setup WNS (ps) | Failing ends | Instances | Total cells |
 |----------------|--------:|-------:|-----------:|---------------:|-------------:|----------:|------------:|
-| `elh_in_port`  | 108,523 | 26     | 23,831.2   | +158.6         | 0            | 64        | 6,945,472   |
+| `elh_in_port`  | 113,029 | 26     | 24,310.3   | +34.7          | 0            | 64        | 7,233,856   |
 | `elh_sub`      | 331,996 | 0      | 41,772.7   | +671.9         | 0            | 64        | 21,247,744  |
 | `elh_col`      | 268,932 | 0      | 36,435.6   | +573.7         | 0            | 64        | 17,211,648  |
 | `elh_out_port` | 5,866   | 0      | 859.2      | +1108.8        | 0            | 64        | 375,424     |
@@ -302,7 +303,7 @@ and leave out the top's own logic.
 | `elh_pwr`      | 51,885  | 0      | 6,769.1    | +925.1         | 0            | 1         | 51,885      |
 | `elh_err`      | 35,042  | 0      | 5,115.0    | +1567.8        | 0            | 1         | 35,042      |
 | `elh_status`   | 38,059  | 0      | 4,952.8    | +774.6         | 0            | 1         | 38,059      |
-| Total          |         | 1,672  | 6,711,893  |                |              |           | 46,537,525  |
+| Total          |         | 1,672  | 6,742,555  |                |              |           | 46,825,909  |
 
 A unit's cells include its macros. The `elh_col` row was measured again by
 `make synth UNIT=elh_col PRESET=full` after its output arbitration was
@@ -324,12 +325,18 @@ box with a type parameter, and reading it with the units elaborated needs the
 17 GB noted above.
 
 Every unit meets 333 MHz. The `elh_in_port` row was measured again by
-`make synth UNIT=elh_in_port PRESET=full` after the candidate 2 search of
-`elh_route` was rebuilt. The terms of each port that depend on the
-destination are registered in the lookup cycle (320 flops per input port),
-and the read cycle searches with a tree of two-way picks from a pointer held
-as a mask. The worst path now runs from `status_i` into the queue front
-(+158.6 ps), and the worst path inside `elh_route` has +560.6 ps.
+`make synth UNIT=elh_in_port PRESET=full` after the cut-through of the input
+buffer was added. The cut-through adds 555 flops a port (the flit data in the
+link stage and beside the decode stage, and the route of a head that cuts
+through), 4,506 cells and 479.1 um2 against the previous 108,523 cells and
+23,831.2 um2, or 288,384 cells in the full router. Its decision waits for the
+adaptive choice, so the row credit is checked for the minimal route and both
+candidates ahead of it, and the entry to free is picked by the pop, which is
+known early. The worst path now runs from `status_i` through the decision
+into the free list of the banks (+34.7 ps, against +158.6 ps into the queue
+front before). The candidate 2 search of `elh_route` registers the terms of
+each port that depend on the destination in the lookup cycle (320 flops per
+input port), and its worst path has +560.6 ps.
 
 The next-pointer and queue-front arrays of `elh_in_port` are declared per
 bank (1,632 and 864 bits each), so the unit is synthesized with the memory
