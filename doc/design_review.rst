@@ -362,3 +362,82 @@ table.
      - Minor
      - The text is corrected and the missing cycles and outcomes are stated.
      - in_port dbe_cut, reset_train
+
+Review of the Port Cost and On-Demand Restore
+=============================================
+
+The adaptive stage's port cost was rebuilt around a wake term, and the power
+controller was given a restore of shed classes on demand. The changed rules
+were reviewed from the requirements and the specification text alone, and
+the review found the cases in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 9 35 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - A1
+     - Classes 8 to 15 are shed and a hot flow saturates the class 1 port.
+       One awake global port passes candidate 2 on every packet, fills to a
+       queue term of 6 and so costs 12. The packets go minimal, but no
+       restore request is raised because a candidate was offered, and the
+       shed ports stay idle.
+     - Serious
+     - A request is raised by every eligible packet that takes its minimal
+       port with m > wake_cost + divert_threshold, whether or not a
+       candidate was offered.
+     - adapt adapt_request; top restore_on_demand
+   * - A2
+     - A request every 33 cycles restores a class while the port of the
+       previous restore is still waking, so all eight shed classes come back
+       for one hot port. Later windows shed them again, and the cycle
+       repeats.
+     - Serious
+     - A request is dropped while a port of the class last restored on
+       demand is waking or asleep, and a window sheds nothing when a request
+       reached the controller in it or in the window before.
+     - pwr demand, demand_random; top restore_on_demand
+   * - A3
+     - The restore was allowed up to four cycles after the choice, so a
+       request near a window end could meet the window's shed in several
+       orders with different outcomes.
+     - Serious
+     - The request reaches the controller one cycle after the choice and
+       the restore is applied two cycles later. A request in a window's last
+       cycle belongs to that window.
+     - pwr demand_race
+   * - A4
+     - A hold bit set before a port slept keeps diverting that port's
+       packets after it sleeps, because a sleeping port's cost includes the
+       wake term and never falls below the return threshold, so the bit
+       never clears.
+     - Serious
+     - The hold rule applies only to an awake, unshed minimal port and
+       compares its queue term with the return threshold. A wake term
+       clears the bit.
+     - adapt adapt_hold_sleep; top cost_wake
+   * - A5
+     - Packets that arrive on global ports are never diverted. If they carry
+       hot traffic, eight line rates meet a port that drains a quarter of
+       one, and the use case 2 figure cannot reach 80 %.
+     - Serious
+     - The use case 2 traffic sends hot packets only from endpoint and local
+       ports, as the architecture's test mix says, with a small ordered
+       share that fits in the slow port. The test plan states the mix and a
+       bound from the port roles.
+     - top congestion (bound printed beside the figure)
+   * - A6
+     - Sums of a candidate's cost and the threshold reach 750 and wrap in 9
+       bits. A neighbour hint of 7 was said to equal a saturated port. A
+       return threshold of 1 kept a hold bit on a port at backlog 1. The
+       hint of a sleeping lane and the cost of a waking port were not
+       stated.
+     - Minor
+     - The sums are formed in 10 bits, the text gives the correct figures,
+       the return threshold resets to 2, and the hint and waking cases are
+       stated.
+     - adapt adapt_cost, adapt_random
