@@ -37,7 +37,7 @@ SYN_MODELS := syn/asap7_macros.sv syn/asap7_icg.sv
 # preset, so it is refused.
 check_build = $(if $(filter $(1),$(BUILDS)),,$(error unknown build '$(1)'))
 
-.PHONY: all lint lint-format elab test measure mutants model synth pnr clean
+.PHONY: all lint lint-format elab test coverage measure mutants model synth pnr clean
 
 all: lint elab test
 
@@ -125,8 +125,17 @@ CORES       ?= $(shell nproc)
 TEST_JOBS   ?= $(CORES)
 MUTANT_JOBS ?= $(CORES)
 
+# The tests run on models with line coverage and the testbench's cover
+# properties, so make coverage only merges and checks their data files.
+# COVERAGE=0 builds plain models, and make coverage then fails.
+COVERAGE      ?= 1
+coverage_flag := $(if $(filter 1,$(COVERAGE)),--coverage)
+
 test:
-	dv/run_tests.sh --build $(BUILD)/test --jobs $(TEST_JOBS) --reduced
+	dv/run_tests.sh --build $(BUILD)/test --jobs $(TEST_JOBS) --reduced $(coverage_flag)
+
+coverage: test
+	dv/coverage/report.py --build $(BUILD)/test --out $(BUILD)/coverage
 
 # PRESET=mid runs the same measurements on the mid preset. A full-preset test
 # runs at tens to hundreds of cycles a second, so each may take six hours.

@@ -9,7 +9,7 @@ cd "$(dirname "$0")/.."
 usage() {
   echo "usage: dv/run_tests.sh [--build DIR] [--define NAME]... [--list FILE]" \
     "[--reduced] [--figures] [--jobs N] [--timeout SECONDS] [--seed N]" \
-    "[--known FILE] [--sim-threads N] [TESTBENCH_DIR...]" >&2
+    "[--known FILE] [--sim-threads N] [--coverage] [TESTBENCH_DIR...]" >&2
   exit 2
 }
 
@@ -33,6 +33,8 @@ seed=1
 known_file=dv/known_issues.txt
 # Simulation threads of a top-level model, for the full-preset measurements
 sim_threads=1
+# Line and cover-property counts, one data file beside each test's log
+coverage=0
 
 while (($#)); do
   case $1 in
@@ -46,6 +48,7 @@ while (($#)); do
     --seed) seed=$2; shift 2 ;;
     --known) known_file=$2; shift 2 ;;
     --sim-threads) sim_threads=$2; shift 2 ;;
+    --coverage) coverage=1; shift ;;
     -*) usage ;;
     *) break ;;
   esac
@@ -162,14 +165,15 @@ done
 build_model() {
   local model=$1 out=$2
   local bench=${model_bench[$model]} dir=${model_dir[$model]} threads=2 opt=-O0 big
-  local -a model_define_args=() thread_args=()
+  local -a model_define_args=() thread_args=() coverage_args=()
   read -ra model_define_args <<<"${model_defines[$model]}"
+  ((coverage)) && coverage_args=(--coverage-line --coverage-user dv/coverage/scope.vlt)
   [[ $dir == dv/top ]] && threads=$top_threads && opt=-O1
   [[ $dir == dv/top ]] && ((sim_threads > 1)) && thread_args=(--threads "$sim_threads")
   rm -rf "$out/obj"
   mkdir -p "$out"
   verilator --cc --exe --main --assert --timing -j "$threads" --output-groups $((4 * threads)) -fno-gate \
-    --x-assign unique --x-initial unique "${thread_args[@]}" \
+    --x-assign unique --x-initial unique "${thread_args[@]}" "${coverage_args[@]}" \
     --Mdir "$out/obj" -o sim --top-module "$bench" \
     "${model_define_args[@]}" syn/lint_waivers.vlt -f "$dir/tb.f" >"$out/build.log" 2>&1 || return 1
 
@@ -208,8 +212,11 @@ run_test() {
   local sim=$1 log=$2 result=$3
   shift 3
   local status verdicts count
-  timeout --foreground -k 10 "$timeout_seconds" "$sim" +verilator+seed+"$seed" +verilator+rand+reset+2 "$@" \
-    >"$log" 2>&1 </dev/null
+  local -a coverage_args=()
+  rm -f "${log%.log}.dat"
+  ((coverage)) && coverage_args=(+verilator+coverage+file+"${log%.log}.dat")
+  timeout --foreground -k 10 "$timeout_seconds" "$sim" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+    "${coverage_args[@]}" "$@" >"$log" 2>&1 </dev/null
   status=$?
   verdicts=$(grep -E '^(PASS|FAIL)([ :]|$)' "$log")
   count=$(grep -cE '^(PASS|FAIL)([ :]|$)' "$log")

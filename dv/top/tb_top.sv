@@ -1869,6 +1869,7 @@ module tb_top;
 
   `include "dv/top/tb_power.svh"
   `include "dv/top/tb_latency.svh"
+  `include "dv/top/tb_cover.svh"
 
   // --------------------------------------------------------------------------
   // Sequencer
