@@ -291,3 +291,100 @@ from the write.
 Mutants m041 and m042 of ``dv/mutants/mutants.tsv`` are run by the watchdog
 test of this bench, which builds in about a minute.
 
+
+6. Coverage
+===========
+
+``make test`` builds every model with Verilator line coverage
+(``--coverage-line``) and the cover properties of the testbench
+(``--coverage-user``), and every passed test writes its own data file beside
+its log. ``make coverage`` depends on ``make test`` and only merges these files
+with ``verilator_coverage`` and checks them (``dv/coverage/report.py``), so no
+simulation runs twice. Testbench code carries no line points
+(``dv/coverage/scope.vlt``).
+
+The figures cover the files under ``rtl/`` and are taken over every model of
+``make test``: the unit testbenches, the mid-preset top level and the three
+reduced builds. A line or branch counts as hit when any test of any model hits
+it, so code that only a reduced build contains is measured by that build's own
+list. Code that no model of ``make test`` contains, such as the macro mapping
+under ``SYNTHESIS`` or branches that only the full preset takes, carries no
+points and is not in the figures.
+
+* A line is a source line named by a line or branch point of Verilator. It is
+  hit when one of those points is hit.
+* A branch is a branch point of Verilator: each arm of an ``if``, the implicit
+  ``else`` included, and each side of a conditional operator. Case items are
+  counted as lines only.
+
+``make coverage`` prints the lines and branches of every RTL file and the
+totals, then every cover point as HIT or MISS with its count. It fails when the
+total of lines or of branches is under 90 %, when a cover point is missed or
+absent from the data, when a passed test left no data file, when a list and
+its results differ in length, and on an unparsed line of a data file or of
+the exclusions. A failed test ends at ``$fatal`` and writes no data, so it is
+named in the report and adds nothing to the figures. Annotated sources are
+written to ``build/coverage/annotated`` and the missed points to
+``build/coverage/missed.txt``.
+
+6.1 Exclusions
+--------------
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one a line, each with
+its reason. A line names a file and a source line, or a block from a first to
+a last line, and leaves out every point on those lines. An exclusion that
+matches no source line or no point fails ``make coverage``. Only two kinds of
+code may be left out:
+
+* assertion code, that is, the auxiliary logic that only feeds concurrent
+  assertions;
+* code that cannot be reached in simulation, each with the reason why. This
+  includes constant functions that are evaluated at elaboration for a
+  parameter and never called while the model runs.
+
+Code of a reduced build is never excluded, because that build's own model
+measures it.
+
+6.2 Cover points
+----------------
+
+The cover properties sit in ``dv/top/tb_cover.svh``. Each is written at the
+top-level pins, read through the reference model where a packet's output
+port, table version or fault is needed. The first six cover the five corner
+cases of the requirements, the sleep race at two offsets, and each point names
+the test that aims at it.
+
+.. table:: Table 6. Cover points
+
+   =================  ================================================================  ==============
+   Cover point        Event                                                             Aimed at by
+   =================  ================================================================  ==============
+   c_sleep_race_same  a header is taken in the cycle that ``out_sleep_req`` of the      sleep_race
+                      port it leaves on rises
+   c_sleep_race_next  as above, one cycle after the rise                                sleep_race
+   c_swap_flow        two consecutive packets of one flow (input port, input VC and     swap_flow
+                      destination) leave on different ports, and a table swap ended
+                      between the times their headers were taken
+   c_nonmin_full      an eligible packet waits while its minimal VC has no credit and   nonmin_full
+                      every VC that a diverted route of it could take has none either,
+                      by the credit rule over the flits sent and credits returned at
+                      the pins
+   c_wake_in_entry    a header is taken while the request of the port it leaves on is   wake_in_entry
+                      high and its acknowledge has not risen, two or more cycles after
+                      the request rose
+   c_ecc_header       a header with a double-bit error leaves as a one-flit packet      ecc_header
+                      with a poisoned tail
+   c_ecc_single       a packet with a single-bit error leaves                           ecc
+   c_ecc_data         a packet with a double-bit error on a data flit leaves            ecc
+   c_overlong         a packet of more than nine flits leaves                           overlong
+   c_malformed        a malformed header is taken                                       malformed
+   c_route_miss       a header is taken whose destination misses in the tables          route_miss
+   c_diverted         a packet leaves on a non-minimal route                            latency_nonmin
+   c_level_raise      a packet leaves on a higher VC level than it arrived on           pairs
+   c_withdraw         ``out_sleep_req`` falls before ``out_sleep_ack`` rose             sleep_race
+   c_ack_at_fall      ``out_sleep_ack`` rises in the cycle ``out_sleep_req`` falls      wake_random
+   c_wake_asleep      ``out_sleep_req`` falls while ``out_sleep_ack`` is high           idle_sleep
+   c_core_reset       core reset while a header is taken and not yet delivered          core_reset
+   c_apb_reset        APB reset while ``PSEL`` is high                                  apb_reset
+   c_irq              ``irq`` rises                                                     err_regs
+   =================  ================================================================  ==============

@@ -22,41 +22,42 @@ typedef struct {
   longint stop;
 } entry_span_t;
 
-pin_event_t  cover_heads_out     [$];
-pin_event_t  cover_heads_in      [$];
-logic        cover_req_prev      [P];
-logic        cover_ack_prev      [P];
-bit          cover_ack_seen      [P];
-entry_span_t cover_entries       [P]      [     $];
-int          cover_credits       [P]      [NumVcs];
-longint      cover_swaps_before  [string];
-int          cover_flow_port     [string];
-longint      cover_flow_time     [string];
-bit          cover_candidates    [int]    [     P];
-bit          cover_live_at_reset;
-bit          cover_reset_seen;
-logic        cover_irq_prev;
+pin_event_t  cover_heads_out            [$];
+pin_event_t  cover_heads_in             [$];
+logic        cover_req_prev             [P];
+logic        cover_ack_prev             [P];
+bit          cover_ack_seen             [P];
+entry_span_t cover_entries              [P]      [     $];
+int          cover_credits              [P]      [NumVcs];
+longint      cover_swaps_before         [string];
+int          cover_flow_port            [string];
+longint      cover_flow_time            [string];
+bit          cover_candidates           [int]    [     P];
+bit          cover_live_at_reset = 1'b0;
+bit          cover_reset_seen = 1'b0;
+bit          cover_apb_in_access = 1'b0;
+logic        cover_irq_prev = 1'b0;
 
 // One-cycle flags read by the cover properties
-logic        cover_race_same;
-logic        cover_race_next;
-logic        cover_swap_flow;
-logic        cover_nonmin_full;
-logic        cover_wake_in_entry;
-logic        cover_ecc_header;
-logic        cover_ecc_single;
-logic        cover_ecc_data;
-logic        cover_overlong;
-logic        cover_malformed;
-logic        cover_route_miss;
-logic        cover_diverted;
-logic        cover_level_raise;
-logic        cover_withdraw;
-logic        cover_ack_at_fall;
-logic        cover_wake_asleep;
-logic        cover_core_reset;
-logic        cover_apb_reset;
-logic        cover_irq;
+logic        cover_race_same = 1'b0;
+logic        cover_race_next = 1'b0;
+logic        cover_swap_flow = 1'b0;
+logic        cover_nonmin_full = 1'b0;
+logic        cover_wake_in_entry = 1'b0;
+logic        cover_ecc_header = 1'b0;
+logic        cover_ecc_single = 1'b0;
+logic        cover_ecc_data = 1'b0;
+logic        cover_overlong = 1'b0;
+logic        cover_malformed = 1'b0;
+logic        cover_route_miss = 1'b0;
+logic        cover_diverted = 1'b0;
+logic        cover_level_raise = 1'b0;
+logic        cover_withdraw = 1'b0;
+logic        cover_ack_at_fall = 1'b0;
+logic        cover_wake_asleep = 1'b0;
+logic        cover_core_reset = 1'b0;
+logic        cover_apb_reset = 1'b0;
+logic        cover_irq = 1'b0;
 
 function automatic longint cover_cycle(longint time_stamp);
   return time_stamp / ClkPeriod;
@@ -188,6 +189,11 @@ always @(negedge rst_n) begin
   cover_reset_seen = 1'b1;
 end
 
+// The resets at time zero find the bus lines still random, so they are skipped
+always @(negedge presetn) begin
+  if ($time > 10 * ClkPeriod) cover_apb_in_access = psel === 1'b1;
+end
+
 always @(posedge clk) begin
   bit           race_same;
   bit           race_next;
@@ -294,8 +300,9 @@ always @(posedge clk) begin
 
   // Resets: the core under traffic, the APB bus inside an access
   cover_core_reset <= cover_reset_seen && cover_live_at_reset;
-  cover_apb_reset  <= !presetn && psel;
+  cover_apb_reset  <= cover_apb_in_access;
   cover_reset_seen = 1'b0;
+  cover_apb_in_access = 1'b0;
   cover_live_at_reset = 1'b0;
   if (env != null && rst_n) begin
     foreach (env.live[id]) begin
