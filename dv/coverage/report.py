@@ -168,11 +168,10 @@ def matching_lines(source_lines, text):
 
 
 def read_exclusions():
-    excluded = defaultdict(set)
+    entries = []
     if not EXCLUSIONS.is_file():
         error(f"{EXCLUSIONS.relative_to(ROOT)} is missing")
-        return excluded, 0
-    count = 0
+        return entries
     for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), start=1):
         if re.match(r"^\s*(#|$)", line):
             continue
@@ -180,44 +179,46 @@ def read_exclusions():
         if len(parts) != 3 or not all(parts) or not parts[0].startswith("rtl/"):
             error(f"exclusions line {number}: unparsed line")
             continue
-        file_name, text, _reason = parts
-        source = ROOT / file_name
-        if not source.is_file():
-            error(f"exclusions line {number}: no file {file_name}")
+        pattern, text, _reason = parts
+        # A pattern with a wildcard applies to every RTL file it names
+        sources = sorted(ROOT.glob(pattern)) if "*" in pattern else [ROOT / pattern]
+        blocks = {}
+        for source in sources:
+            if not source.is_file():
+                continue
+            matches = matching_lines(source.read_text().splitlines(), text)
+            if matches:
+                blocks[str(source.relative_to(ROOT))] = set(matches)
+        if not blocks:
+            error(f"exclusions line {number}: no lines of {pattern} match '{text}'")
             continue
-        matches = matching_lines(source.read_text().splitlines(), text)
-        if not matches:
-            error(f"exclusions line {number}: no lines of {file_name} match '{text}'")
-            continue
-        excluded[file_name].add(tuple(matches))
-        count += 1
-    return excluded, count
+        entries.append((number, blocks))
+    return entries
 
 
 # ----------------------------------------------------------------------------
 # Figures
 # ----------------------------------------------------------------------------
 
-def rtl_figures(points, excluded):
+def rtl_figures(points, entries):
     line_hits = defaultdict(lambda: defaultdict(int))
     branch_hits = defaultdict(dict)
     used = set()
     for (file_name, line, column, kind, comment, ranges, *_), count in points.items():
         if not file_name.startswith("rtl/") or kind not in ("line", "branch"):
             continue
-        matched = [lines for lines in excluded.get(file_name, ()) if line in lines]
+        matched = [number for number, blocks in entries if line in blocks.get(file_name, ())]
         if matched:
-            used.update((file_name, lines) for lines in matched)
+            used.update(matched)
             continue
         for number in statement_lines(ranges, line):
             line_hits[file_name][number] += count
         if kind == "branch":
             key = (line, column, comment)
             branch_hits[file_name][key] = branch_hits[file_name].get(key, 0) + count
-    for file_name, entries in excluded.items():
-        for lines in entries:
-            if (file_name, lines) not in used:
-                error(f"exclusion of {file_name} lines {lines[0]}-{lines[-1]} matches no coverage point")
+    for number, _blocks in entries:
+        if number not in used:
+            error(f"exclusions line {number} matches no coverage point")
     return line_hits, branch_hits
 
 
@@ -295,19 +296,19 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
 
     data_files, failed = collect_data(build)
-    excluded, exclusion_count = read_exclusions()
+    exclusions = read_exclusions()
     merged = merge(data_files, out) if data_files else None
     if not data_files:
         error(f"no coverage data under {build}")
     if merged:
         points = read_points(merged)
-        line_hits, branch_hits = rtl_figures(points, excluded)
+        line_hits, branch_hits = rtl_figures(points, exclusions)
         print_figures(line_hits, branch_hits, out)
         print_covers(points)
         subprocess.run(["verilator_coverage", "--annotate", str(out / "annotated"), "--annotate-min", "1",
                         str(merged)], capture_output=True)
     print()
-    print(f"{len(data_files)} data files, {exclusion_count} exclusions")
+    print(f"{len(data_files)} data files, {len(exclusions)} exclusions")
     for test in failed:
         print(f"no data from failed test {test}")
     if errors:
