@@ -331,16 +331,19 @@ written to ``build/coverage/annotated`` and the missed points to
 --------------
 
 Exclusions are listed in ``dv/coverage/exclusions.txt``, one a line, each with
-its reason. A line names a file and a source line, or a block from a first to
-a last line, and leaves out every point on those lines. An exclusion that
-matches no source line or no point fails ``make coverage``. Only two kinds of
-code may be left out:
+its reason. A line names a file, or a pattern of files, and a source line or a
+block from a first to a last line, and every point on those lines is left out.
+An exclusion that matches no source line or no point fails ``make coverage``.
+Only two kinds of code are left out:
 
-* assertion code, that is, the auxiliary logic that only feeds concurrent
-  assertions;
-* code that cannot be reached in simulation, each with the reason why. This
-  includes constant functions that are evaluated at elaboration for a
-  parameter and never called while the model runs.
+* assertion code, which is the section under the ruled ``Assertions`` title
+  at the end of every module. Its logic only feeds the concurrent assertions,
+  and its failure arms run only when an assertion fires.
+* code that cannot be reached in simulation, each line with the reason why.
+  These are two defaults of state machines whose unused encodings are never
+  assigned, a clamp and a tree leaf that no preset can reach, and the
+  constant functions that run at elaboration to set a parameter and are never
+  called while a model runs.
 
 Code of a reduced build is never excluded, because that build's own model
 measures it.
@@ -388,3 +391,39 @@ the test that aims at it.
    c_apb_reset        APB reset while ``PSEL`` is high                                  apb_reset
    c_irq              ``irq`` rises                                                     err_regs
    =================  ================================================================  ==============
+
+6.3 Results
+-----------
+
+The figures below were measured on this release by the two steps of
+``make coverage``, run as separate invocations on three cores:
+``dv/run_tests.sh --coverage`` over the mid-preset top level and every unit
+testbench, the same over each reduced build with its own list, and then
+``dv/coverage/report.py``. They take 174 data files from 174 passed tests.
+The three tests listed as known issues (congestion, latency_paced and the
+in_port test bank_return) fail and add no data. Eleven exclusions apply, and
+every cover point of Table 6 is hit. The table gives the totals and every file
+under 90 %.
+
+.. table:: Table 7. Coverage over ``rtl/``
+
+   ====================  ==================  ==================
+   Scope                 Lines               Branches
+   ====================  ==================  ==================
+   Total, target 90 %    1,927 of 1,928,     534 of 540,
+                         99.9 %              98.9 %
+   ``elh_adapt.sv``      12 of 13, 92.3 %    7 of 8, 87.5 %
+   ====================  ==================  ==================
+
+The branch missed in ``elh_adapt.sv`` is the wake-time cost of a sleeping or
+shed port (``return wake`` in ``port_cost``). The adapt bench takes it, as its
+sleeping-candidate case shows, and the function's block count exceeds the
+count of the other arm by 392,882, but Verilator counts no hit on that arm,
+whose only statement returns from the function. It is reported, not
+excluded. The other five missed branches are the
+else arm of ``access_phase`` in the respond state of ``elh_apb_bridge``, the
+early return of the counter preload hook of ``elh_cnt``, a consolidation
+window below the minimum and an idle count at its ceiling in ``elh_pwr``, and
+a bank margin below its floor in ``elh_pwr_bank``. Continuous assignments
+without a conditional operator carry no point, so they are not in the
+figures.

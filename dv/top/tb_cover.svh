@@ -29,7 +29,6 @@ logic        cover_ack_prev             [P];
 bit          cover_ack_seen             [P];
 entry_span_t cover_entries              [P]      [     $];
 int          cover_credits              [P]      [NumVcs];
-longint      cover_swaps_before         [string];
 int          cover_flow_port            [string];
 longint      cover_flow_time            [string];
 bit          cover_candidates           [int]    [     P];
@@ -38,7 +37,8 @@ bit          cover_reset_seen = 1'b0;
 bit          cover_apb_in_access = 1'b0;
 logic        cover_irq_prev = 1'b0;
 
-// One-cycle flags read by the cover properties
+// One-cycle flags read by the cover properties. They start at zero, because
+// a random initial value would count as a hit at the first edge.
 logic        cover_race_same = 1'b0;
 logic        cover_race_next = 1'b0;
 logic        cover_swap_flow = 1'b0;
