@@ -576,7 +576,7 @@ Mutants m041 and m042 of ``dv/mutants/mutants.tsv`` are run by the watchdog
 test of this bench, which builds in about a minute.
 
 
-6. Formal Proofs
+7. Formal Proofs
 ================
 
 ``make formal`` runs SymbiYosys on the formal preset. Every proof under
@@ -590,7 +590,7 @@ time-out and on a missing result, so an undecided proof never passes. Every
 prove task closes by k-induction, so each proof below is unbounded. Each
 cover task must reach all of its cover statements.
 
-6.1 Proofs
+7.1 Proofs
 ----------
 
 The proofs and their properties are listed below.
@@ -638,7 +638,7 @@ behind the deepest queue (vc_buf), a port asleep after sending, waking with
 the acknowledge high and withdrawing its request (pwr), and a level raised
 on a global port, a level error and both candidates offered (route).
 
-6.2 Assumptions
+7.2 Assumptions
 ---------------
 
 Each wrapper assumes only what a neighbouring unit guarantees, and each
@@ -665,7 +665,7 @@ assumption is checked in simulation by an assertion of that unit.
                  only while idle                             (elh_route)
    ============  ==========================================  ======================================
 
-6.3 Smaller models
+7.3 Smaller models
 ------------------
 
 Some proofs do not close at the sizes of the formal preset within the time
@@ -701,7 +701,7 @@ The clock gate of ``elh_vc_buf`` is read as a plain wire
 in a cycle with the gate enable high, and the gated registers change only on
 a write, so the ungated model reaches the same states.
 
-6.4 Composition
+7.4 Composition
 ---------------
 
 The four invariants of the requirements rest on the proofs as follows.
@@ -728,7 +728,7 @@ The four invariants of the requirements rest on the proofs as follows.
   the counts that the controller watches. That the column buffers are empty
   when ``col_busy`` is low is assumed.
 
-6.5 Assertions in simulation
+7.5 Assertions in simulation
 ----------------------------
 
 Each proved property is also a concurrent assertion in the RTL, run by the
@@ -755,7 +755,7 @@ idle_sleep and sleep_race of the mid list.
                  a_cand_level_kept
    ============  ===============================================  ========================
 
-6.6 Results
+7.6 Results
 -----------
 
 The run below is ``make formal FORMAL_JOBS=2`` on a shared host. It took 3
@@ -805,3 +805,139 @@ with a one-line fault. The faults and outcomes are listed below.
 The last fault survives because route proves the bound of the requirements
 (class kept, level never lower), not the exact level of the output level
 table. The exact level is checked by the scoreboard of the top-level tests.
+=======
+8. Coverage
+===========
+
+``make test`` builds every model with Verilator line coverage
+(``--coverage-line``) and the cover properties of the testbench
+(``--coverage-user``), and every passed test writes its own data file beside
+its log. ``make coverage`` depends on ``make test`` and only merges these files
+with ``verilator_coverage`` and checks them (``dv/coverage/report.py``), so no
+simulation runs twice. Testbench code carries no line points
+(``dv/coverage/scope.vlt``).
+
+The figures cover the files under ``rtl/`` and are taken over every model of
+``make test``: the unit testbenches, the mid-preset top level and the three
+reduced builds. A line or branch counts as hit when any test of any model hits
+it, so code that only a reduced build contains is measured by that build's own
+list. Code that no model of ``make test`` contains, such as the macro mapping
+under ``SYNTHESIS`` or branches that only the full preset takes, carries no
+points and is not in the figures.
+
+* A line is a source line named by a line or branch point of Verilator. It is
+  hit when one of those points is hit.
+* A branch is a branch point of Verilator: each arm of an ``if``, the implicit
+  ``else`` included, and each side of a conditional operator. Case items are
+  counted as lines only.
+
+``make coverage`` prints the lines and branches of every RTL file and the
+totals, then every cover point as HIT or MISS with its count. It fails when the
+total of lines or of branches is under 90 %, when a cover point is missed or
+absent from the data, when a passed test left no data file, when a list and
+its results differ in length, and on an unparsed line of a data file or of
+the exclusions. A failed test ends at ``$fatal`` and writes no data, so it is
+named in the report and adds nothing to the figures. Annotated sources are
+written to ``build/coverage/annotated`` and the missed points to
+``build/coverage/missed.txt``.
+
+8.1 Exclusions
+--------------
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one a line, each with
+its reason. A line names a file, or a pattern of files, and a source line or a
+block from a first to a last line, and every point on those lines is left out.
+An exclusion that matches no source line or no point fails ``make coverage``.
+Only two kinds of code are left out:
+
+* assertion code, which is the section under the ruled ``Assertions`` title
+  at the end of every module. Its logic only feeds the concurrent assertions,
+  and its failure arms run only when an assertion fires.
+* code that cannot be reached in simulation, each line with the reason why.
+  These are two defaults of state machines whose unused encodings are never
+  assigned, a clamp and a tree leaf that no preset can reach, and the
+  constant functions that run at elaboration to set a parameter and are never
+  called while a model runs.
+
+Code of a reduced build is never excluded, because that build's own model
+measures it.
+
+8.2 Cover points
+----------------
+
+The cover properties sit in ``dv/top/tb_cover.svh``. Each is written at the
+top-level pins, read through the reference model where a packet's output
+port, table version or fault is needed. The first six cover the five corner
+cases of the requirements, the sleep race at two offsets, and each point names
+the test that aims at it.
+
+.. table:: Table 6. Cover points
+
+   =================  ================================================================  ==============
+   Cover point        Event                                                             Aimed at by
+   =================  ================================================================  ==============
+   c_sleep_race_same  a header is taken in the cycle that ``out_sleep_req`` of the      sleep_race
+                      port it leaves on rises
+   c_sleep_race_next  as above, one cycle after the rise                                sleep_race
+   c_swap_flow        two consecutive packets of one flow (input port, input VC and     swap_flow
+                      destination) leave on different ports, and a table swap ended
+                      between the times their headers were taken
+   c_nonmin_full      an eligible packet waits while its minimal VC has no credit and   nonmin_full
+                      every VC that a diverted route of it could take has none either,
+                      by the credit rule over the flits sent and credits returned at
+                      the pins
+   c_wake_in_entry    a header is taken while the request of the port it leaves on is   wake_in_entry
+                      high and its acknowledge has not risen, two or more cycles after
+                      the request rose
+   c_ecc_header       a header with a double-bit error leaves as a one-flit packet      ecc_header
+                      with a poisoned tail
+   c_ecc_single       a packet with a single-bit error leaves                           ecc
+   c_ecc_data         a packet with a double-bit error on a data flit leaves            ecc
+   c_overlong         a packet of more than nine flits leaves                           overlong
+   c_malformed        a malformed header is taken                                       malformed
+   c_route_miss       a header is taken whose destination misses in the tables          route_miss
+   c_diverted         a packet leaves on a non-minimal route                            latency_nonmin
+   c_level_raise      a packet leaves on a higher VC level than it arrived on           pairs
+   c_withdraw         ``out_sleep_req`` falls before ``out_sleep_ack`` rose             sleep_race
+   c_ack_at_fall      ``out_sleep_ack`` rises in the cycle ``out_sleep_req`` falls      wake_random
+   c_wake_asleep      ``out_sleep_req`` falls while ``out_sleep_ack`` is high           idle_sleep
+   c_core_reset       core reset while a header is taken and not yet delivered          core_reset
+   c_apb_reset        APB reset while ``PSEL`` is high                                  apb_reset
+   c_irq              ``irq`` rises                                                     err_regs
+   =================  ================================================================  ==============
+
+8.3 Results
+-----------
+
+The figures below were measured on this release by the two steps of
+``make coverage``, run as separate invocations on three cores:
+``dv/run_tests.sh --coverage`` over the mid-preset top level and every unit
+testbench, the same over each reduced build with its own list, and then
+``dv/coverage/report.py``. They take 174 data files from 174 passed tests.
+The three tests listed as known issues (congestion, latency_paced and the
+in_port test bank_return) fail and add no data. Eleven exclusions apply, and
+every cover point of Table 6 is hit. The table gives the totals and every file
+under 90 %.
+
+.. table:: Table 7. Coverage over ``rtl/``
+
+   ====================  ==================  ==================
+   Scope                 Lines               Branches
+   ====================  ==================  ==================
+   Total, target 90 %    1,927 of 1,928,     534 of 540,
+                         99.9 %              98.9 %
+   ``elh_adapt.sv``      12 of 13, 92.3 %    7 of 8, 87.5 %
+   ====================  ==================  ==================
+
+The branch missed in ``elh_adapt.sv`` is the wake-time cost of a sleeping or
+shed port (``return wake`` in ``port_cost``). The adapt bench takes it, as its
+sleeping-candidate case shows, and the function's block count exceeds the
+count of the other arm by 392,882, but Verilator counts no hit on that arm,
+whose only statement returns from the function. It is reported, not
+excluded. The other five missed branches are the
+else arm of ``access_phase`` in the respond state of ``elh_apb_bridge``, the
+early return of the counter preload hook of ``elh_cnt``, a consolidation
+window below the minimum and an idle count at its ceiling in ``elh_pwr``, and
+a bank margin below its floor in ``elh_pwr_bank``. Continuous assignments
+without a conditional operator carry no point, so they are not in the
+figures.
