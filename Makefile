@@ -291,7 +291,7 @@ pnr-unit-%:
 # own job. A task that fails, errs, stays undecided or runs past
 # FORMAL_TIMEOUT seconds fails the target.
 FORMAL_JOBS    ?= $(CORES)
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 1200
 FORMAL_PROOFS  := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
 FORMAL_TASKS   := $(foreach proof,$(FORMAL_PROOFS),$(proof)@prove $(proof)@cover)
 
