@@ -117,9 +117,9 @@ module elh_tb_link #(
   // --------------------------------------------------------------------------
   // Upstream sender state
   // --------------------------------------------------------------------------
-  int     up_occupancy  [NumVcs];
-  longint up_return_due [     $];
-  int     up_return_vc  [     $];
+  int     up_occupancy  [       NumVcs];
+  longint up_return_due [            $];
+  int     up_return_vc  [            $];
   int     inject_tokens;
   int     send_vc;
   bit     mid_packet;
@@ -127,12 +127,12 @@ module elh_tb_link #(
   // --------------------------------------------------------------------------
   // Downstream receiver state
   // --------------------------------------------------------------------------
-  int     down_occupancy[NumVcs];
-  longint far_arrive_due[     $];
-  int     far_arrive_vc [     $];
-  int     far_queue     [     $];
-  longint credit_due    [     $];
-  int     credit_vc     [     $];
+  int     down_occupancy[       NumVcs];
+  longint far_arrive_due[            $];
+  int     far_arrive_vc [            $];
+  int     far_queue     [            $];
+  longint credit_due    [            $];
+  int     credit_vc     [            $];
   int     ready_tokens;
   int     drain_tokens;
   bit     stalled;
@@ -351,10 +351,10 @@ module elh_tb_link #(
       far_queue.delete();
       credit_due.delete();
       credit_vc.delete();
-      ready_tokens                = 0;
-      drain_tokens                = 0;
-      stalled                     = 1'b0;
-      hint_timer                  = 0;
+      ready_tokens = 0;
+      drain_tokens = 0;
+      stalled      = 1'b0;
+      hint_timer   = 0;
       foreach (hint_line[i]) hint_line[i] = 0;
       entry_count                 = 0;
       wake_count                  = 0;

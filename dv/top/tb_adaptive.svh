@@ -92,9 +92,9 @@ endfunction
 // Setup
 // ----------------------------------------------------------------------------
 task automatic adapt_program();
-  reg_write(reg_addr(RegAdapt), (32'(AdaptWeight) << fld(FldHintWeight)) |
-            (32'(AdaptDivert) << fld(FldDivert)) | (32'(AdaptReturn) << fld(FldReturn)) |
-            (32'(AdaptWake) << fld(FldWakeCost)));
+  reg_write(reg_addr(RegAdapt), (32'(AdaptWeight) << fld(FldHintWeight)) | (32'(AdaptDivert) << fld(
+            FldDivert)) | (32'(AdaptReturn) << fld(FldReturn)) | (32'(AdaptWake) << fld(FldWakeCost
+            )));
 endtask
 
 task automatic set_allowance(int port, int allowance);
@@ -156,7 +156,9 @@ end
 function automatic elh_tb_packet adapt_probe(int src, int group, int len);
   int tclass;
   tclass = int'($urandom % 2);
-  return env.make_packet(src, tclass * NumLevels, flow_header(group_dest(group), tclass, 1'b0), len);
+  return env.make_packet(
+      src, tclass * NumLevels, flow_header(group_dest(group), tclass, 1'b0), len
+  );
 endfunction
 
 task automatic wait_probe(elh_tb_packet pkt, int limit);
@@ -180,7 +182,8 @@ function automatic string probe_text(elh_tb_packet pkt, string expected);
       pkt.t_in / ClkPeriod,
       expected,
       pkt.delivered_head ? $sformatf(
-          "port %0d at cycle %0d", pkt.out_port, pkt.t_out / ClkPeriod) : "no head out yet"
+          "port %0d at cycle %0d", pkt.out_port, pkt.t_out / ClkPeriod
+      ) : "no head out yet"
   );
 endfunction
 
@@ -250,8 +253,8 @@ task automatic test_cost_saturated();
   keep = '{minimal, awake_port};
   steer_rows(keep);
   pick_ports(sources, candidates, keep);
-  for (int p = 0; p < P; p++) if (env.role[p] == RoleEndpoint || env.role[p] == RoleLocal)
-    fill_sources.push_back(p);
+  for (int p = 0; p < P; p++)
+    if (env.role[p] == RoleEndpoint || env.role[p] == RoleLocal) fill_sources.push_back(p);
   hint_force[awake_port] = 2;
 
   // Far buffer of the minimal port full
@@ -259,15 +262,16 @@ task automatic test_cost_saturated();
   set_allowance(minimal, 0);
   fill_vc(minimal, 0, 1'b1, fill_sources, filler);
   wait_all(filler, 20000, "filler");
-  used = FarDepth - NumVcs + 1;
+  used     = FarDepth - NumVcs + 1;
 
   // Costs by the rule: the far-buffer fill alone, less two flits the link
   // model may drain on saved tokens, against the two kinds of candidate
   m        = model_minimal_cost(model_queue(model_backlog(used - 2, 0, 0), 0), 1'b0);
   c_asleep = model_candidate_cost(model_queue(0, 0), 1'b1);
   c_awake  = model_candidate_cost(model_queue(0, 2), 1'b0);
-  $display("cost_saturated: minimal port %0d cost at least %0d, sleeping candidates %0d, port %0d awake at %0d",
-           minimal, m, c_asleep, awake_port, c_awake);
+  $display(
+      "cost_saturated: minimal port %0d cost at least %0d, sleeping candidates %0d, port %0d awake at %0d",
+      minimal, m, c_asleep, awake_port, c_awake);
   if (!model_diverts(m, c_awake, 1'b0, m, 1'b0) || c_asleep >= c_awake)
     env.fail("setup does not give a diversion onto the sleeping candidate");
 
@@ -279,7 +283,8 @@ task automatic test_cost_saturated();
   for (int k = 0; k < CostProbes; k++) begin
     wait_all_asleep(candidates, AsleepLimit);
     foreach (asleep_at[p]) asleep_at[p] = out_sleep_ack[p];
-    pkt = adapt_probe(sources[$urandom%sources.size()], env.far_group[minimal], env.rand_range(1, 4));
+    pkt =
+        adapt_probe(sources[$urandom%sources.size()], env.far_group[minimal], env.rand_range(1, 4));
     wait_probe(pkt, ProbeLimit);
     if (!pkt.delivered_head || pkt.out_port == minimal)
       env.fail(probe_text(pkt, $sformatf("a diversion away from port %0d", minimal)));
@@ -293,8 +298,8 @@ task automatic test_cost_saturated();
 
   // A row with no sleeping candidate is drawn with odds of 2 in 512
   if (on_asleep < CostProbes - 2)
-    env.fail($sformatf("only %0d of %0d probes diverted onto a sleeping candidate", on_asleep,
-                       CostProbes));
+    env.fail($sformatf(
+             "only %0d of %0d probes diverted onto a sleeping candidate", on_asleep, CostProbes));
   cost_cleanup();
   check_wake_waits(on_asleep, woken, worst);
 endtask
@@ -329,8 +334,8 @@ task automatic test_cost_idle();
   while (trickle == minimal) trickle = global_ports[$urandom%global_ports.size()];
   keep = '{minimal};
   pick_ports(sources, candidates, keep);
-  for (int p = 0; p < P; p++) if (env.role[p] == RoleEndpoint || env.role[p] == RoleLocal)
-    fill_sources.push_back(p);
+  for (int p = 0; p < P; p++)
+    if (env.role[p] == RoleEndpoint || env.role[p] == RoleLocal) fill_sources.push_back(p);
 
   // Everything asleep, then the minimal port woken and held awake
   set_idle(CostIdle);
@@ -363,7 +368,8 @@ task automatic test_cost_idle();
     c = model_candidate_cost(model_queue(0, 0), 1'b1);
     $display("cost_idle: phase %0d, minimal port %0d cost %0d, sleeping candidates %0d", phase,
              minimal, m, c);
-    if (m != phase || model_diverts(m, 0, 1'b1, m, 1'b0)) env.fail("setup does not give the idle case");
+    if (m != phase || model_diverts(m, 0, 1'b1, m, 1'b0))
+      env.fail("setup does not give the idle case");
     for (int k = 0; k < CostProbes; k++) begin
       pkt = adapt_probe(sources[$urandom%sources.size()], env.far_group[minimal], 1);
       wait_probe(pkt, ProbeLimit);
@@ -422,24 +428,29 @@ task automatic test_cost_wake();
     c = model_candidate_cost(model_queue(0, 2), 1'b0);
     if (model_candidate_cost(model_queue(0, 2), 1'b1) < c || c <= AdaptWake)
       env.fail("setup does not price every candidate above the wake");
-    expected = model_diverts(m, c, 1'b1, hint_force[minimal] * AdaptWeight, 1'b1) ? awake_port : minimal;
-    $display("cost_wake: phase %0d, sleeping minimal port %0d cost %0d, candidates %0d or more, expected port %0d",
-             phase, minimal, m, c, expected);
+    expected = model_diverts(m, c, 1'b1, hint_force[minimal] * AdaptWeight, 1'b1) ? awake_port :
+        minimal;
+    $display(
+        "cost_wake: phase %0d, sleeping minimal port %0d cost %0d, candidates %0d or more, expected port %0d",
+        phase, minimal, m, c, expected);
     if (expected != (phase == 0 ? minimal : awake_port))
       env.fail("setup does not give the sleeping-minimal case");
     for (int k = 0; k < CostProbes; k++) begin
       candidates.push_back(minimal);
       wait_all_asleep(candidates, AsleepLimit);
       void'(candidates.pop_back());
-      pkt = adapt_probe(sources[$urandom%sources.size()], env.far_group[minimal], env.rand_range(1, 4));
+      pkt = adapt_probe(sources[$urandom%sources.size()], env.far_group[minimal],
+                        env.rand_range(1, 4));
       wait_probe(pkt, ProbeLimit);
       if (!pkt.delivered_head || pkt.out_port != expected)
-        env.fail(probe_text(pkt, $sformatf("port %0d (minimal cost %0d, candidate cost %0d)",
-                                           expected, m, c)));
+        env.fail(probe_text(
+                 pkt, $sformatf("port %0d (minimal cost %0d, candidate cost %0d)", expected, m, c)
+                 ));
       run_cycles(4 * MaxPacketFlits);
     end
-    $display("MEASURE cost_wake phase %0d minimal cost %0d candidate cost %0d probes %0d on port %0d",
-             phase, m, c, CostProbes, expected);
+    $display(
+        "MEASURE cost_wake phase %0d minimal cost %0d candidate cost %0d probes %0d on port %0d",
+        phase, m, c, CostProbes, expected);
   end
   cost_cleanup();
   check_wake_waits(CostProbes, woken, worst);
@@ -453,7 +464,7 @@ int     restore_port_watch = -1;
 int     restore_dest = -1;
 longint restore_cycle;
 longint restore_awake_cycle;
-bit     offer_ready[longint];
+bit     offer_ready             [longint];
 
 // Cycle by cycle: the restore, the restored port's wake, and whether that
 // port would pass as candidate 2 for the probes' destination
@@ -473,7 +484,8 @@ always @(posedge clk) begin
 end
 
 function automatic bit offer_stable(longint first, longint last);
-  for (longint t = first; t <= last; t++) if (!offer_ready.exists(t) || !offer_ready[t]) return 1'b0;
+  for (longint t = first; t <= last; t++)
+  if (!offer_ready.exists(t) || !offer_ready[t]) return 1'b0;
   return 1'b1;
 endfunction
 
@@ -509,16 +521,19 @@ task automatic test_restore_on_demand();
   set_load(LowLoadNum, LowLoadDen);
   power_gen_on = 1'b1;
   waited = 0;
-  while (classes_shed() < expected_shed(awake_limit()) && waited < 40000) begin
+  while (classes_shed() < expected_shed(
+      awake_limit()
+  ) && waited < 40000) begin
     run_cycles(100);
     waited += 100;
   end
   power_gen_on = 1'b0;
-  shed_count = classes_shed();
+  shed_count   = classes_shed();
   $display("MEASURE restore_shed_classes %0d after %0d cycles", shed_count, waited);
   if (shed_count == 0 || shed_count != expected_shed(awake_limit()))
-    env.fail($sformatf("%0d classes shed at 10 %% load, expected %0d", shed_count,
-                       expected_shed(awake_limit())));
+    env.fail(
+        $sformatf(
+        "%0d classes shed at 10 %% load, expected %0d", shed_count, expected_shed(awake_limit())));
   wait_quiet(20000);
   set_load(ReadyNum, ReadyDen);
   set_idle(CostIdle);
@@ -535,7 +550,9 @@ task automatic test_restore_on_demand();
     foreach (global_ports[j]) begin
       if (port_class(global_ports[j]) != first_class) continue;
       if (env.far_group[global_ports[j]] == env.far_group[global_ports[i]]) continue;
-      if (!awake_after[onward_class(env.far_group[global_ports[j]], env.far_group[global_ports[i]])])
+      if (!awake_after[onward_class(
+              env.far_group[global_ports[j]], env.far_group[global_ports[i]]
+          )])
         continue;
       minimal  = global_ports[i];
       restored = global_ports[j];
@@ -543,8 +560,8 @@ task automatic test_restore_on_demand();
   end
   if (minimal < 0) env.fail("no unshed global port that the restored class can relieve");
   m = model_minimal_cost(model_queue(0, 7), 1'b0);
-  $display("restore: minimal port %0d (class %0d) cost %0d, class %0d restores port %0d",
-           minimal, port_class(minimal), m, first_class, restored);
+  $display("restore: minimal port %0d (class %0d) cost %0d, class %0d restores port %0d", minimal,
+           port_class(minimal), m, first_class, restored);
   if (!model_restore_request(m) || !model_diverts(m, model_candidate_cost(0, 1'b0), 1'b0, m, 1'b0))
     env.fail("setup does not give a restore request");
 
@@ -578,17 +595,30 @@ task automatic test_restore_on_demand();
   // sampling edge.
   first_in = probes[first_minimal].t_in / ClkPeriod;
   bound = first_in + longint'(ChoiceStage) + longint'(RestoreDelay);
-  $display("MEASURE restore_on_demand first request head in at cycle %0d, class %0d awake at cycle %0d, expected %0d",
-           first_in, restore_class, restore_cycle, bound);
+  $display(
+      "MEASURE restore_on_demand first request head in at cycle %0d, class %0d awake at cycle %0d, expected %0d",
+      first_in, restore_class, restore_cycle, bound);
   if (restore_cycle < bound - 1 || restore_cycle > bound + 1)
-    env.fail(probe_text(probes[first_minimal], $sformatf(
-             "class %0d awake from cycle %0d, seen %s", restore_class, bound,
-             restore_cycle < 0 ? "never" : $sformatf("cycle %0d", restore_cycle))));
+    env.fail(probe_text(
+             probes[first_minimal],
+             $sformatf(
+                 "class %0d awake from cycle %0d, seen %s",
+                 restore_class,
+                 bound,
+                 restore_cycle < 0 ? "never" : $sformatf(
+                     "cycle %0d", restore_cycle
+                 ))
+             ));
   if (restore_awake_cycle < 0 ||
       restore_awake_cycle > restore_cycle + longint'(elh_tb_sleep_pkg::wake_time[restored]) +
       longint'(WakeSlack))
-    env.fail($sformatf("restored port %0d not awake within W %0d + %0d of cycle %0d", restored,
-                       elh_tb_sleep_pkg::wake_time[restored], WakeSlack, restore_cycle));
+    env.fail($sformatf(
+             "restored port %0d not awake within W %0d + %0d of cycle %0d",
+             restored,
+             elh_tb_sleep_pkg::wake_time[restored],
+             WakeSlack,
+             restore_cycle
+             ));
 
   // Every probe that saw the restored port offered over its whole choice diverts
   diverted = 0;
@@ -596,16 +626,20 @@ task automatic test_restore_on_demand();
   foreach (probes[i]) begin
     pkt = probes[i];
     if (pkt.diverted) diverted++;
-    if (!offer_stable(pkt.t_in / ClkPeriod - longint'(StatusMargin), pkt.t_in / ClkPeriod + longint'(StatusMargin)))
+    if (!offer_stable(
+            pkt.t_in / ClkPeriod - longint'(StatusMargin),
+            pkt.t_in / ClkPeriod + longint'(StatusMargin)
+        ))
       continue;
     offered++;
     if (!pkt.diverted)
       env.fail(probe_text(pkt, $sformatf("a diversion with port %0d offered at cost 0", restored)));
   end
-  $display("MEASURE restore_on_demand probes %0d diverted %0d with port %0d offered %0d", probes.size(),
-           diverted, restored, offered);
+  $display("MEASURE restore_on_demand probes %0d diverted %0d with port %0d offered %0d",
+           probes.size(), diverted, restored, offered);
   if (offered < RestoreProbes / 4)
-    env.fail($sformatf("port %0d was offered to only %0d probes after the restore", restored, offered));
+    env.fail($sformatf(
+             "port %0d was offered to only %0d probes after the restore", restored, offered));
   restore_class = -1;
   foreach (hint_force[p]) hint_force[p] = -1;
   wait_quiet(20000);
@@ -658,9 +692,9 @@ endfunction
 // and other global outputs fill up to line rate with diverted hot traffic, and
 // the slow port carries a quarter of line rate.
 function automatic real congestion_bound();
-  int endpoints;
-  int sources;
-  int diverting;
+  int  endpoints;
+  int  sources;
+  int  diverting;
   real hot;
   real uniform;
   real share;
@@ -684,13 +718,13 @@ endfunction
 // quarter of line rate. With +cold=1 every port starts asleep and the window
 // opens with the traffic.
 task automatic test_congestion(int target_permille);
-  int  global_ports[$];
-  int  used_ports[$];
-  int  fill;
-  int  hot;
-  int  cold;
-  int  warmup;
-  int  ordered_hot;
+  int global_ports[$];
+  int used_ports[$];
+  int fill;
+  int hot;
+  int cold;
+  int warmup;
+  int ordered_hot;
   real offered;
   real accepted;
   real bound;
@@ -702,9 +736,9 @@ task automatic test_congestion(int target_permille);
   boot(-1, fill, RoleGlobal);
   ports_of(RoleGlobal, global_ports);
   if (global_ports.size() * 4 != env.active_count())
-    env.fail(
-        $sformatf(
-        "%0d global ports among %0d, not one in four", global_ports.size(), env.active_count()));
+    env.fail($sformatf(
+             "%0d global ports among %0d, not one in four", global_ports.size(), env.active_count()
+             ));
   hot = global_ports[$urandom%global_ports.size()];
   env.set_hot(env.far_group[hot], hot);
   env.interleave      = 1'b1;
@@ -722,14 +756,14 @@ task automatic test_congestion(int target_permille);
 
   // Cold start: every used port asleep before the traffic starts
   warmup = CongestionWarmup;
-  name = "congestion";
+  name   = "congestion";
   if (cold != 0) begin
     for (int p = 0; p < P; p++) if (env.role[p] != RoleUnused) used_ports.push_back(p);
     set_idle(64);
     wait_all_asleep(used_ports, AsleepLimit);
     set_idle(PwrIdleReset);
     warmup = 0;
-    name = "congestion_cold";
+    name   = "congestion_cold";
   end
 
   foreach (window_in[p]) begin
@@ -749,8 +783,8 @@ task automatic test_congestion(int target_permille);
   hot_share = 100.0 * real'(env.hot_sent) / real'(env.source_sent);
   hot_all = 100.0 * real'(env.hot_sent) / real'(env.all_sent);
   $display("MEASURE %s_percent %0.2f bound %0.2f", name, accepted, bound);
-  $display("MEASURE %s_hot_share %0.1f of packets sent, %0.1f of endpoint and local packets",
-           name, hot_all, hot_share);
+  $display("MEASURE %s_hot_share %0.1f of packets sent, %0.1f of endpoint and local packets", name,
+           hot_all, hot_share);
   wait_quiet(60000);
   print_congestion_ports(name);
 
