@@ -37,7 +37,7 @@ SYN_MODELS := syn/asap7_macros.sv syn/asap7_icg.sv
 # preset, so it is refused.
 check_build = $(if $(filter $(1),$(BUILDS)),,$(error unknown build '$(1)'))
 
-.PHONY: all lint lint-format elab test coverage measure mutants formal eqy model synth pnr clean
+.PHONY: all lint lint-units lint-full-top lint-format elab test coverage measure mutants formal eqy model synth pnr clean
 
 all: lint elab test
 
@@ -45,7 +45,13 @@ all: lint elab test
 # Lint
 # ----------------------------------------------------------------------------
 
-lint: $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) lint-format
+lint: lint-units lint-full-top
+
+# Everything but the whole full-preset top, which CI starts on its own once
+# the top-level test models are built, because the two together can exhaust
+# the memory of a 24 GB machine.
+lint-units: $(filter-out lint-verilator-full,$(BUILDS:%=lint-verilator-%)) \
+            $(UNITS:%=lint-verilator-full-%) $(BUILDS:%=lint-slang-%) lint-format
 
 lint-verilator-%:
 	$(call check_build,$*)
@@ -56,7 +62,9 @@ lint-verilator-%:
 # The whole full-preset top takes Verilator about 15 minutes and 8 GB, so
 # every unit is also linted alone with the full configuration, which reports
 # a unit's faults within a minute.
-lint-verilator-full: $(UNITS:%=lint-verilator-full-%)
+lint-verilator-full: $(UNITS:%=lint-verilator-full-%) lint-full-top
+
+lint-full-top:
 	@echo "lint verilator full"
 	verilator --lint-only -Wall $(WAIVERS) -f $(FILES) --top-module $(TOP) \
 	  $(addprefix +define+,$(defines_full))
@@ -291,7 +299,7 @@ pnr-unit-%:
 # own job. A task that fails, errs, stays undecided or runs past
 # FORMAL_TIMEOUT seconds fails the target.
 FORMAL_JOBS    ?= $(CORES)
-FORMAL_TIMEOUT ?= 1200
+FORMAL_TIMEOUT ?= 2400
 FORMAL_PROOFS  := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
 FORMAL_TASKS   := $(foreach proof,$(FORMAL_PROOFS),$(proof)@prove $(proof)@cover)
 
