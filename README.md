@@ -211,7 +211,7 @@ killed, m048 by the window-end race test of the pwr bench.
 Each line names a missing part, a missed target or a known weakness, with its
 reason. Failing tests are also listed in `dv/known_issues.txt`.
 
-- Use case 2 misses: the congestion test accepts 31.70 % of offered on the mid preset (`make test`, top congestion) and 25.58 % on the full preset (`make measure`, congestion, earlier RTL, before the routed-packet backlog term), against 80 %. Traffic starts with every port asleep. Within about 200 cycles the slow port has more than 64 routed packets, and the routed-packet term of B, limited to 255 flits, holds its queue term at 7 until its far buffer passes the cable allowance about 900 cycles later. Meanwhile an awake candidate with 4 backlog steps costs 8 (twice its queue term), so a hot packet diverts neither by m > c + 1 nor by the hold rule, which needs m >= c. About 420 hot packets reach the slow port in that time, and at a quarter of line rate they block the input buffers for the whole measurement window. The RTL follows the cost rule of the specification, so the fix is a change to the rule. A limit of 511 flits on B alone was tried and gave 31.87 %, because the candidates then reach 8 or 9 backlog steps and cost 16 or more against the slow port's ceiling of 15. The earlier rule, which accepted 63.38 %, compared m in the hold rule with the candidate's undoubled cost. The mid-preset test cannot exceed about 85 %, because endpoint ports carry no diverted traffic.
+- Use case 2 misses: the congestion test accepts 31.70 % of offered on the mid preset (`make test`, top congestion) and 25.58 % on the full preset (`make measure`, congestion, earlier RTL, before the routed-packet backlog term), against 80 %. Traffic starts with every port asleep. Within about 200 cycles the slow port has more than 64 routed packets, and the routed-packet term of B, limited to 255 flits, holds its queue term at 7 until its far buffer passes the cable allowance about 900 cycles later. Meanwhile an awake candidate with 4 backlog steps costs 8 (twice its queue term), so a hot packet diverts neither by m > c + 1 nor by the hold rule, which needs m >= c. About 420 hot packets reach the slow port in that time, and at a quarter of line rate they block the input buffers for the whole measurement window. The RTL follows the cost rule of the specification, so the fix is a change to the rule. A limit of 511 flits on B alone was tried and gave 31.87 %, because the candidates then reach 8 or 9 backlog steps and cost 16 or more against the slow port's ceiling of 15. The earlier rule, which accepted 63.38 %, compared m in the hold rule with the candidate's undoubled cost, and that comparison alone on the new RTL gives 61.33 % with 97 % of hot packets diverted. The mid-preset test cannot exceed about 85 %, because endpoint ports carry no diverted traffic.
 - Use case 3 misses on the mid preset: the low_load test keeps 3.00 of 3 global ports awake against 2, and 8.00 of 8 against 4 with `+global_ports=8`, and sheds no class (`make test`, top low_load). The same random hints give a minimal port a queue term of 8 or more about half the time, so eligible packets raise restore requests (specification, section 8.7), and a request in every window or the one before keeps consolidation from shedding (section 11.3). The bank and row-buffer figures still pass.
 - Use case 1 misses on the full preset after two attempts: 93.96 % with 4-flit and 91.93 % with 9-flit packets against 95 % and 92 %, and 94.59 % and 92.99 % with 170-cycle cables (`make measure`, throughput4, throughput9 and their `_long` runs, earlier RTL). A backed-up VC can take the whole shared part of a row buffer, which leaves the other VCs of that input one entry per credit loop. A cap of six shared entries per VC, lifted while the VC is alone in the buffer, was tried on the mid preset and lowered both figures (throughput4 seed 22 from 92.92 % to 92.19 %, throughput9 seed 23 from 92.92 % to 89.64 %), so it is not built. Each figure comes from one seed, and figures moved by a few points between builds whose random sequences differ.
 - On the mid preset the throughput tests lose 2.16 % to 5.60 % of the offered output slots with 4-flit packets and 6.99 % to 8.98 % with 9-flit packets (seeds as in Section 4, loss lines of the test plan, section 3.2). Most slots are lost while the next flits of the idle output are already near it. Its column buffers are empty while a flit crosses the column channel (0.96 to 2.80 points), or every buffered head waits for an output VC held by a packet whose next flit is still upstream (0.48 to 2.09 points). Row-buffer heads and flits behind them account for 0.63 to 1.91 points, flits on the row bus for 0.05 to 0.91, and the input ports for 0.04 to 1.76, of which row credit and bank conflicts are at most 0.32. Two changes to the output arbitration were tried and are not built. Preferring body flits and heads of whole packets, and then also heads with four flits buffered, lowered the mean over the same seeds from 95.77 % to 94.23 % with 4-flit packets and from 92.05 % to 90.33 % and 90.34 % with 9-flit packets. The first two seeds alone had shown a gain of one point with 4-flit packets, while the other two lost 3.4 and 4.9 points, so one or two seeds cannot rank two builds whose figures differ by a point or two.
