@@ -441,3 +441,70 @@ the review found the cases in the following table.
        the return threshold resets to 2, and the hint and waking cases are
        stated.
      - adapt adapt_cost, adapt_random
+
+Review of the Hold Rule
+=======================
+
+The hold rule of the adaptive choice first compared the minimal cost with
+the cheaper candidate's doubled cost, so in a burst toward one port, whose
+routed-packet term stops at 7 backlog steps, the held inputs sent the burst
+back to it. A change that compared the minimal cost with the candidate's
+first hop (m >= h) was reviewed from the requirements and the changed text
+alone, and the review found the cases in the following table. The rule in
+the specification is the one in the Fix column.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 9 35 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - H1
+     - Two held ports that both show a queue term of 7 send each other's
+       packets on two global hops for as long as both stay at 2 or more,
+       because m >= h holds with equality in both directions.
+     - Serious
+     - The hold needs m > h + divert_threshold, so held traffic only flows
+       from a longer queue to a shorter one.
+     - adapt adapt_directed (held, h not short enough)
+   * - H2
+     - A held port at 15 diverts onto a candidate whose neighbour reports 7,
+       a path 15 steps dearer, for thousands of cycles.
+     - Serious
+     - The strict margin bounds the candidate's c below 2m. No separate
+       margin field was added.
+     - adapt adapt_random
+   * - H3
+     - The candidate is picked by c but tested by h, so a sleeping candidate
+       with a lower c is woken while an awake candidate with a short first
+       hop was offered.
+     - Serious
+     - The hold takes the awake candidate with the lower h, and a candidate
+       that is not awake or is shed never qualifies.
+     - adapt adapt_directed (held, lower h of candidate 2), adapt_hold_sleep
+   * - H4
+     - In the use case 2 traffic the hold cannot be set again once it has
+       cleared, so traffic can alternate between the slow port and its
+       candidates.
+     - Serious
+     - No change. The first rule sets the hold again once the candidates
+       drain, and the figure of the congestion test is listed.
+     - top congestion
+   * - H5
+     - The scoreboard accepts every legal candidate, so a wrong hold choice
+       passes.
+     - Serious
+     - The unit bench checks the choice and the pick of every packet
+       against the rule. The top level checks legality only.
+     - adapt adapt_random, adapt_directed
+   * - H6
+     - A held port could divert onto a sleeping candidate with a queue, and
+       the stated reason for the change only half holds, because the
+       candidates' routed-packet term stops at 7 steps as well.
+     - Minor
+     - Sleeping and shed candidates never qualify for the hold. The reason
+       is stated for the burst as measured.
+     - adapt adapt_hold_sleep

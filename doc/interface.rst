@@ -763,11 +763,15 @@ The packet is diverted to that candidate when
 * at least one candidate is offered,
 * the packet is not ordered,
 * its minimal route is neither a route miss nor a level error, and
-* m > c + divert_threshold, or the hold rule applies: the hold bit of its
-  minimal port is set, that port is awake and not shed (its wake term is
-  0), its queue term is at least return_threshold, and m >= h, where h is
-  the first-hop cost of that candidate, its queue term plus its wake term
-  (c before the queue term is doubled).
+* m > c + divert_threshold, or the hold rule applies (below).
+
+The hold rule applies when the hold bit of the minimal port is set, that
+port is awake and not shed (its wake term is 0), its queue term is at least
+return_threshold, and an offered candidate that is awake and not shed has a
+queue term h with m > h + divert_threshold. The packet then goes to that
+candidate, or to the one with the lower h when both qualify (candidate 1 on
+a tie), which need not be the cheaper candidate by c. When the first rule
+also holds, the first rule's candidate is taken.
 
 Otherwise the packet takes its minimal port. Each input port keeps one hold
 bit per output port, cleared by a core reset. After every packet whose
@@ -776,17 +780,20 @@ minimal port is set when the packet is diverted, and otherwise cleared when
 the port's queue term is below return_threshold or its wake term is not 0.
 Ordered packets and packets without a candidate clear the bit in the same
 way. An input port therefore keeps diverting away from a congested port
-until that port's queue falls below the return threshold, but only to a
-candidate whose first hop costs no more than the minimal port. A port that is
-not awake is judged by the first rule alone, so a stale hold bit never keeps
-packets away from a sleeping minimal port.
+until that port's queue falls below the return threshold, but only to an
+awake candidate whose first hop is shorter by more than the divert
+threshold. A port that is not awake is judged by the first rule alone, so a
+stale hold bit never keeps packets away from a sleeping minimal port.
 
-The hold rule compares with the first-hop cost because the routed-packet
-term of B stops at 255 flits, or 7 backlog steps. In a burst toward one port,
-that port shows 7 steps until its far buffer fills past the cable allowance,
+The hold rule compares with the first hop because the routed-packet term of
+B stops at 255 flits, or 7 backlog steps. In a burst toward one port, that
+port shows 7 steps until its far buffer fills past the cable allowance,
 while candidates that already carry diverted packets show 4 steps and cost
 8. Compared with the doubled cost, the congested port would win back the
-burst and its packets would block the input buffers behind them.
+burst and its packets would block the input buffers behind them. The strict
+margin keeps two held ports of equal queue from sending their traffic to
+each other, and since a candidate's h is below m, its c is below 2m. The
+hold never moves a packet onto a port that must wake.
 
 With the reset values of Section 8.8 the rule gives the three cases below.
 

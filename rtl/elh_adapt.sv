@@ -54,12 +54,15 @@ module elh_adapt #(
   // --------------------------------------------------------------------------
   // cand_i and status_i come straight from registers, so this side runs
   // beside the group-table read that produces the minimal port.
-  status_t cand_status[2];
-  sum_t    cand_queue [2];
-  sum_t    cand_cost  [2];
+  status_t cand_status   [2];
+  sum_t    cand_queue    [2];
+  sum_t    cand_cost     [2];
   logic    cand_any;
   logic    cheap_pick;
   sum_t    cheap_cost;
+  logic    hold_ok       [2];
+  logic    hold_any;
+  logic    hold_pick;
   sum_t    divert_limit;
   sum_t    restore_limit;
 
@@ -85,7 +88,6 @@ module elh_adapt #(
   sum_t                   min_cost;
   logic                   min_over;
   logic                   min_below;
-  logic                   min_dearer;
   logic                   steer;
   logic                   restore;
   logic                   restore_q;
@@ -97,21 +99,29 @@ module elh_adapt #(
   assign min_wake   = wake_term(min_status, cfg_i.wake_cost);
   assign min_cost   = min_queue + min_wake;
   assign min_over   = min_cost > divert_limit;
-  assign min_dearer = min_cost >= cheap_cost;
-  assign steer      = valid_i && !ordered_i && !min_bad_i && cand_any;
+  // Held ports divert only onto an awake candidate whose first hop is
+  // shorter by more than the threshold
+  for (genvar k = 0; k < 2; k++) begin : g_hold
+    assign hold_ok[k] = cand_i[k].valid && wake_term(
+        cand_status[k], cfg_i.wake_cost
+    ) == '0 && min_cost > cand_queue[k] + sum_t'(cfg_i.divert_threshold);
+  end
+
+  assign hold_any  = hold_ok[0] || hold_ok[1];
+  assign hold_pick = hold_ok[1] && (!hold_ok[0] || cand_queue[1] < cand_queue[0]);
+  assign steer     = valid_i && !ordered_i && !min_bad_i && cand_any;
 
   // A hold bit is let go, and is not obeyed, once the port's queue has
   // drained or the port pays a wake term, so a stale bit never keeps packets
   // off a sleeping minimal port.
-  assign min_below  = min_queue < sum_t'(cfg_i.return_threshold) || min_wake != '0;
+  assign min_below = min_queue < sum_t'(cfg_i.return_threshold) || min_wake != '0;
 
-  // A held port is left only for a candidate that costs no more.
-  assign divert_o   = steer && (min_over || (hold_q[min_idx] && !min_below && min_dearer));
-  assign pick_o     = cheap_pick;
+  assign divert_o  = steer && (min_over || (hold_q[min_idx] && !min_below && hold_any));
+  assign pick_o    = min_over ? cheap_pick : hold_pick;
 
   // A packet that stays on a port dear enough to justify waking a candidate
   // asks the power controller to restore a shed class.
-  assign restore    = valid_i && eligible_i && !min_bad_i && !divert_o && min_cost > restore_limit;
+  assign restore   = valid_i && eligible_i && !min_bad_i && !divert_o && min_cost > restore_limit;
 
   // --------------------------------------------------------------------------
   // Hysteresis and restore request

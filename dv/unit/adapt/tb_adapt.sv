@@ -174,6 +174,7 @@ module tb_adapt;
     return 2 * queue_of(status, cfg) + wake_of(status, cfg);
   endfunction
 
+
   // Checked at the clock edge, with the inputs of the ending cycle. The
   // restore request leaves from a flop, so it is compared a cycle later.
   function automatic void check_adapt();
@@ -182,6 +183,8 @@ module tb_adapt;
     int min_wake;
     int min_cost;
     int cheap;
+    bit hold_ok[2];
+    bit hold_pick;
     int min_idx;
     bit any;
     bit pick;
@@ -208,8 +211,19 @@ module tb_adapt;
     min_wake = adapt_min_bad ? 0 : wake_of(adapt_status[min_idx], adapt_cfg);
     min_cost = min_queue + min_wake;
     over = min_cost > cheap + int'(adapt_cfg.divert_threshold);
+
+    // Held ports go to an awake candidate with a shorter first hop
+    for (int k = 0; k < 2; k++) begin
+      hold_ok[k] = adapt_cand[k].valid &&
+          wake_of(adapt_status[int'(adapt_cand[k].port)], adapt_cfg) == 0 && min_cost > queue_of(
+          adapt_status[int'(adapt_cand[k].port)], adapt_cfg) + int'(adapt_cfg.divert_threshold);
+    end
+    hold_pick = hold_ok[1] &&
+        (!hold_ok[0] || queue_of(adapt_status[int'(adapt_cand[1].port)], adapt_cfg) <
+         queue_of(adapt_status[int'(adapt_cand[0].port)], adapt_cfg));
+    if (!over) pick = hold_pick;
     held = !adapt_min_bad && adapt_hold[min_idx] && min_wake == 0 &&
-        min_queue >= int'(adapt_cfg.return_threshold) && min_cost >= cheap;
+        min_queue >= int'(adapt_cfg.return_threshold) && (hold_ok[0] || hold_ok[1]);
     release_hold = min_queue < int'(adapt_cfg.return_threshold) || min_wake != 0;
     divert = any && !adapt_ordered && !adapt_min_bad && (over || held);
     restore = adapt_eligible && !adapt_min_bad && !divert &&
@@ -229,7 +243,7 @@ module tb_adapt;
            adapt_min_bad
            ));
     end
-    if (any && adapt_pick !== pick) fail($sformatf("pick %b, expected %b", adapt_pick, pick));
+    if (divert && adapt_pick !== pick) fail($sformatf("pick %b, expected %b", adapt_pick, pick));
     checks++;
 
     restore_expect = restore;
@@ -334,21 +348,25 @@ module tb_adapt;
     adapt_status[0] = make_status(10, 0, SleepAwake, 1'b0);
     adapt_case("above the limit", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0);
 
-    // Hysteresis holds while m >= c = 6 and the queue is at least 2
+    // Hysteresis holds while the queue is at least 2 and an awake candidate's
+    // first hop h is below m - 3
     adapt_status[0] = make_status(7, 0, SleepAwake, 1'b0);
-    adapt_case("held", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0);
+    adapt_case("held, h 3", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0);
     adapt_status[0] = make_status(6, 0, SleepAwake, 1'b0);
-    adapt_case("held, as dear as the candidate", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0);
-    adapt_status[0] = make_status(5, 0, SleepAwake, 1'b0);
-    adapt_case("held, cheaper than the candidate", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0);
+    adapt_case("held, h not short enough", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0);
+    adapt_status[2] = make_status(1, 0, SleepAwake, 1'b0);
+    adapt_case("held, lower h of candidate 2", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1);
+    adapt_status[2] = make_status(4, 0, SleepAwake, 1'b0);
     adapt_status[1] = make_status(1, 0, SleepAwake, 1'b0);
+    adapt_status[0] = make_status(5, 0, SleepAwake, 1'b0);
+    adapt_case("held, h 1", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0);
     adapt_status[0] = make_status(2, 0, SleepAwake, 1'b0);
-    adapt_case("held at the return threshold", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0);
+    adapt_case("held at the return threshold", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0);
     adapt_case("held, no candidate", 0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0);
     adapt_case("held, ordered", 0, 1'b1, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0);
     adapt_status[0] = make_status(15, 0, SleepAwake, 1'b0);
     adapt_case("held, route miss", 0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0);
-    adapt_status[0] = make_status(2, 0, SleepAwake, 1'b0);
+    adapt_status[0] = make_status(5, 0, SleepAwake, 1'b0);
     adapt_case("still held", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0);
     adapt_status[0] = make_status(1, 0, SleepAwake, 1'b0);
     adapt_case("released", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0);
@@ -358,7 +376,7 @@ module tb_adapt;
     // Hold bits are per minimal port
     adapt_status[3] = make_status(12, 0, SleepAwake, 1'b0);
     adapt_case("port 3 diverts", 3, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0);
-    adapt_status[3] = make_status(4, 0, SleepAwake, 1'b0);
+    adapt_status[3] = make_status(5, 0, SleepAwake, 1'b0);
     adapt_case("port 3 held", 3, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0);
     adapt_case("port 0 not held", 0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0);
 
@@ -547,13 +565,13 @@ module tb_adapt;
     adapt_status[8] = make_status(3, 0, SleepAwake, 1'b0);
     adapt_case("hold bit of port 8 cleared", 8, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0);
 
-    // The queue term, not m, is held against the return threshold: a hint
-    // of 1 keeps the hold at backlog 0.
+    // The queue term, not the backlog, is held against the return
+    // threshold: backlog 1 and hint 1 give 3, which keeps the hold.
     adapt_status[1] = make_status(0, 0, SleepAwake, 1'b0);
     adapt_status[9] = make_status(12, 0, SleepAwake, 1'b0);
     adapt_case("hold set on port 9", 9, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0);
     adapt_status[1] = make_status(1, 0, SleepAwake, 1'b0);
-    adapt_status[9] = make_status(0, 1, SleepAwake, 1'b0);
+    adapt_status[9] = make_status(1, 1, SleepAwake, 1'b0);
     adapt_case("port 9 held by its hint", 9, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0);
     adapt_status[9] = make_status(1, 0, SleepAwake, 1'b0);
     adapt_case("port 9 released below the threshold", 9, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0);

@@ -58,12 +58,14 @@ The features below are in the RTL and covered by `make test`.
 - Group, router and endpoint tables with active and shadow copies, atomic swap
   and background copy-back, and a table sweep after core reset.
 - Adaptive routing: a prefetched intermediate group and an awake global port
-  as non-minimal candidates, a UGAL choice on backlog and neighbour hints
-  with hysteresis, VC levels that rise at every global hop, and ordered
+  as non-minimal candidates, a UGAL choice on backlog and neighbour hints in
+  one unit of 32 flits, with a sleeping or shed port costed at its wake time
+  and with hysteresis, VC levels that rise at every global hop, and ordered
   packets kept on their minimal route.
 - Port sleep with drain before sleep, withdrawal of a request when traffic
   returns, wake started by the route result, and consolidation of global
-  ports by offset class. The handshake is model-checked in Murphi
+  ports by offset class, with a shed class restored on demand when a packet
+  finds its minimal port congested. The handshake is model-checked in Murphi
   (`make model`).
 - Input-buffer banks shut down and woken by free space and read pressure,
   and row and column buffers that gate their own clocks, with a register
@@ -91,7 +93,10 @@ The features below are in the RTL and covered by `make test`.
   their own test lists.
 
 The ports and registers are specified in `doc/interface.rst`, the tests in
-`doc/test_plan.rst` and the plan review in `doc/design_review.rst`.
+`doc/test_plan.rst` and the plan review in `doc/design_review.rst`. Line and
+branch coverage and the test plan's cover points are checked by
+`make coverage`, and the credit loops, the VC buffer lists, the route levels
+and drain before sleep are proved by `make formal` on small models.
 
 ## 3. Running
 
@@ -104,6 +109,8 @@ The following targets are provided.
 | `make lint`      | Verilator `-Wall` and slang on every preset and reduced build, Verible format check   |
 | `make elab`      | Yosys `read_slang` on every preset, checking latches, loops and drivers               |
 | `make test`      | Unit testbenches and the mid-preset top-level testbench in Verilator                  |
+| `make coverage`  | Line, branch and cover-point coverage of `make test` against 90 % (test plan, section 8) |
+| `make formal`    | SymbiYosys proofs on the formal preset (test plan, section 7)                         |
 | `make mutants`   | The deliberate test bugs of `dv/mutants/mutants.tsv`, each against its test           |
 | `make eqy`       | eqy proof that the waived mutant m013 is equivalent to the RTL, outside CI            |
 | `make measure`   | Top-level measurements on the full preset (`PRESET=mid` for the mid preset)           |
@@ -126,10 +133,17 @@ minutes and 10 GB) and every unit alone, slang reads and checks the whole top
 with its driver analysis, and Yosys elaborates each unit alone, because flat
 Yosys elaboration of the full top needs 17 GB.
 
+`make test` builds every model with Verilator's line coverage and the
+testbench's cover properties, and each passing test writes its own data file,
+so `make coverage` only merges the data and checks it. `COVERAGE=0` builds
+plain models, and `make coverage` then fails.
+
 Continuous integration runs `.ci/run`, which installs what it needs, calls
-`make -k -j N mutants test lint elab` with N the number of cores, and ends
-with the test totals. The test pool and the mutant pool each get one job per
-core.
+`make -k -j N mutants test coverage formal lint-units elab` with N the number
+of cores, starts the Verilator lint of the whole full-preset top once the
+top-level test models are built, and ends with the test totals. The test pool
+and the mutant pool each get one job per core, and the formal tasks two.
+Section 6.5 gives its measured time.
 
 Every test prints one verdict line, `PASS <test>` or `FAIL <test>: <reason>`.
 A test without one counts as failed, as does a test that runs past the time
