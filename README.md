@@ -156,12 +156,13 @@ by the top-level testbench on lines that start with `MEASURE`.
 ## 4. Results
 
 The targets are those of the requirements, for the full preset. Figures from
-`make test` were measured on this release. The full-preset simulations of
-`make measure` ran on a model built from the RTL at the start of this
-release's work, before the error block, the counters, the new output arbiter
-and the routed-packet backlog were merged, because one full-preset model
-takes about an hour to build and its tests run at about 20 cycles a second.
-They are marked "full, earlier RTL" below.
+`make test`, `make coverage`, `make formal` and `make mutants` were measured
+on this release. No full-preset simulation was run on this release: a
+full-preset model built with four simulation threads (`make measure`) ran out
+of memory while it was converted, beside the other work of the release. The
+full-preset figures below come from earlier RTL, before the cut-through of
+the input buffer, the new port cost and the on-demand restore, and are marked
+so.
 
 | Figure                                          | Target                     | Measured                     | Run                              |
 |-------------------------------------------------|----------------------------|------------------------------|----------------------------------|
@@ -174,21 +175,25 @@ They are marked "full, earlier RTL" below.
 | Throughput, 9-flit, full, earlier RTL           | at least 92 %              | 91.93 %, missed              | `make measure` (throughput9)     |
 | Throughput, 4-flit, 170-cycle cables, same      | at least 95 %              | 94.59 %, missed              | `make measure` (throughput4_long)|
 | Throughput, 9-flit, 170-cycle cables, same      | at least 92 %              | 92.99 %                      | `make measure` (throughput9_long)|
-| Throughput, 4-flit, mid, mean of four seeds     | at least 95 % (full)       | 95.77 % (94.40 to 97.84)     | `dv/run_tests.sh` (throughput4)  |
-| Throughput, 9-flit, mid, mean of four seeds     | at least 92 % (full)       | 92.05 % (91.02 to 93.01)     | `dv/run_tests.sh` (throughput9)  |
+| Throughput, 4-flit, mid, before the cut-through | at least 95 % (full)       | 95.77 % mean (94.40 to 97.84)| `dv/run_tests.sh` (throughput4)  |
+| Throughput, 9-flit, mid, before the cut-through | at least 92 % (full)       | 92.05 % mean (91.02 to 93.01)| `dv/run_tests.sh` (throughput9)  |
+| Throughput, 4-flit, mid, seed 22, cut-through   | at least 95 % (full)       | 95.90 %                      | `dv/run_tests.sh` (throughput4)  |
 | Throughput under congestion, full, earlier RTL  | at least 80 %              | 25.58 %, missed              | `make measure` (congestion)      |
-| Throughput under congestion, mid                | at least 80 %              | 31.70 %, missed              | `make test` (top congestion)     |
+| Throughput under congestion, mid                | at least 80 %              | 60.12 %, missed (bound 83.58 %) | `make test` (top congestion)  |
+| Same, cold start with every port asleep, mid    | at least 80 %              | 53.43 %, missed              | `make test` (top congestion +cold=1) |
 | Wait for a sleeping port, random wake times     | at most W + 64 cycles      | met                          | `make test` (top wake_random)    |
 | Wait with a header racing the sleep request     | at most W + 64 cycles      | met                          | `make test` (top sleep_race)     |
 | Wait with a header during sleep entry           | at most W + 64 cycles      | met                          | `make test` (top wake_in_entry)  |
 | Wait with two sleeping ports in one column      | at most W + 64 cycles      | met                          | `make test` (top column_wake)    |
+| Adaptive cost cases (saturated, idle, sleeping minimal) | as the specification, section 8.7 | met, except the wake bound of one packet in cost_saturated | `make test` (top cost_*) |
+| Shed class restored on demand, mid              | as the specification, section 11.3 | met                  | `make test` (top restore_on_demand) |
 | Restore of shed ports after a load step, mid    | awake within the bound     | 144 cycles, bound 2,412      | `make test` (top load_step)      |
-| Accepted of offered at 10 % load, mid           | equal to offered           | 99.99 %                      | `make test` (top low_load)       |
+| Accepted of offered at 10 % load, mid           | equal to offered           | 100.00 %                     | `make test` (top low_load)       |
 | Input-buffer bank-cycles in shutdown, 10 %, mid | at least 60 %              | 75.00 %                      | `make test` (top low_load)       |
-| Row-buffer clock enables off, 10 %, mid         | at least 50 %              | 92.75 %                      | `make test` (top low_load)       |
+| Row-buffer clock enables off, 10 %, mid         | at least 50 %              | 92.73 %                      | `make test` (top low_load)       |
 | Buffer clock gates with PWR_CLOCK set, mid      | every enable high          | met, under traffic and idle  | `make test` (top clock_force)    |
-| Global ports awake, 10 %, mid                   | 8 of 16 full; test: 2 of 3 | 3.00 of 3, max 3, missed     | `make test` (top low_load)       |
-| Global ports awake, 10 %, mid, 8 global ports   | 4 of 8 (minimum 4)         | 8.00 of 8, max 8, missed     | `make test` (top low_load)       |
+| Global ports awake, 10 %, mid                   | 8 of 16 full; test: 2 of 3 | 2.00 of 3 on average, max 2  | `make test` (top low_load)       |
+| Global ports awake, 10 %, mid, 8 global ports   | 4 of 8 (minimum 4)         | 4.00 of 8 on average, max 4  | `make test` (top low_load)       |
 | Bank-cycles in shutdown, 10 %, full, earlier RTL| at least 60 %              | 75.00 % (50,000 cycles)      | `make measure` (low_load, 50,000)|
 | Row-buffer enables off, 10 %, full, earlier RTL | at least 50 %              | 96.22 % (50,000 cycles)      | `make measure` (low_load, 50,000)|
 | Global ports awake, 10 %, full, old wiring      | at most 8 of 16            | 9.00 of 15, missed           | `make measure` (low_load, 50,000)|
@@ -196,51 +201,59 @@ They are marked "full, earlier RTL" below.
 | Watchdog event after a stall, mid               | limit x 2^shift to (limit + 1) x 2^shift cycles | met     | `make test` (top watchdog)       |
 | Watchdog quiet while a port wakes, mid          | no event                   | met                          | `make test` (top watchdog_sleep) |
 | Counters against the scoreboard, mid            | equal                      | met, every port              | `make test` (top random)         |
+| Line coverage of the RTL                        | at least 90 %              | 2,040 of 2,041 points        | `make coverage`                  |
+| Branch coverage of the RTL                      | at least 90 %              | 567 of 574 (98.8 %)          | `make coverage`                  |
+| Cover points of the test plan                   | every one hit              | 19 of 19                     | `make coverage`                  |
+| Formal proofs, formal preset and smaller models | every proof closed         | 7 of 7 by induction, 7 covers reached | `make formal`           |
 | Sleep handshake model                           | no error, no deadlock      | 506 states, no error         | `make model`                     |
-| Mutants killed                                  | every row, at most 2 waived| 39 killed, 2 waived of 41    | `make mutants`                   |
+| Mutants killed                                  | every row, at most 2 waived| 50 killed, 2 waived of 52    | `make mutants`                   |
 | Waived mutant m013 equivalent                   | proved                     | proved, 11 s                 | `make eqy`                       |
+
+The coverage figures are those of the release before the hold rule of the
+adaptive choice was changed, which touched `elh_adapt` only. The mutant
+figure was measured before rows m036 (its line is gone), m055 and m056 (drawn
+on the new hold lines) changed. Rows m043 to m046, m055 and m056 were run
+again alone on this release (`dv/mutants/run.sh`), and all six are killed.
 
 The mid-preset throughput figures come from the full-preset tests run on the
 mid preset from a private list (`dv/run_tests.sh --figures --list <list>
-dv/top`), which no make target runs, with seeds 22, 61, 71 and 72 for 4-flit
-and 23, 62, 71 and 72 for 9-flit packets. The mid preset has 16 ports in 4 by
-4 tiles, so its figures can differ from those of the full preset.
+dv/top`), which no make target runs. The means were taken before the
+cut-through of the input buffer, with seeds 22, 61, 71 and 72 for 4-flit and
+23, 62, 71 and 72 for 9-flit packets. The mid preset has 16 ports in 4 by 4
+tiles, so its figures can differ from those of the full preset.
 
 The latency samples on the full preset used seeds 21, 24, 25, 29, 53, 61 and
-62, and every packet was delivered, so the loss seen with seed 21 in an
-earlier release does not occur. The 10 % load figures come from 50,000 cycles
-of the mid preset, which has three global ports, with transit packets on the
-global ports. The bank figure is measured on one input port in
+62 on earlier RTL, and every packet was delivered. The 10 % load figures come
+from 50,000 cycles of the mid preset, which has three global ports, with
+transit packets on the global ports and neighbour hints that report the far
+side's own backlog. The bank figure is also measured on one input port in
 its own testbench at 10.1 % of line rate. The mutant table holds the 30 rows
-of the first draw less one whose line is gone, seven rows drawn for the power
-controller, the bank power slice, the adaptive choice and the input port, and
-five drawn for the error block, the counters and the error registers, and
-eight drawn from the lines of the adaptive choice and the power controller
-that the cost rule and the on-demand restore changed (`draw.py --changed`).
-The two rows in the watchdog of `elh_err` run against the error block's own
-testbench (`dv/unit/err`), so `make mutants` builds no top-level model. The
-mutant figure above predates the eight rows. They and rows m035 and m036,
-whose lines changed, were run alone with `dv/mutants/run.sh` and all ten are
-killed, m048 by the window-end race test of the pwr bench.
+of the first draw less one whose line is gone, and the rows drawn later for
+each changed unit, less m036 and m051, whose lines are gone. The two rows in
+the watchdog of `elh_err` run against the error block's own testbench
+(`dv/unit/err`), so `make mutants` builds no top-level model.
 
 ## 5. Known issues
 
 Each line names a missing part, a missed target or a known weakness, with its
 reason. Failing tests are also listed in `dv/known_issues.txt`.
 
-- Use case 2 misses: the congestion test accepts 31.70 % of offered on the mid preset (`make test`, top congestion) and 25.58 % on the full preset (`make measure`, congestion, earlier RTL, before the routed-packet backlog term), against 80 %. Traffic starts with every port asleep. Within about 200 cycles the slow port has more than 64 routed packets, and the routed-packet term of B, limited to 255 flits, holds its queue term at 7 until its far buffer passes the cable allowance about 900 cycles later. Meanwhile an awake candidate with 4 backlog steps costs 8 (twice its queue term), so a hot packet diverts neither by m > c + 1 nor by the hold rule, which needs m >= c. About 420 hot packets reach the slow port in that time, and at a quarter of line rate they block the input buffers for the whole measurement window. The RTL follows the cost rule of the specification, so the fix is a change to the rule. A limit of 511 flits on B alone was tried and gave 31.87 %, because the candidates then reach 8 or 9 backlog steps and cost 16 or more against the slow port's ceiling of 15. The earlier rule, which accepted 63.38 %, compared m in the hold rule with the candidate's undoubled cost, and that comparison alone on the new RTL gives 61.33 % with 97 % of hot packets diverted. The mid-preset test cannot exceed about 85 %, because endpoint ports carry no diverted traffic.
-- Use case 3 misses on the mid preset: the low_load test keeps 3.00 of 3 global ports awake against 2, and 8.00 of 8 against 4 with `+global_ports=8`, and sheds no class (`make test`, top low_load). The same random hints give a minimal port a queue term of 8 or more about half the time, so eligible packets raise restore requests (specification, section 8.7), and a request in every window or the one before keeps consolidation from shedding (section 11.3). The bank and row-buffer figures still pass.
-- Use case 1 misses on the full preset after two attempts: 93.96 % with 4-flit and 91.93 % with 9-flit packets against 95 % and 92 %, and 94.59 % and 92.99 % with 170-cycle cables (`make measure`, throughput4, throughput9 and their `_long` runs, earlier RTL). A backed-up VC can take the whole shared part of a row buffer, which leaves the other VCs of that input one entry per credit loop. A cap of six shared entries per VC, lifted while the VC is alone in the buffer, was tried on the mid preset and lowered both figures (throughput4 seed 22 from 92.92 % to 92.19 %, throughput9 seed 23 from 92.92 % to 89.64 %), so it is not built. Each figure comes from one seed, and figures moved by a few points between builds whose random sequences differ.
-- On the mid preset the throughput tests lose 2.16 % to 5.60 % of the offered output slots with 4-flit packets and 6.99 % to 8.98 % with 9-flit packets (seeds as in Section 4, loss lines of the test plan, section 3.2). Most slots are lost while the next flits of the idle output are already near it. Its column buffers are empty while a flit crosses the column channel (0.96 to 2.80 points), or every buffered head waits for an output VC held by a packet whose next flit is still upstream (0.48 to 2.09 points). Row-buffer heads and flits behind them account for 0.63 to 1.91 points, flits on the row bus for 0.05 to 0.91, and the input ports for 0.04 to 1.76, of which row credit and bank conflicts are at most 0.32. Two changes to the output arbitration were tried and are not built. Preferring body flits and heads of whole packets, and then also heads with four flits buffered, lowered the mean over the same seeds from 95.77 % to 94.23 % with 4-flit packets and from 92.05 % to 90.33 % and 90.34 % with 9-flit packets. The first two seeds alone had shown a gain of one point with 4-flit packets, while the other two lost 3.4 and 4.9 points, so one or two seeds cannot rank two builds whose figures differ by a point or two.
-- Use case 3 was not run on the full preset over 200,000 cycles. The full-preset model of `make measure` runs about 10 to 20 cycles a second, so that run takes three to six hours. In the previous release a 50,000-cycle full-preset run (`low_load +seed=51 +cycles=50000`) kept 9.00 of 15 global ports awake against 8. The cause was the testbench's wiring, not the RTL: its group table led other groups to global ports, so packets for those groups found no candidate with awake offset classes, took their minimal port and woke a shed port. The power tests now wire the router as a dragonfly does (specification, section 11.3), and the mid-preset test with eight global ports keeps 4.00 of 8 awake against a minimum of 4, where the old wiring kept 5.14 (`make test`, top low_load with `+global_ports=8`). The full-preset run on the new wiring had not ended when this release was made.
-- `make synth` was not run again on this release for `elh_sub`, whose full-preset synthesis needs more memory than this machine could spare beside the other runs. Its figures in Section 6.3 come from the previous release, and its RTL has not changed since.
-- Layout: `make pnr` passes for `elh_out_port` and `elh_pwr` at the mid preset (Section 6.4), with a hold slack of only +2.1 ps at the fast corner on `elh_pwr`. The other units were not laid out. The netlist reset tests of `elh_in_port`, `elh_sub`, `elh_col`, `elh_row` and `elh_csr` were run only on synthesized netlists, not on routed ones.
-- The counter read path takes up to about 260 core cycles on the full preset, within the 400 the specification allows, and the counter sweeper reads or writes its RAM in every cycle.
-- The routed-packet term of the backlog counts four flits for every packet, so long packets are under-counted. An assertion catches the count going below zero, but not a count that drifts upward.
+- Use case 2 misses: the congestion test accepts 60.12 % of offered on the mid preset against 80 % and a bound of 83.58 % from the port roles, and 53.43 % from a cold start (`make test`, top congestion). Traffic starts with every port asleep. In the first 1,000 cycles, while the candidates wake and before the slow port's far buffer fills past its cable allowance, the routed-packet term of the backlog stops at 7 steps and hot packets are routed minimal to the slow port. At a quarter of line rate they take longer than the window to drain, and they block the input buffers behind them. Once the traffic runs, every hot packet that may divert does. The first cost rule of this release gave 32.58 %, and the hold rule now compares with the candidate's first hop (specification, section 8.7). The full preset gave 25.58 % on earlier RTL and was not run on this release.
+- Use case 1 misses on the full preset after two attempts: 93.96 % with 4-flit and 91.93 % with 9-flit packets against 95 % and 92 %, and 94.59 % and 92.99 % with 170-cycle cables (`make measure`, throughput4, throughput9 and their `_long` runs, earlier RTL). It was not measured on this release's RTL. On the mid preset the throughput tests lose 2.16 % to 5.60 % of the offered output slots with 4-flit packets and 6.99 % to 8.98 % with 9-flit packets (before the cut-through, loss lines of the test plan, section 3.2). Most slots are lost while the next flits of the idle output are already near it. Its column buffers are empty while a flit crosses the column channel (0.96 to 2.80 points), or every buffered head waits for an output VC held by a packet whose next flit is still upstream (0.48 to 2.09 points). Row-buffer heads and flits behind them account for 0.63 to 1.91 points, flits on the row bus for 0.05 to 0.91, and the input ports for 0.04 to 1.76, of which row credit and bank conflicts are at most 0.32. Two changes to the output arbitration were tried and are not built. Preferring body flits and heads of whole packets, and then also heads with four flits buffered, lowered the mean over the same seeds from 95.77 % to 94.23 % with 4-flit packets and from 92.05 % to 90.33 % and 90.34 % with 9-flit packets. One or two seeds cannot rank two builds whose figures differ by a point or two.
+- No full-preset figure was measured on this release's RTL. Use case 3 has never run on the full preset over 200,000 cycles, and the last 50,000-cycle full run, on the old wiring of the power tests, kept 9.00 of 15 global ports awake against 8. A full-preset model with four simulation threads needs more than 12 GB to convert, which this machine could not spare beside the other work of the release.
+- In cost_saturated one packet that goes to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329, because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake (`make test`, top cost_saturated). The choice it tests passes: every probe diverts onto a sleeping port.
+- The hold rule is checked per packet only in the adaptive unit bench. At the top level the scoreboard checks that every route is legal, not which legal candidate was taken.
+- `make synth` was not run again on this release for `elh_sub`, for `elh_in_port` after the hold change of `elh_adapt`, or for `elh_pwr` after the on-demand restore. The `elh_in_port` figure in Section 6.3 includes the cut-through but not the hold change, and the `elh_pwr` and `elh_sub` figures come from earlier RTL.
+- Layout: `make pnr` passes for `elh_err` and `elh_status` on this release and for `elh_out_port` and `elh_pwr` on earlier RTL (Section 6.4). `elh_err` ends with +1.2 ps of hold slack at the fast corner. `elh_row` stops in clock tree synthesis, where the hold repair reaches its buffer limit on the input paths (first attempt). `elh_in_port`, `elh_sub`, `elh_col` and `elh_csr` were not laid out, and their netlist reset tests were run only on synthesized netlists.
+- The routed-packet term of the backlog counts four flits for every packet, because the header carries no length, so a queue of 9-flit packets is under-counted by 4 in 9 until it reaches the column buffers (specification, section 8.8). An assertion catches the count going below zero, but not a count that drifts upward.
 - The shed count of consolidation is not recomputed when PORT_CFG, PORT_FAR or OWN change, so a change of the wiring can leave fewer global ports unshed than the minimum until a busy window restores a class (specification, section 11.3). A boot that writes the port roles while shedding is allowed can do this.
-- No formal proofs (`make formal`) exist yet, and coverage (`make coverage`) is not collected.
+- A router with one congested port at a load below `shed_below` can shed and restore the same class on demand, at most once every three windows (specification, section 11.3).
+- The formal proofs close only on models smaller than the formal preset for the VC buffer lists and the link credit mirror, and prove exactly-once delivery per buffer, not end to end (test plan, section 7). `vc_buf_vcs` takes about 12 minutes under the load of CI.
+- Coverage counts Verilator's coverage points, not source lines, and the missed branch of `elh_adapt` (the wake term of the cost function) is taken in the tests but not counted by Verilator (test plan, section 8).
+- `dv/top/tb_loss.svh` is formatted by hand, because Verible cannot parse its generate loops at file scope (`syn/format_waivers.txt`).
+- The counter read path takes up to about 260 core cycles on the full preset, within the 400 the specification allows, and the counter sweeper reads or writes its RAM in every cycle.
 - The Murphi model leaves out several VCs, the other ports, a core reset during the handshake and wake times above five cycles (specification, section 10.4).
-- Age stamps are 10 bits, so the oldest-first preference is only defined while the waiting packets arrived within 512 cycles of each other; it affects fairness, never correctness.
+- Age stamps are 10 bits, so the oldest-first preference is only defined while the waiting packets arrived within 512 cycles of each other. It affects fairness, never correctness.
 - Mutants m013 and m015 survive and are waived as equivalent (`dv/mutants/waivers.txt`). eqy proves m013 (`make eqy`). For m015 it gave no result within 15 minutes at the mid preset, and it proved `elh_col` equivalent at the formal preset only in 18 minutes (`dv/mutants/eqy.sh --timeout 1800 m015`). The occupancy count of the mid and formal presets is too narrow to reach the limit of 255, so only the reasoning covers the full preset.
 
 ## 6. Synthesis and layout
@@ -388,32 +401,38 @@ From global routing to the routed netlist the worst BC hold slack fell by
 The worst hold paths are short flop-to-flop paths at BC, where the 50 ps
 clock uncertainty also applies.
 
-The figures below were measured on this release by
-`make pnr UNIT=elh_out_port` and `make pnr UNIT=elh_pwr`, each with
-`NUM_CORES=2`, one after the other. Both units pass.
+The figures below were measured by `make pnr UNIT=<unit>` with
+`NUM_CORES=2`, one unit after another, for `elh_out_port` and `elh_pwr` on
+earlier RTL and for `elh_err` and `elh_status` on this release. All four
+pass.
 
-| Figure                                     | `elh_out_port`                      | `elh_pwr`                           |
-|--------------------------------------------|-------------------------------------|-------------------------------------|
-| Cells, without fill and tap cells          | 7,818                               | 11,184                              |
-| Cell area                                  | 1,028.0 um2                         | 1,366.3 um2                         |
-| Core area                                  | 2,119.2 um2                         | 2,954.0 um2                         |
-| Hold buffers, clock tree and global route  | 602 and 839                         | 1,112 and 56                        |
-| Unrouted nets                              | 0                                   | 0                                   |
-| Router DRC violations                      | 0                                   | 0                                   |
-| Worst setup slack, WC and BC               | +1052.8 ps and +1104.0 ps           | +1231.3 ps and +1679.8 ps           |
-| Worst hold slack, WC and BC                | +16.4 ps and +5.9 ps                | +31.7 ps and +2.1 ps                |
-| Reset test, synthesized and routed netlist | PASS and PASS                       | PASS and PASS                       |
-| Run time                                   | 22 min (15 min of detailed routing) | 26 min (18 min of detailed routing) |
-| Peak memory                                | 2.8 GB (detailed routing)           | 3.7 GB (detailed routing)           |
+| Figure                                     | `elh_out_port`            | `elh_pwr`                 | `elh_err`                 | `elh_status`              |
+|--------------------------------------------|---------------------------|---------------------------|---------------------------|---------------------------|
+| Cells, without fill and tap cells          | 7,818                     | 11,184                    | 14,350                    | 7,046                     |
+| Cell area                                  | 1,028.0 um2               | 1,366.3 um2               | 1,732.3 um2               | 807.3 um2                 |
+| Unrouted nets                              | 0                         | 0                         | 0                         | 0                         |
+| Router DRC violations                      | 0                         | 0                         | 0                         | 0                         |
+| Worst setup slack, WC and BC               | +1052.8 ps and +1104.0 ps | +1231.3 ps and +1679.8 ps | +1407.8 ps and +1751.6 ps | +703.1 ps and +949.5 ps   |
+| Worst hold slack, WC and BC                | +16.4 ps and +5.9 ps      | +31.7 ps and +2.1 ps      | +16.2 ps and +1.2 ps      | +19.9 ps and +5.3 ps      |
+| Reset test, synthesized and routed netlist | PASS and PASS             | PASS and PASS             | PASS and PASS             | PASS and PASS             |
+| Run time                                   | 22 min                    | 26 min                    | 48 min                    | 23 min                    |
+| Peak memory                                | 2.8 GB                    | 3.7 GB                    | 4.2 GB                    | 2.5 GB                    |
+
+The worst hold slack of the four units is +1.2 ps, at BC on `elh_err`. The
+`elh_pwr` run predates the on-demand restore and must be repeated.
+
+`make pnr UNIT=elh_row` stopped in clock tree synthesis on this release: the
+hold repair inserted 5,460 buffers and reached the flow's buffer limit. The
+row bus is pin bound, and most of its flops take their data straight from
+input ports whose minimum input delay of 100 ps is below the clock tree's
+insertion delay. This is the first attempt.
 
 The worst BC hold path of `elh_out_port` is a counter bit of
 `u_far_credit.occupancy_o` fed back through one XOR gate. In `elh_pwr` it
 runs from `global_q[8]` through one gate into `shed_q[8]`.
 
-The reset tests of `elh_err` and `elh_status` were run only on the netlists
-of `make synth UNIT=elh_err PRESET=mid` (9,186 cells) and
-`make synth UNIT=elh_status PRESET=mid` (4,553 cells), and both pass. The
-tests below were run on this release in Icarus, with the compile line of
+The tests below were run in Icarus, on the RTL before the cut-through of the
+input buffer and the new port cost, with the compile line of
 `make pnr`, on the netlists of the flow's synthesis step at the preset that
 `make pnr` lays out (`make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk
 PRESET=<preset> UNIT=<unit> WORK_HOME=$PWD/build/pnr synth`). They were not
@@ -430,8 +449,8 @@ run on routed netlists, because these units have not been laid out.
 
 A copy of the `elh_csr` test that expects ID 0x454C4800 fails with one
 wrong read, and a copy of the `elh_sub` test that expects `ch_valid_o` high
-fails in every cycle, so the tests can fail. `elh_err`, `elh_status`,
-`elh_row`, `elh_csr` and the reduced units have not been laid out.
+fails in every cycle, so the tests can fail. `elh_csr` and the reduced units
+have not been laid out, and `elh_row` stopped in clock tree synthesis.
 
 ### 6.5 Continuous integration time
 
