@@ -47,9 +47,9 @@ all: lint elab test
 
 lint: lint-units lint-full-top
 
-# Everything but the whole full-preset top, which CI starts on its own once
-# the top-level test models are built, because the two together can exhaust
-# the memory of a 24 GB machine.
+# Everything but the Verilator lint of the whole full-preset top, which CI
+# leaves out because beside the top-level test models it can exhaust the
+# memory of a 24 GB machine.
 lint-units: $(filter-out lint-verilator-full,$(BUILDS:%=lint-verilator-%)) \
             $(UNITS:%=lint-verilator-full-%) $(BUILDS:%=lint-slang-%) lint-format
 
