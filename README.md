@@ -140,10 +140,13 @@ plain models, and `make coverage` then fails.
 
 Continuous integration runs `.ci/run`, which installs what it needs, calls
 `make -k -j N mutants test coverage formal lint-units elab` with N the number
-of cores, starts the Verilator lint of the whole full-preset top once the
-top-level test models are built, and ends with the test totals. The test pool
-and the mutant pool each get one job per core, and the formal tasks two.
-Section 6.5 gives its measured time.
+of cores, and ends with the test totals. The test pool and the mutant pool
+each get one job per core, and the formal tasks two. `lint-units` is
+`make lint` without the Verilator lint of the whole full-preset top
+(`lint-full-top`), which CI leaves out: beside the top-level test models it
+ran out of memory on a 24 GB machine, and after them it took CI past 30
+minutes. CI lints every unit of the full preset with Verilator and the whole
+full-preset top with slang. Section 6.5 gives the measured time.
 
 Every test prints one verdict line, `PASS <test>` or `FAIL <test>: <reason>`.
 A test without one counts as failed, as does a test that runs past the time
@@ -250,6 +253,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - A router with one congested port at a load below `shed_below` can shed and restore the same class on demand, at most once every three windows (specification, section 11.3).
 - The formal proofs close only on models smaller than the formal preset for the VC buffer lists and the link credit mirror, and prove exactly-once delivery per buffer, not end to end (test plan, section 7). `vc_buf_vcs` takes about 12 minutes under the load of CI.
 - Coverage counts Verilator's coverage points, not source lines, and the missed branch of `elh_adapt` (the wake term of the cost function) is taken in the tests but not counted by Verilator (test plan, section 8).
+- CI leaves out the Verilator lint of the whole full-preset top (`make lint-full-top`, part of `make lint`), because beside the top-level test models it ran out of memory and after them it took CI past 30 minutes. It passed on this release's RTL before the last change to `elh_adapt`, whose enclosing unit `elh_in_port` CI lints at the full preset. CI lints every unit of the full preset with Verilator and the whole full-preset top with slang.
 - `dv/top/tb_loss.svh` is formatted by hand, because Verible cannot parse its generate loops at file scope (`syn/format_waivers.txt`).
 - The counter read path takes up to about 260 core cycles on the full preset, within the 400 the specification allows, and the counter sweeper reads or writes its RAM in every cycle.
 - The Murphi model leaves out several VCs, the other ports, a core reset during the handshake and wake times above five cycles (specification, section 10.4).
