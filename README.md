@@ -204,19 +204,16 @@ so.
 | Watchdog event after a stall, mid               | limit x 2^shift to (limit + 1) x 2^shift cycles | met     | `make test` (top watchdog)       |
 | Watchdog quiet while a port wakes, mid          | no event                   | met                          | `make test` (top watchdog_sleep) |
 | Counters against the scoreboard, mid            | equal                      | met, every port              | `make test` (top random)         |
-| Line coverage of the RTL                        | at least 90 %              | 2,040 of 2,041 points        | `make coverage`                  |
-| Branch coverage of the RTL                      | at least 90 %              | 567 of 574 (98.8 %)          | `make coverage`                  |
+| Line coverage of the RTL                        | at least 90 %              | 2,041 of 2,042 points        | `make coverage`                  |
+| Branch coverage of the RTL                      | at least 90 %              | 569 of 576 (98.8 %)          | `make coverage`                  |
 | Cover points of the test plan                   | every one hit              | 19 of 19                     | `make coverage`                  |
 | Formal proofs, formal preset and smaller models | every proof closed         | 7 of 7 by induction, 7 covers reached | `make formal`           |
 | Sleep handshake model                           | no error, no deadlock      | 506 states, no error         | `make model`                     |
-| Mutants killed                                  | every row, at most 2 waived| 50 killed, 2 waived of 52    | `make mutants`                   |
+| Mutants killed                                  | every row, at most 2 waived| 51 killed, 2 waived of 53    | `make mutants`                   |
 | Waived mutant m013 equivalent                   | proved                     | proved, 11 s                 | `make eqy`                       |
 
-The coverage figures are those of the release before the hold rule of the
-adaptive choice was changed, which touched `elh_adapt` only. The mutant
-figure was measured before rows m036 (its line is gone), m055 and m056 (drawn
-on the new hold lines) changed. Rows m043 to m046, m055 and m056 were run
-again alone on this release (`dv/mutants/run.sh`), and all six are killed.
+The coverage, formal and mutant figures come from the `.ci/run` of this
+release (Section 6.5).
 
 The mid-preset throughput figures come from the full-preset tests run on the
 mid preset from a private list (`dv/run_tests.sh --figures --list <list>
@@ -243,6 +240,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 
 - Use case 2 misses: the congestion test accepts 60.12 % of offered on the mid preset against 80 % and a bound of 83.58 % from the port roles, and 53.43 % from a cold start (`make test`, top congestion). Traffic starts with every port asleep. In the first 1,000 cycles, while the candidates wake and before the slow port's far buffer fills past its cable allowance, the routed-packet term of the backlog stops at 7 steps and hot packets are routed minimal to the slow port. At a quarter of line rate they take longer than the window to drain, and they block the input buffers behind them. Once the traffic runs, every hot packet that may divert does. The first cost rule of this release gave 32.58 %, and the hold rule now compares with the candidate's first hop (specification, section 8.7). The full preset gave 25.58 % on earlier RTL and was not run on this release.
 - Use case 1 misses on the full preset after two attempts: 93.96 % with 4-flit and 91.93 % with 9-flit packets against 95 % and 92 %, and 94.59 % and 92.99 % with 170-cycle cables (`make measure`, throughput4, throughput9 and their `_long` runs, earlier RTL). It was not measured on this release's RTL. On the mid preset the throughput tests lose 2.16 % to 5.60 % of the offered output slots with 4-flit packets and 6.99 % to 8.98 % with 9-flit packets (before the cut-through, loss lines of the test plan, section 3.2). Most slots are lost while the next flits of the idle output are already near it. Its column buffers are empty while a flit crosses the column channel (0.96 to 2.80 points), or every buffered head waits for an output VC held by a packet whose next flit is still upstream (0.48 to 2.09 points). Row-buffer heads and flits behind them account for 0.63 to 1.91 points, flits on the row bus for 0.05 to 0.91, and the input ports for 0.04 to 1.76, of which row credit and bank conflicts are at most 0.32. Two changes to the output arbitration were tried and are not built. Preferring body flits and heads of whole packets, and then also heads with four flits buffered, lowered the mean over the same seeds from 95.77 % to 94.23 % with 4-flit packets and from 92.05 % to 90.33 % and 90.34 % with 9-flit packets. One or two seeds cannot rank two builds whose figures differ by a point or two.
+- `.ci/run` took 34 min 6 s on 8 cores against the 30 minutes aimed at, and needs about 110 minutes on 2 cores (Section 6.5). Coverage instrumentation makes the top-level models about a third slower to compile.
 - No full-preset figure was measured on this release's RTL. Use case 3 has never run on the full preset over 200,000 cycles, and the last 50,000-cycle full run, on the old wiring of the power tests, kept 9.00 of 15 global ports awake against 8. A full-preset model with four simulation threads needs more than 12 GB to convert, which this machine could not spare beside the other work of the release.
 - In cost_saturated one packet that goes to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329, because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake (`make test`, top cost_saturated). The choice it tests passes: every probe diverts onto a sleeping port.
 - The hold rule is checked per packet only in the adaptive unit bench. At the top level the scoreboard checks that every route is legal, not which legal candidate was taken.
@@ -459,20 +457,20 @@ have not been laid out, and `elh_row` stopped in clock tree synthesis.
 ### 6.5 Continuous integration time
 
 `.ci/run` was measured on this release in a fresh clone with an empty `HOME`
-on an 8-core machine with 24 GB that also ran one full-preset simulation. It
-took 24 min 22 s (2 h 30 min of CPU time) and ended with 173 passed, 0 failed
-and 3 known issues. The low-load run with eight global ports (about one
-minute) joined the list after that measurement. A 2-core machine needs about
-75 minutes for the same CPU time, within the 120 minutes after which CI stops
-a run.
+on an 8-core machine with 24 GB. It took 34 min 6 s (3 h 35 min of CPU time)
+and ended with 192 passed, 0 failed and 3 known issues, coverage and all
+formal tasks passing, and 51 mutants killed and 2 waived. For its first ten
+minutes the machine also ran the remains of an earlier stopped run, so the
+time is above what a quiet machine gives, but it is above the 30 minutes
+aimed at in any case. The top-level models took about 29 minutes to build,
+because the coverage instrumentation makes their C++ about a third slower to
+compile. A 2-core machine needs about 110 minutes for the same CPU time,
+close to the 120 minutes after which CI stops a run.
 
-`make -k -j 8` starts the mutants and the tests first and runs lint and
-elaboration beside them. The mutants ended after about 18 minutes and the
-tests after about 21 minutes, and the run ended with the Verilator lint of
-the whole full-preset top. Memory peaked at about 20.5 GB, while that lint
-held 9.6 GB and the top-level models were compiled. The top-level tests run five
-times faster than in the previous release because their models are compiled
-at `-O1` (Section 3), the error block's watchdog mutants run against its own
-testbench, and the testbenches drive the APB bus, the router programming and
-the error block's model from one process each, which keeps their generated
-code small.
+`make -k -j 8` starts the mutants and the tests first and runs formal, lint
+and elaboration beside them. The mutants ended after about 20 minutes. The
+formal task `vc_buf_vcs` takes about 12 minutes under this load. The
+top-level tests run at `-O1`, the error block's watchdog mutants run against
+its own testbench, and the testbenches drive the APB bus, the router
+programming and the error block's model from one process each, which keeps
+their generated code small.
