@@ -909,35 +909,32 @@ the test that aims at it.
 8.3 Results
 -----------
 
-The figures below were measured on this release by the two steps of
-``make coverage``, run as separate invocations on three cores:
-``dv/run_tests.sh --coverage`` over the mid-preset top level and every unit
-testbench, the same over each reduced build with its own list, and then
-``dv/coverage/report.py``. They take 174 data files from 174 passed tests.
-The three tests listed as known issues (congestion, latency_paced and the
-in_port test bank_return) fail and add no data. Eleven exclusions apply, and
-every cover point of Table 6 is hit. The table gives the totals and every file
-under 90 %.
+The figures below were measured on this release by ``make coverage`` in
+``.ci/run``. They take 192 data files from the 192 passed tests. The three
+tests listed as known issues (congestion with seeds 30 and 36 and
+cost_saturated) fail and add no data. Eleven exclusions apply, and every cover
+point of Table 6 is hit. The table gives the totals and the one file under
+lowest share of branches.
 
 .. table:: Table 7. Coverage over ``rtl/``
 
    ====================  ==================  ==================
    Scope                 Lines               Branches
    ====================  ==================  ==================
-   Total, target 90 %    1,927 of 1,928,     534 of 540,
-                         99.9 %              98.9 %
-   ``elh_adapt.sv``      12 of 13, 92.3 %    7 of 8, 87.5 %
+   Total, target 90 %    2,041 of 2,042,     569 of 576,
+                         99.9 %              98.8 %
+   ``elh_adapt.sv``      20 of 21, 95.2 %    11 of 12, 91.7 %
    ====================  ==================  ==================
 
-The branch missed in ``elh_adapt.sv`` is the wake-time cost of a sleeping or
-shed port (``return wake`` in ``port_cost``). The adapt bench takes it, as its
-sleeping-candidate case shows, and the function's block count exceeds the
-count of the other arm by 392,882, but Verilator counts no hit on that arm,
-whose only statement returns from the function. It is reported, not
-excluded. The other five missed branches are the
+The branch missed in ``elh_adapt.sv`` is the wake term of a sleeping or
+shed port (``return`` of the wake value in ``wake_term``). The adapt bench
+takes it, as its sleeping-candidate cases show, but Verilator counts no hit
+on that arm, whose only statement returns from the function. It is reported,
+not excluded. The other six missed branches are the
 else arm of ``access_phase`` in the respond state of ``elh_apb_bridge``, the
 early return of the counter preload hook of ``elh_cnt``, a consolidation
-window below the minimum and an idle count at its ceiling in ``elh_pwr``, and
-a bank margin below its floor in ``elh_pwr_bank``. Continuous assignments
+window below the minimum and an idle count at its ceiling in ``elh_pwr``, a
+bank margin below its floor in ``elh_pwr_bank``, and one branch of
+``elh_route``. Continuous assignments
 without a conditional operator carry no point, so they are not in the
 figures.
