@@ -78,10 +78,19 @@ export TNS_END_PERCENT    = 100
 # ----------------------------------------------------------------------------
 
 # The clock tree stage repairs hold to zero slack. From global routing to the
-# routed netlist the worst hold slack at BC then fell by up to 8 ps (elh_pwr
-# at the mid preset), so the repair after global routing keeps a 10 ps
-# margin. The clock tree stage keeps none, because it starts with hundreds of
-# failing endpoints and a 5 ps margin there ran out of hold buffers in an
-# earlier layout.
-export ELH_GRT_HOLD_MARGIN  = 10
+# routed netlist the worst hold slack at BC then fell by up to 8 ps, so the
+# repair on global-route parasitics keeps a 20 ps margin, which leaves about
+# 10 ps after routing. The clock tree stage keeps none, because it starts with
+# hundreds of failing endpoints and a 5 ps margin there ran out of hold
+# buffers in an earlier layout.
+export ELH_GRT_HOLD_MARGIN  = 20
 export PRE_GLOBAL_ROUTE_TCL = $(ELH_SYN_DIR)/grt_hold.tcl
+export PRE_CTS_TCL          = $(ELH_SYN_DIR)/buffer_limit.tcl
+
+# Hold buffers a repair may add, in percent of the instances (the tool's
+# default is 20). Most flops of the row bus take their data straight from an
+# input port, whose minimum delay of 100 ps is below the clock tree's
+# insertion delay, so nearly every one of its 5,786 input pins needs a hold
+# buffer chain.
+ELH_BUFFER_PERCENT_elh_row  = 60
+export ELH_BUFFER_PERCENT   = $(or $(ELH_BUFFER_PERCENT_$(UNIT)),20)

@@ -7,3 +7,5 @@
 # fast corner, so the repair on global-route parasitics aims higher.
 set ::env(HOLD_SLACK_MARGIN) $::env(ELH_GRT_HOLD_MARGIN)
 puts "Hold margin after global routing: $::env(HOLD_SLACK_MARGIN) ps"
+
+source [file join [file dirname [info script]] buffer_limit.tcl]
