@@ -122,6 +122,113 @@ and the timing checks come from the cut-through rules of the specification.
                 random traffic. No credit or flit from before the reset may appear
    ===========  ===========================================================================
 
+Every test of the unit lists (``dv/unit/<bench>/tests.txt``) is named in the
+table below with the seeds it runs. A test without a seed runs on the
+default seed 1. The cut-through tests are those of Table 1a, the err tests
+those of Table 7 and the pwr tests are described in Section 4.
+
+.. table:: Table 1b. Unit tests
+
+   ===========  ===============================  ===========================================================
+   Testbench    Test (seeds)                     Checks
+   ===========  ===============================  ===========================================================
+   ram_1p       read_after_write                 every word read back after its write, also back to back
+                hold                             the read word stays in place through writes and idle cycles
+                hooks                            peek and poke, and a fault injected through poke is read
+                shutdown                         contents are lost in shutdown and the RAM is usable after
+                                                 its wake
+                wake, wake_from_reset            the wake time, a short shutdown pulse that restarts it, and
+                                                 a shutdown held through reset
+                random (1, 7, 23)                random accesses against an array model
+   secded       clean (1)                        code words without an error, all-zero and all-one data
+                single (2)                       every single-bit position corrected on several data words
+                double (3, 11)                   double-bit errors detected, every pair in the narrow code
+                triple (5)                       an odd error count is never silent
+   arb          rr_directed, rr_random (1, 9),   round-robin order and pointer, each index granted once in
+                rr_fair (2)                      every N grants, a waiting request served within N grants
+                age_directed, age_random (3,     oldest first, ties round-robin from the pointer, age
+                17), age_wrap (4), age_ties (5)  comparison across the wrap of the stamps
+   sync         sync (1)                         two-stage delay and asynchronous reset in mid-run
+                rst_sync (2)                     asynchronous assertion, release on the second edge
+                clk_gate (3)                     enable sampled while the clock is low, no glitch from an
+                                                 enable change while it is high
+   vc_buf       directed                         reserved entries, the shared limit, a full buffer read and
+                                                 written in one cycle, at the row and formal sizes
+                random (1, 5, 42), fill (3),     random traffic against a queue model and the credit rule,
+                single_vc (4)                    a full buffer, one busy VC against occasional others
+                gating (6)                       the gated clock stops when empty and idle, starts on
+                                                 ``early_i`` and is forced on with ``gate_en_i`` low
+   in_port      latency (1)                      header latency of packets on every VC at zero load
+                random (1, 2, 3)                 random traffic with varying row backpressure against the
+                                                 order model
+                errors (4)                       every ingress error case and route outcome, each followed
+                                                 by a good packet on its VC
+                nocredit (5)                     a head, a body and a tail without a credit
+                onebank (6), edge (7)            a buffer held below one bank, and a buffer filled to one
+                                                 shared entry (review case DR2)
+                bankwake (19)                    banks woken under traffic and shut down after it
+                bank_margin (20), bank_return    review cases R1 and R5, the bank-cycles in shutdown at
+                (21), bank_power (22),           10 % load, and the read rate of a backed-up port with one
+                read_rate (23)                   and more VCs
+                divert (24)                      diverted heads and their rewrite, also a rebuilt diverted
+                                                 header after a double-bit error
+                ecc (8, 18)                      single-bit and double-bit errors in held packets on every
+                                                 flit position
+                swap (9), sweep (10), reset      a flow across a swap, table traffic during packets, the
+                (11)                             sweep and a core reset with flits waiting
+                cut_refill (25), new_column      Table 1a
+                (26), dbe_cut (27),
+                reset_train (28), cut_held (29)
+   sub          latency                          zero-load latency from the row bus to the column channel
+                dr1 (1, 2)                       review case DR1, two inputs whose packets meet on one output
+                                                 VC level
+                random (1, 2, 3), hotvc (4, 5),  random traffic, two contended output VCs, back-to-back
+                stream (6)                       packets at full rate
+                boundary (7)                     rate of back-to-back packets on one input VC, at least 95 %
+                matching (1, 3)                  allocator rate against a maximal matching
+   output       latency                          zero-load latency through the column and output port
+                random (1, 2, 3), stream (4),    random traffic against the arbitration, credit and status
+                onevc (5, 6), backpressure (7),  models, at least 90 % of full rate in stream, one VC, scarce
+                sleep (8)                        credits and ready, and sleep blocking
+   adapt        adapt_directed, adapt_cost,      the cost and choice cases of the reset settings and of the
+                adapt_hold_sleep, adapt_request  largest sums, the hold rule and its clearing on a port that
+                                                 pays a wake term, and restore requests
+                adapt_random (1, 2, 3),          random choices and hold bits against a model, also with
+                adapt_reset (4)                  core resets
+                route_eligible (5)               candidates only for eligible packets of every arrival role
+                route_draw (6, 16)               candidate 1 slot, discard of invalid entries, uniform draw
+                route_discard (7)                tables whose entries all break one rule, the class filter
+                route_first_hop (12)             candidate 1 through a shed first-hop class
+                route_global (8)                 candidate 2 only among awake unshed global ports, in turn
+                route_consolidated (13, 23)      review case C1, classes 8 to 15 shed
+                route_swap (9, 19)               no packet routed by an entry of the other copy
+                route_busy (10)                  back-to-back heads, no lost result and no stale entry
+                route_levels (11)                output levels of candidates from endpoint and local ports
+   pwr          idle, race (1), entry (2), held  Section 4
+                (3), parallel (4), burst (5),
+                shed (6), saturate (7), restore
+                (8), demand (9), demand_race
+                (10), demand_random (11, 12),
+                random (1, 2, 3, 4)
+   csr          reset_values (1)                 reset values and offsets against the C header
+                read_write (2), settings (13),   every field read back, at the outputs, and reset values
+                settings_reset (14)              restored by a core reset, also one that meets a write
+                errors (3), not_ready (4)        every access error, and accesses during core reset, the
+                                                 sweep and right after it
+                swap_wait (5), table_write_wait  swaps and writes held while a copy runs, table reads
+                (6), table_read (7)
+                core_reset_wait (8)              a waiting access completes with PSLVERR across a core reset
+                apb_reset (9), abandoned_write   APB reset at every offset of an access, and an abandoned
+                (10)                             write that waits for the copy (review cases DR11 and R6)
+                random (11, 12)                  random accesses against a register model
+                err_regs (15)                    error registers and their fields
+                counters (16), counter_snapshot  every counter of every port, the snapshot rule, carries and
+                (17), counter_live (18),         wrap, reads while counting, and core and APB resets with
+                counter_reset (19)               the counters running
+   err          watchdog (1), captures (2), irq  Table 7
+                (3), random (4, 5)
+   ===========  ===============================  ===========================================================
+
 3. Top-Level Tests
 ==================
 
@@ -595,7 +702,7 @@ cover task must reach all of its cover statements.
 
 The proofs and their properties are listed below.
 
-.. table:: Table 6. Formal proofs
+.. table:: Table 8. Formal proofs
 
    ============  ==========================  ===================================================
    Proof         Design                      Properties
@@ -644,7 +751,7 @@ on a global port, a level error and both candidates offered (route).
 Each wrapper assumes only what a neighbouring unit guarantees, and each
 assumption is checked in simulation by an assertion of that unit.
 
-.. table:: Table 7. Assumptions of the proofs
+.. table:: Table 9. Assumptions of the proofs
 
    ============  ==========================================  ======================================
    Proof         Assumption                                  Checked by
@@ -672,7 +779,7 @@ Some proofs do not close at the sizes of the formal preset within the time
 limit, so they run on the smaller models below. The RTL is the same, with a
 smaller parameter.
 
-.. table:: Table 8. Smaller models
+.. table:: Table 10. Smaller models
 
    ============  ======================  =================================================
    Proof         Model                   Left out
@@ -737,7 +844,7 @@ below. The unit testbenches vc_buf, pwr, output, sub and in_port pass with
 them, and so do the top-level tests random (seeds 3 and 4), deadlock,
 idle_sleep and sleep_race of the mid list.
 
-.. table:: Table 9. Concurrent assertions of the proved properties
+.. table:: Table 11. Concurrent assertions of the proved properties
 
    ============  ===============================================  ========================
    Proof         Assertions                                       Module
@@ -761,7 +868,7 @@ idle_sleep and sleep_race of the mid list.
 The run below is ``make formal FORMAL_JOBS=2`` on a shared host. It took 3
 minutes 25 seconds of wall time, most of it in vc_buf_vcs.
 
-.. table:: Table 10. Formal results
+.. table:: Table 12. Formal results
 
    ============  ======  ===========================  ================  ========
    Proof         Task    Result                       Engine            Time (s)
@@ -785,7 +892,7 @@ minutes 25 seconds of wall time, most of it in vc_buf_vcs.
 To check that the proofs can fail, each was run once on a copy of the RTL
 with a one-line fault. The faults and outcomes are listed below.
 
-.. table:: Table 11. Faults placed for the proofs
+.. table:: Table 13. Faults placed for the proofs
 
    ============  ===============================================  ==============================
    Proof         Fault                                            Outcome
@@ -805,7 +912,7 @@ with a one-line fault. The faults and outcomes are listed below.
 The last fault survives because route proves the bound of the requirements
 (class kept, level never lower), not the exact level of the output level
 table. The exact level is checked by the scoreboard of the top-level tests.
-=======
+
 8. Coverage
 ===========
 
@@ -871,7 +978,7 @@ port, table version or fault is needed. The first six cover the five corner
 cases of the requirements, the sleep race at two offsets, and each point names
 the test that aims at it.
 
-.. table:: Table 6. Cover points
+.. table:: Table 14. Cover points
 
    =================  ================================================================  ==============
    Cover point        Event                                                             Aimed at by
@@ -913,10 +1020,10 @@ The figures below were measured on this release by ``make coverage`` in
 ``.ci/run``. They take 192 data files from the 192 passed tests. The three
 tests listed as known issues (congestion with seeds 30 and 36 and
 cost_saturated) fail and add no data. Eleven exclusions apply, and every cover
-point of Table 6 is hit. The table gives the totals and the one file under
+point of Table 14 is hit. The table gives the totals and the one file under
 lowest share of branches.
 
-.. table:: Table 7. Coverage over ``rtl/``
+.. table:: Table 15. Coverage over ``rtl/``
 
    ====================  ==================  ==================
    Scope                 Lines               Branches
