@@ -930,7 +930,8 @@ occurs, and clearing the cause bit also clears the valid bit, so the next
 event is captured again. When a cause bit is set and cleared in the same
 cycle, the clear wins and the new event is lost from the status and the
 capture, but never from the counters. When several ports raise the same
-event in one cycle, the lowest port number is captured.
+event in one cycle, the lowest port number is captured, and when several
+output VCs of that port raise the watchdog event, the lowest VC.
 
 .. table:: Table 9a. Cause bits
 
@@ -939,7 +940,7 @@ event in one cycle, the lowest port number is captured.
    ===  =================  ==============================================  ===================
    0    ecc_corrected      a single-bit error corrected on a buffer read   ECC_CAPTURE
    1    ecc_uncorrected    a double-bit error on a buffer read             DBE_CAPTURE
-   2    route_drop         a header whose lookup finds a route miss or a   ROUTE_CAPTURE,
+   2    route_drop         a header whose lookup finds a route miss or a   ROUTE_CAPT,
                            level error (the packet is dropped later, when  ROUTE_DEST
                            its header reaches the front of its queue)
    3    ingress_drop       a malformed header, a headless flit, an         none
@@ -967,11 +968,13 @@ waiting in a cycle when a flit for that output VC sits at the head of one of
 the port's column-buffer lists, and it moves in a cycle when the output
 arbiter grants one of its flits into the egress FIFO. A tick occurs once every
 2^WD_CFG.shift core cycles from a free-running counter. Each VC has a count of
-ticks that is cleared in any cycle in which the VC moves or is not waiting,
-and that rises by one on each tick in which the VC is waiting, has not
-moved, and its port is awake. While the port is entering sleep, asleep or
-waking (Section 11.1) the count holds its value, because such a VC waits for
-the wake and not for a fault.
+ticks that is cleared in any cycle in which the VC moves or is not waiting.
+A tick in which the VC is waiting, has not moved and its port is awake
+counts for the VC. The first such tick of a stall only arms the count,
+because it can fall one cycle after the stall began, and every later one
+raises the count by one. While the port is entering sleep, asleep or waking
+(Section 11.1) the count holds its value, because such a VC waits for the
+wake and not for a fault.
 
 When the count reaches WD_CFG.limit, the watchdog event of the VC occurs
 once: cause bit 4 is set and WD_CAPTURE takes the port and VC if its valid
@@ -1170,7 +1173,8 @@ At least one bank of every input port stays awake. A further bank is woken
 in two cases:
 
 * the free space in the awake banks falls below the bank wake margin, which
-  covers the bank wake time at one write per cycle, or
+  covers the bank wake time at one write per cycle (a margin below 20, the
+  wake time plus four cycles of decision and allocation, acts as 20), or
 * no bank is waking, and a queue head that has its row credit is held back
   only by a write to its bank in a cycle in which nothing is granted.
 
@@ -1188,14 +1192,21 @@ cycle while its VC is fed at line rate empties in about 2.4 cycles per flit
 queued, after which the flits of its VC cut through again.
 
 An entry counts against its bank from the cycle of its allocation in the
-check stage until its free. An empty bank is shut down only when the free
-space of the remaining awake banks stays above the margin plus a hysteresis
-of one packet, and never in a cycle in which an entry is allocated in it,
-written or read. The bank leaves the usable set in the cycle after the
-shutdown is decided, so an allocation always finds its bank awake for the
-write that follows (Table 11). A flit taken at ingress is never lost to a
-bank shutdown. Only flits that wait for a row credit or behind their own VC
-are read from the banks.
+check stage until its free. An empty bank is shut down only after 32
+consecutive cycles without an allocation, write or read in it, never in a
+cycle with one, and only when the free space of the remaining awake banks
+that can take a write stays above the margin plus a hysteresis of one
+packet (9 flits). At most one bank is shut down per cycle, and none in a
+cycle in which a bank is woken. The bank leaves the usable set in the cycle
+after the shutdown is decided, so an allocation always finds its bank awake
+for the write that follows (Table 11). A flit taken at ingress is never
+lost to a bank shutdown. Only flits that wait for a row credit or behind
+their own VC are read from the banks.
+
+Every bank is awake when a core reset ends, and the idle banks are shut down
+by the rules above during the table sweep. On the formal preset the four
+banks together hold less than the margin plus a bank and a packet, so every
+bank stays awake.
 
 11.3 Consolidation
 ------------------
@@ -1464,8 +1475,10 @@ ADAPT sets the cost comparison of the adaptive stage, PWR_IDLE, PWR_WINDOW,
 PWR_SHED and PWR_AWAKE set the power controller of Section 11, and PWR_CLOCK
 sets the clock-gate override of Section 11.4. Every value is accepted and
 stored as written, and a written value reaches the core before its access
-completes. The registers are present in every build, so software sees one
-map. In a build without non-minimal routing (``ELH_NO_NONMIN``) ADAPT is
+completes. Two floors apply to the stored values where they are used: a
+window below 4 cycles acts as 4 (Section 11.3) and a bank margin below 20
+acts as 20 (Section 11.2). The registers are present in every build, so
+software sees one map. In a build without non-minimal routing (``ELH_NO_NONMIN``) ADAPT is
 written and read back as usual but has no effect. In a build without port
 sleep (``ELH_NO_SLEEP``) the same holds for PWR_IDLE, PWR_WINDOW, PWR_SHED
 and PWR_AWAKE.
@@ -1589,7 +1602,8 @@ build without port sleep the sleep state reads ``SleepAwake``, the shed bits
    Signal                      Type                  Meaning
    ==========================  ====================  ================================================
    bank_awake[p]               logic [3:0]           bit b set while bank b of input port p is
-                                                     awake, clear while it is shut down
+                                                     awake or waking (from the first cycle of
+                                                     its wake), clear while it is shut down
    rowbuf_clk_en[r][c][i]      logic                 clock enable of the row buffer of input i
                                                      (port r x T + i) in the tile of row r, column c
    colbuf_clk_en[p][r]         logic                 clock enable of the column buffer of output
