@@ -19,7 +19,7 @@ Plan Review
 
 The findings of the first review of the plan are listed in the following
 table. The Test column names a testbench and its test, as listed in the test
-plan, or the unit whose arrival brings the test.
+plan, an assertion and its module, or the make target of a run.
 
 .. list-table::
    :header-rows: 1
@@ -48,7 +48,8 @@ plan, or the unit whose arrival brings the test.
      - Serious
      - Writes take priority. The write bank is fixed one cycle ahead and the
        read scheduler skips VCs whose head is in that bank.
-     - in_port onebank, edge; bank assertions in elh_in_port
+     - in_port onebank, edge; a_write_awake, a_read_awake and
+       a_bank_one_access of elh_in_port
    * - DR3
      - A double-bit error on flit 4 of a queued packet is found after flit 5
        has been read and has taken a row-buffer credit. Sending flit 5 gives a
@@ -103,7 +104,8 @@ plan, or the unit whose arrival brings the test.
      - Minor
      - The group count is a configuration field, small in the formal preset,
        and every proof carries a cover property that a packet is delivered.
-     - planned with the formal proofs
+     - make formal (the route covers, reached after the table sweep, and
+       the vc_buf covers of a delivered flit)
    * - DR10
      - The stuck-VC watchdog fires on a VC that only waits for its port to
        wake.
@@ -121,13 +123,14 @@ plan, or the unit whose arrival brings the test.
      - A congestion hint carried only with credits freezes on an idle link.
      - Minor
      - The hint is driven and sampled in every cycle.
-     - output tests (hint sampled every cycle); top hint_move
+     - output random (status word with the last hint checked every
+       cycle); top hint_move
    * - DR13
      - A global port restored by consolidation while asleep stays asleep and
        is costed at its wake time.
      - Minor
      - Restoring a port starts its wake.
-     - top load_step; pwr shed
+     - top load_step; pwr shed, restore
    * - DR14
      - Row and column buffers exceed the 4,096-bit limit for flop arrays.
      - Minor
@@ -138,14 +141,16 @@ plan, or the unit whose arrival brings the test.
        170-cycle cable, which hides real queues in the routing cost.
      - Minor
      - A programmed allowance is subtracted before the backlog is quantized.
-     - output tests (backlog less allowance); top congestion
+     - output random (backlog less the allowance checked every cycle);
+       top congestion
    * - DR16
      - The credit loop from the input port to the row buffer takes about 10
        cycles, not 7.
      - Minor
      - The figure is corrected. Nine credits still give one VC 0.9 flits per
        cycle, above line rate.
-     - sub stream; in_port random
+     - in_port read_rate (one VC with a row loop of ten at 0.90 flits per
+       cycle); sub boundary
    * - DR17
      - A header rebuilt after a double-bit error has no stored destination.
      - Minor
@@ -162,7 +167,8 @@ plan, or the unit whose arrival brings the test.
        VC or the last shared credit twice.
      - Minor
      - Eligibility counts the grants still in flight.
-     - sub random, hotvc with ownership and credit assertions
+     - sub random, hotvc with a_credit_bound, a_credit_vc_bound and
+       a_body_own_vc of elh_sub_alloc
 
 Second Review
 =============
@@ -344,7 +350,7 @@ table.
      - An entry counts against its bank from its allocation. A shutdown is
        not decided in a cycle that allocates in the bank, and the bank leaves
        the usable set in the next cycle, so the allocation wins.
-     - in_port bank_power, onebank (write-awake assertion)
+     - in_port bank_power, onebank (a_write_awake)
    * - X4
      - A body flit right behind a head checks the row credit of the previous
        packet's column, because the open packet's column was set only when
