@@ -12,7 +12,9 @@ concrete case, worked cycle by cycle through the plan, in which the plan loses
 data, deadlocks, misses a stated limit or cannot be built. A finding is
 serious when it breaks one of the router's invariants or a stated target, and
 minor otherwise. Every finding was fixed in the architecture, and each one
-names the test or run that must show the fix in the design.
+names the test or run that must show the fix in the design. The
+specification cited below is the Elpasolite-HRR Interface Specification, and
+the tests are those of the Elpasolite-HRR Test Plan.
 
 Plan Review
 ===========

@@ -12,8 +12,8 @@ Elpasolite-HRR Test Plan
 
 Every testbench is self-checking SystemVerilog run in Verilator with
 assertions on, from random initial state, on fixed seeds. Expected values
-come from models written from the interface specification, never from the
-design. A test prints one verdict line (PASS or FAIL) and a cycle watchdog
+come from models written from the Elpasolite-HRR Interface Specification
+(the specification below), never from the design. A test prints one verdict line (PASS or FAIL) and a cycle watchdog
 ends a hung run with FAIL. ``make test`` builds every testbench on the mid
 preset and runs every test listed beside it; ``make measure`` runs the
 performance tests on the full preset.
