@@ -1582,7 +1582,8 @@ The input-buffer bank b of port p is the instance
 ``g_port[p].u_in_port.g_bank[b].u_ram`` below ``elh_top``. It holds
 bank-depth words (96 on the full and mid presets). A stored word holds the
 flit data in its low bits, the poison bit above them and the SECDED check
-bits on top (10 check bits for 256 data bits, 8 for 64). The head and tail
+bits on top. The check bits cover the data and the poison bit (10 check
+bits over 257 bits, 8 over 65 on the formal preset). The head and tail
 marks and the VC are kept outside the word. A flit can be located by its data
 bits, and flipping one or two bits of a word gives a single-bit or double-bit
 error on its next read. The word of a flit that cuts through (Section 6.6)
