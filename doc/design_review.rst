@@ -157,7 +157,8 @@ plan, an assertion and its module, or the make target of a run.
      - A header rebuilt after a double-bit error has no stored destination.
      - Minor
      - Destination, class and ordered bit are stored with the route result.
-     - in_port ecc; top ecc
+     - in_port ecc, divert (a rebuilt diverted header); top ecc,
+       ecc_header
    * - DR18
      - The mid preset is far above 60,000 cells and cannot be laid out whole.
      - Minor
