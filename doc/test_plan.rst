@@ -1045,3 +1045,36 @@ bank margin below its floor in ``elh_pwr_bank``, and one branch of
 ``elh_route``. Continuous assignments
 without a conditional operator carry no point, so they are not in the
 figures.
+
+9. Mutants
+==========
+
+``make mutants`` plants each one-line fault of ``dv/mutants/mutants.tsv`` in
+a copy of the RTL under ``build/mutants`` and runs the unit test named in its
+row. A mutant is killed when that test fails. Each row gives the columns
+listed below.
+
+.. table:: Table 16. Columns of the mutant table
+
+   ==========  ================================================================
+   Column      Content
+   ==========  ================================================================
+   id          mutant name, m001 upward
+   module      module that holds the line
+   file        RTL file
+   line        line number at the draw. The runner finds the line by its old
+               text nearest to that number
+   kind        ``control`` or ``other``
+   operator    fault operator of ``dv/mutants/draw.py``
+   old, new    the line before and after the fault
+   bench       unit testbench folder
+   plusargs    the test and seed, as listed in that bench's ``tests.txt``
+   ==========  ================================================================
+
+The table holds 53 rows, 27 of them in control logic, and every test it
+names is a test of Table 1b. Rows were drawn by ``dv/mutants/draw.py``, and
+later draws only added rows. A surviving mutant is waived in
+``dv/mutants/waivers.txt`` with its reason, at most two. The continuous
+integration run of this release killed 51 mutants, and the two survivors
+(m013 and m015) are the waived ones. ``make eqy`` proves m013 equivalent to
+the RTL.
