@@ -435,9 +435,9 @@ the review found the cases in the following table.
        one, and the use case 2 figure cannot reach 80 %.
      - Serious
      - The use case 2 traffic sends hot packets only from endpoint and local
-       ports, as the architecture's test mix says, with a small ordered
-       share that fits in the slow port. The test plan states the mix and a
-       bound from the port roles.
+       ports, with a small ordered share that fits in the slow port. The
+       test plan states the mix (Section 5.1, Table 5) and a bound from the
+       port roles.
      - top congestion (bound printed beside the figure)
    * - A6
      - Sums of a candidate's cost and the threshold reach 750 and wrap in 9
