@@ -153,7 +153,8 @@ those of Table 7 and the pwr tests are described in Section 4.
                 clk_gate (3)                     enable sampled while the clock is low, no glitch from an
                                                  enable change while it is high
    vc_buf       directed                         reserved entries, the shared limit, a full buffer read and
-                                                 written in one cycle, at the row and formal sizes
+                                                 written in one cycle. Every vc_buf test runs at 16 and at
+                                                 10 entries
                 random (1, 5, 42), fill (3),     random traffic against a queue model and the credit rule,
                 single_vc (4)                    a full buffer, one busy VC against occasional others
                 gating (6)                       the gated clock stops when empty and idle, starts on
