@@ -13,7 +13,6 @@ module elh_csr_gate_tb;
   localparam int unsigned RdRspW = 9;
   localparam int unsigned IncW = 15;
   localparam int unsigned ErrStatusW = 74;
-  localparam int unsigned ResetCycles = 4;
   localparam int unsigned RunCycles = 24;
   localparam int unsigned AccessLimit = 200;
 
@@ -32,27 +31,24 @@ module elh_csr_gate_tb;
   localparam int unsigned SelBit = 57;
   localparam int unsigned EnableBit = 56;
 
-  logic                       clk;
-  logic                       rst_n;
-  logic                       pclk;
-  logic                       presetn;
-  logic  [              57:0] apb_req;
-  logic  [              33:0] apb_rsp;
-  logic  [              14:0] own;
-  logic  [Ports*PortCfgW-1:0] port_cfg;
-  logic  [              27:0] adapt_cfg;
-  logic  [              77:0] pwr_cfg;
-  logic                       clk_force;
-  logic  [              20:0] tbl_wr;
-  logic                       tbl_swap;
-  logic  [  Ports*RdReqW-1:0] tbl_rd_req;
-  logic  [              17:0] err_cfg;
-  logic  [               4:0] err_clear;
-  int                         errors;
-  int                         cycle;
-  string                      phase;
+  logic                      pclk;
+  logic                      presetn;
+  logic [              57:0] apb_req;
+  logic [              33:0] apb_rsp;
+  logic [              14:0] own;
+  logic [Ports*PortCfgW-1:0] port_cfg;
+  logic [              27:0] adapt_cfg;
+  logic [              77:0] pwr_cfg;
+  logic                      clk_force;
+  logic [              20:0] tbl_wr;
+  logic                      tbl_swap;
+  logic [  Ports*RdReqW-1:0] tbl_rd_req;
+  logic [              17:0] err_cfg;
+  logic [               4:0] err_clear;
 
-  elh_csr u_dut (
+  `include "syn/gate_reset.svh"
+
+elh_csr u_dut (
       .pclk        (pclk),
       .presetn     (presetn),
       .clk         (clk),
@@ -76,44 +72,21 @@ module elh_csr_gate_tb;
       .err_status_i({ErrStatusW{1'b0}})
   );
 
-  // --------------------------------------------------------------------------
-  // Checks
-  // --------------------------------------------------------------------------
-  // Fields qualified by a valid bit are outside care, as they are not reset
-  // and mean nothing while it is low. A bit inside care that is X fails.
-  task automatic expect_bits(string name, logic [511:0] actual, logic [511:0] expected,
-                             logic [511:0] care);
-    if ((actual & care) !== (expected & care) || (^(actual & care)) === 1'bx) begin
-      errors++;
-      if (errors <= 10) begin
-        $display("%s cycle %0d: %s is %h, expected %h", phase, cycle, name, actual & care,
-                 expected & care);
-      end
-    end
-  endtask
-
   // Every setting at its reset value and no table operation or clear pulse.
   // ADAPT is only required to be known here, and its reset value is checked
   // against the register map by the register file testbench.
   task automatic check_outputs();
-    expect_bits("own_o", 512'(own), '0, '1);
-    expect_bits("port_cfg_o", 512'(port_cfg), '0, '1);
-    expect_bits("adapt_cfg_o", 512'(adapt_cfg), 512'(adapt_cfg), '1);
-    expect_bits("pwr_cfg_o", 512'(pwr_cfg), 512'(PwrReset), '1);
-    expect_bits("clk_force_o", 512'(clk_force), '0, '1);
-    expect_bits("tbl_wr_o valid", 512'(tbl_wr), '0, WrValid);
-    expect_bits("tbl_swap_o", 512'(tbl_swap), '0, '1);
-    expect_bits("tbl_rd_req_o valid", 512'(tbl_rd_req), '0, RdValid);
-    expect_bits("err_cfg_o", 512'(err_cfg), 512'(ErrCfgReset), '1);
-    expect_bits("err_clear_o", 512'(err_clear), '0, '1);
+    expect_bits("own_o", own, '0, '1);
+    expect_bits("port_cfg_o", port_cfg, '0, '1);
+    expect_bits("adapt_cfg_o", adapt_cfg, adapt_cfg, '1);
+    expect_bits("pwr_cfg_o", pwr_cfg, PwrReset, '1);
+    expect_bits("clk_force_o", clk_force, '0, '1);
+    expect_bits("tbl_wr_o valid", tbl_wr, '0, WrValid);
+    expect_bits("tbl_swap_o", tbl_swap, '0, '1);
+    expect_bits("tbl_rd_req_o valid", tbl_rd_req, '0, RdValid);
+    expect_bits("err_cfg_o", err_cfg, ErrCfgReset, '1);
+    expect_bits("err_clear_o", err_clear, '0, '1);
   endtask
-
-  always @(negedge clk) begin
-    if (phase != "") begin
-      check_outputs();
-      cycle++;
-    end
-  end
 
   // --------------------------------------------------------------------------
   // APB read
@@ -143,49 +116,32 @@ module elh_csr_gate_tb;
   endtask
 
   // --------------------------------------------------------------------------
-  // Clocks and resets
+  // APB clock and sequence
   // --------------------------------------------------------------------------
-  initial begin
-    clk = 1'b0;
-    forever #1.5 clk = !clk;
-  end
-
   initial begin
     pclk = 1'b0;
     forever #2 pclk = !pclk;
   end
 
-  // Every flop starts at X. After the idle cycles the first APB accesses
-  // after reset read the ID and two settings.
+  // After the idle cycles the first APB accesses after reset read the ID and
+  // two settings.
   initial begin
-    errors  = 0;
-    cycle   = 0;
-    phase   = "";
     apb_req = '0;
-    rst_n   = 1'b0;
     presetn = 1'b0;
-    repeat (ResetCycles - 1) @(posedge clk);
-    phase = "reset";
-    cycle = 0;
-    @(posedge clk);
-    #0.5 rst_n = 1'b1;
-    phase = "run";
-    cycle = 0;
+    release_reset();
+
+    // The core reset ends on a rising edge of pclk, so the APB reset is held
+    // to the next one to keep the two apart.
+    @(negedge pclk);
     @(posedge pclk);
     #0.5 presetn = 1'b1;
 
-    wait (cycle == RunCycles);
+    wait_run();
     apb_read_expect("ID", 16'h0000, IdValue);
     apb_read_expect("PWR_AWAKE", 16'h080C, PwrAwakeReset);
     apb_read_expect("PWR_CLOCK", 16'h0810, 32'h0);
     repeat (4) @(posedge clk);
-
-    if (errors == 0) begin
-      $display("PASS gate_reset");
-    end else begin
-      $display("FAIL gate_reset: %0d wrong or unknown outputs", errors);
-    end
-    $finish;
+    report();
   end
 
 endmodule

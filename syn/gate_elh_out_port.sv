@@ -7,34 +7,30 @@
 module elh_out_port_gate_tb;
 
   localparam int unsigned FlitW = 262;
-  localparam int unsigned ResetCycles = 4;
   localparam int unsigned RunCycles = 20;
 
-  logic              clk;
-  logic              rst_n;
-  logic  [FlitW-1:0] grant_flit;
-  logic  [      7:0] vc_held;
+  logic [FlitW-1:0] grant_flit;
+  logic [      7:0] vc_held;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic  [     15:0] vc_owner;
+  logic [     15:0] vc_owner;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic  [      7:0] vc_credit_ok;
-  logic              egress_ready;
-  logic              out_valid;
-  logic              sent;
-  logic              sent_tail;
+  logic [      7:0] vc_credit_ok;
+  logic             egress_ready;
+  logic             out_valid;
+  logic             sent;
+  logic             sent_tail;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic  [FlitW-1:0] out_flit;
+  logic [FlitW-1:0] out_flit;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic              in_crd_valid;
+  logic             in_crd_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic  [      2:0] in_crd_vc;
+  logic [      2:0] in_crd_vc;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic  [      2:0] in_hint;
-  logic  [      9:0] status;
-  logic              drained;
-  int                errors;
-  int                cycle;
-  string             phase;
+  logic [      2:0] in_hint;
+  logic [      9:0] status;
+  logic             drained;
+
+  `include "syn/gate_reset.svh"
 
   // Idle inputs
   assign grant_flit = '0;
@@ -71,72 +67,28 @@ module elh_out_port_gate_tb;
       .drained_o      (drained)
   );
 
-  // --------------------------------------------------------------------------
-  // Checks
-  // --------------------------------------------------------------------------
-  // Fields qualified by a valid bit are outside care, as they are not reset
-  // and mean nothing while it is low. A bit inside care that is X fails.
-  task automatic expect_bits(string name, logic [63:0] actual, logic [63:0] expected,
-                             logic [63:0] care);
-    if ((actual & care) !== (expected & care) || (^(actual & care)) === 1'bx) begin
-      errors++;
-      if (errors <= 10) begin
-        $display("%s cycle %0d: %s is %h, expected %h", phase, cycle, name, actual & care,
-                 expected & care);
-      end
-    end
-  endtask
-
   // Nothing granted or held. Both sides of the credit loop start empty, so
   // every VC may send, and the empty egress FIFO is ready and drained. The
-  // status word of an awake, unshed port without backlog or hint is 0.
+  // status word of an awake, unshed port without backlog or hint is 0. The
+  // flit payload, the VC owners and the VC of a credit return are qualified
+  // by out_valid_o, vc_held_o and in_crd_valid_o and are left out.
   task automatic check_outputs();
-    expect_bits("vc_held_o", 64'(vc_held), '0, '1);
-    expect_bits("vc_credit_ok_o", 64'(vc_credit_ok), 64'hff, '1);
-    expect_bits("egress_ready_o", 64'(egress_ready), 64'd1, '1);
-    expect_bits("out_valid_o", 64'(out_valid), '0, '1);
-    expect_bits("sent_o", 64'(sent), '0, '1);
-    expect_bits("sent_tail_o", 64'(sent_tail), '0, '1);
-    expect_bits("in_crd_valid_o", 64'(in_crd_valid), '0, '1);
-    expect_bits("in_hint_o", 64'(in_hint), '0, '1);
-    expect_bits("status_o", 64'(status), '0, '1);
-    expect_bits("drained_o", 64'(drained), 64'd1, '1);
+    expect_bits("vc_held_o", vc_held, '0, '1);
+    expect_bits("vc_credit_ok_o", vc_credit_ok, 64'hff, '1);
+    expect_bits("egress_ready_o", egress_ready, 64'd1, '1);
+    expect_bits("out_valid_o", out_valid, '0, '1);
+    expect_bits("sent_o", sent, '0, '1);
+    expect_bits("sent_tail_o", sent_tail, '0, '1);
+    expect_bits("in_crd_valid_o", in_crd_valid, '0, '1);
+    expect_bits("in_hint_o", in_hint, '0, '1);
+    expect_bits("status_o", status, '0, '1);
+    expect_bits("drained_o", drained, 64'd1, '1);
   endtask
 
-  // --------------------------------------------------------------------------
-  // Clock and reset
-  // --------------------------------------------------------------------------
   initial begin
-    clk = 1'b0;
-    forever #1.5 clk = !clk;
-  end
-
-  // Every flop starts at X. The flit payload, the VC owners and the VC of a
-  // credit return are qualified by out_valid_o, vc_held_o and in_crd_valid_o
-  // and are left out.
-  initial begin
-    errors = 0;
-    rst_n  = 1'b0;
-    phase  = "reset";
-    for (cycle = 0; cycle < ResetCycles; cycle++) begin
-      @(negedge clk);
-      if (cycle > 0) check_outputs();
-    end
-    @(posedge clk);
-    #0.5 rst_n = 1'b1;
-    phase = "run";
-
-    for (cycle = 0; cycle < RunCycles; cycle++) begin
-      @(negedge clk);
-      check_outputs();
-    end
-
-    if (errors == 0) begin
-      $display("PASS gate_reset");
-    end else begin
-      $display("FAIL gate_reset: %0d wrong or unknown control outputs", errors);
-    end
-    $finish;
+    release_reset();
+    wait_run();
+    report();
   end
 
 endmodule

@@ -10,20 +10,18 @@ module elh_pwr_gate_tb;
   localparam int unsigned PwrCfgW = 78;
   localparam int unsigned PortCfgW = 21;
   localparam int unsigned SelW = 7;
-  localparam int unsigned ResetCycles = 4;
   localparam int unsigned RunCycles = 20;
 
   // Sleep state of a port that has requested sleep and has no acknowledge
   localparam logic [1:0] SleepEntering = 2'd1;
 
-  logic               clk;
-  logic               rst_n;
   logic [  Ports-1:0] sleep_req;
   logic [  Ports-1:0] block;
   logic [2*Ports-1:0] sleep;
   logic [  Ports-1:0] shed;
   logic [  Ports-1:0] class_awake;
-  int                 errors;
+
+  `include "syn/gate_reset.svh"
 
   // Every port drained and idle. A zero configuration has no idle wait and
   // never sheds, so each port requests sleep and stays in it.
@@ -48,43 +46,26 @@ module elh_pwr_gate_tb;
       .class_awake_o  (class_awake)
   );
 
-  // --------------------------------------------------------------------------
-  // Clock and reset
-  // --------------------------------------------------------------------------
+  // Known in every cycle, and every port entering sleep by the last one
+  task automatic check_outputs();
+    expect_bits("out_sleep_req_o", sleep_req, sleep_req, '1);
+    expect_bits("block_o", block, block, '1);
+    expect_bits("sleep_o", sleep, sleep, '1);
+    expect_bits("shed_o", shed, shed, '1);
+    expect_bits("class_awake_o", class_awake, class_awake, '1);
+    if (phase == "run" && cycle == RunCycles - 1) begin
+      expect_bits("out_sleep_req_o settled", sleep_req, {Ports{1'b1}}, '1);
+      expect_bits("block_o settled", block, {Ports{1'b1}}, '1);
+      expect_bits("sleep_o settled", sleep, {Ports{SleepEntering}}, '1);
+      expect_bits("shed_o settled", shed, '0, '1);
+      expect_bits("class_awake_o settled", class_awake, {Ports{1'b1}}, '1);
+    end
+  endtask
+
   initial begin
-    clk = 1'b0;
-    forever #1.5 clk = !clk;
-  end
-
-  // Every flop starts at X
-  initial begin
-    errors = 0;
-    rst_n  = 1'b0;
-    repeat (ResetCycles) @(posedge clk);
-    #0.5 rst_n = 1'b1;
-
-    repeat (RunCycles) begin
-      @(negedge clk);
-      if ((^{sleep_req, block, sleep, shed, class_awake}) === 1'bx) begin
-        errors++;
-        $display("cycle %0t: unknown output", $time);
-      end
-    end
-
-    // Settled state
-    if (sleep_req !== '1 || block !== '1 || sleep !== {Ports{SleepEntering}} ||
-        shed !== '0 || class_awake !== '1) begin
-      errors++;
-      $display("request %h block %h sleep %h shed %h awake %h, expected every port entering sleep",
-               sleep_req, block, sleep, shed, class_awake);
-    end
-
-    if (errors == 0) begin
-      $display("PASS gate_reset");
-    end else begin
-      $display("FAIL gate_reset: %0d unknown or wrong outputs", errors);
-    end
-    $finish;
+    release_reset();
+    wait_run();
+    report();
   end
 
 endmodule
