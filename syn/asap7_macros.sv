@@ -8,17 +8,21 @@
 // plain stores and rd_out holds between reads, unlike the PDK's own models.
 
 // ----------------------------------------------------------------------------
-// One-port RAM macros
+// Common one-port model
 // ----------------------------------------------------------------------------
-module fakeram_512x8 (
-    output logic [7:0] rd_out,
-    input  logic [8:0] addr_in,
-    input  logic       we_in,
-    input  logic [7:0] wd_in,
-    input  logic       clk,
-    input  logic       ce_in
+module elh_asap7_ram_model #(
+    parameter  int unsigned Words = 64,
+    parameter  int unsigned Width = 8,
+    localparam int unsigned AddrW = $clog2(Words)
+) (
+    output logic [Width-1:0] rd_out,
+    input  logic [AddrW-1:0] addr_in,
+    input  logic             we_in,
+    input  logic [Width-1:0] wd_in,
+    input  logic             clk,
+    input  logic             ce_in
 );
-  logic [7:0] mem[512];
+  logic [Width-1:0] mem[Words];
 
   always_ff @(posedge clk) begin
     if (ce_in && we_in) begin
@@ -27,6 +31,31 @@ module fakeram_512x8 (
       rd_out <= mem[addr_in];
     end
   end
+endmodule
+
+// ----------------------------------------------------------------------------
+// One-port RAM macros
+// ----------------------------------------------------------------------------
+// Module and port names are those of the macros' LEF and Liberty views.
+module fakeram_512x8 (
+    output logic [7:0] rd_out,
+    input  logic [8:0] addr_in,
+    input  logic       we_in,
+    input  logic [7:0] wd_in,
+    input  logic       clk,
+    input  logic       ce_in
+);
+  elh_asap7_ram_model #(
+      .Words(512),
+      .Width(8)
+  ) u_ram (
+      .rd_out (rd_out),
+      .addr_in(addr_in),
+      .we_in  (we_in),
+      .wd_in  (wd_in),
+      .clk    (clk),
+      .ce_in  (ce_in)
+  );
 endmodule
 
 module fakeram7_64x21 (
@@ -37,15 +66,17 @@ module fakeram7_64x21 (
     input  logic        clk,
     input  logic        ce_in
 );
-  logic [20:0] mem[64];
-
-  always_ff @(posedge clk) begin
-    if (ce_in && we_in) begin
-      mem[addr_in] <= wd_in;
-    end else if (ce_in) begin
-      rd_out <= mem[addr_in];
-    end
-  end
+  elh_asap7_ram_model #(
+      .Words(64),
+      .Width(21)
+  ) u_ram (
+      .rd_out (rd_out),
+      .addr_in(addr_in),
+      .we_in  (we_in),
+      .wd_in  (wd_in),
+      .clk    (clk),
+      .ce_in  (ce_in)
+  );
 endmodule
 
 module fakeram7_128x64 (
@@ -56,15 +87,17 @@ module fakeram7_128x64 (
     input  logic        clk,
     input  logic        ce_in
 );
-  logic [63:0] mem[128];
-
-  always_ff @(posedge clk) begin
-    if (ce_in && we_in) begin
-      mem[addr_in] <= wd_in;
-    end else if (ce_in) begin
-      rd_out <= mem[addr_in];
-    end
-  end
+  elh_asap7_ram_model #(
+      .Words(128),
+      .Width(64)
+  ) u_ram (
+      .rd_out (rd_out),
+      .addr_in(addr_in),
+      .we_in  (we_in),
+      .wd_in  (wd_in),
+      .clk    (clk),
+      .ce_in  (ce_in)
+  );
 endmodule
 
 module fakeram7_256x32 (
@@ -75,15 +108,17 @@ module fakeram7_256x32 (
     input  logic        clk,
     input  logic        ce_in
 );
-  logic [31:0] mem[256];
-
-  always_ff @(posedge clk) begin
-    if (ce_in && we_in) begin
-      mem[addr_in] <= wd_in;
-    end else if (ce_in) begin
-      rd_out <= mem[addr_in];
-    end
-  end
+  elh_asap7_ram_model #(
+      .Words(256),
+      .Width(32)
+  ) u_ram (
+      .rd_out (rd_out),
+      .addr_in(addr_in),
+      .we_in  (we_in),
+      .wd_in  (wd_in),
+      .clk    (clk),
+      .ce_in  (ce_in)
+  );
 endmodule
 
 module fakeram7_64x256 (
@@ -94,15 +129,17 @@ module fakeram7_64x256 (
     input  logic         clk,
     input  logic         ce_in
 );
-  logic [255:0] mem[64];
-
-  always_ff @(posedge clk) begin
-    if (ce_in && we_in) begin
-      mem[addr_in] <= wd_in;
-    end else if (ce_in) begin
-      rd_out <= mem[addr_in];
-    end
-  end
+  elh_asap7_ram_model #(
+      .Words(64),
+      .Width(256)
+  ) u_ram (
+      .rd_out (rd_out),
+      .addr_in(addr_in),
+      .we_in  (we_in),
+      .wd_in  (wd_in),
+      .clk    (clk),
+      .ce_in  (ce_in)
+  );
 endmodule
 
 module fakeram7_256x256 (
@@ -113,13 +150,15 @@ module fakeram7_256x256 (
     input  logic         clk,
     input  logic         ce_in
 );
-  logic [255:0] mem[256];
-
-  always_ff @(posedge clk) begin
-    if (ce_in && we_in) begin
-      mem[addr_in] <= wd_in;
-    end else if (ce_in) begin
-      rd_out <= mem[addr_in];
-    end
-  end
+  elh_asap7_ram_model #(
+      .Words(256),
+      .Width(256)
+  ) u_ram (
+      .rd_out (rd_out),
+      .addr_in(addr_in),
+      .we_in  (we_in),
+      .wd_in  (wd_in),
+      .clk    (clk),
+      .ce_in  (ce_in)
+  );
 endmodule
