@@ -13,6 +13,7 @@ module tb_arb;
   localparam int unsigned AgeW = elh_pkg::AgeWidth;
   localparam int unsigned SmallAgeW = 4;
   localparam int unsigned Steps = 20000;
+  localparam int unsigned WatchdogCycles = 10 * Steps;
 
   typedef logic [AgeW-1:0] age_t;
   typedef logic [SmallAgeW-1:0] small_age_t;
@@ -93,23 +94,9 @@ module tb_arb;
   // --------------------------------------------------------------------------
   // Verdict
   // --------------------------------------------------------------------------
-  string       test_name;
-  int unsigned seed;
-  int unsigned cycle = 0;
   int unsigned grants = 0;
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > 10 * Steps) begin
-      $display("FAIL %s: watchdog after %0d cycles", test_name, cycle);
-      $fatal(1);
-    end
-  end
-
-  task automatic fail(string reason);
-    $display("FAIL %s: %s", test_name, reason);
-    $fatal(1);
-  endtask
+  `include "dv/unit/common/tb_verdict.svh"
 
   // --------------------------------------------------------------------------
   // Reference model
@@ -356,9 +343,7 @@ module tb_arb;
   // Sequence
   // --------------------------------------------------------------------------
   initial begin
-    if (!$value$plusargs("test=%s", test_name)) test_name = "rr_directed";
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    read_plusargs("rr_directed");
     for (int unsigned i = 0; i < WideN; i++) age_wide_age[i] = '0;
     for (int unsigned i = 0; i < OddN; i++) age_odd_age[i] = '0;
 

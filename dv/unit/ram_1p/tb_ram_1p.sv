@@ -13,7 +13,7 @@ module tb_ram_1p;
   localparam int unsigned ByteDepth = 512;
   localparam int unsigned ByteWidth = 8;
   localparam int unsigned ByteWake = 5;
-  localparam int unsigned Watchdog = 200000;
+  localparam int unsigned WatchdogCycles = 200000;
 
   typedef logic [BankWidth-1:0] bank_word_t;
   typedef logic [ByteWidth-1:0] byte_word_t;
@@ -76,22 +76,7 @@ module tb_ram_1p;
   // --------------------------------------------------------------------------
   // Verdict
   // --------------------------------------------------------------------------
-  string test_name;
-  int unsigned seed;
-  int unsigned cycle = 0;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > Watchdog) begin
-      $display("FAIL %s: watchdog after %0d cycles", test_name, cycle);
-      $fatal(1);
-    end
-  end
-
-  task automatic fail(string reason);
-    $display("FAIL %s: %s", test_name, reason);
-    $fatal(1);
-  endtask
+  `include "dv/unit/common/tb_verdict.svh"
 
   // --------------------------------------------------------------------------
   // Stimulus helpers
@@ -412,9 +397,7 @@ module tb_ram_1p;
   // Sequence
   // --------------------------------------------------------------------------
   initial begin
-    if (!$value$plusargs("test=%s", test_name)) test_name = "read_after_write";
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    read_plusargs("read_after_write");
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;

@@ -7,6 +7,7 @@ module tb_sync;
   localparam int unsigned Width = 6;
   localparam logic [Width-1:0] ResetValue = 6'h2D;
   localparam int unsigned Steps = 5000;
+  localparam int unsigned WatchdogCycles = 4 * Steps;
 
   // --------------------------------------------------------------------------
   // Clock, reset and DUTs
@@ -49,23 +50,9 @@ module tb_sync;
   // --------------------------------------------------------------------------
   // Verdict
   // --------------------------------------------------------------------------
-  string       test_name;
-  int unsigned seed;
-  int unsigned cycle = 0;
   int unsigned checks = 0;
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > 4 * Steps) begin
-      $display("FAIL %s: watchdog after %0d cycles", test_name, cycle);
-      $fatal(1);
-    end
-  end
-
-  task automatic fail(string reason);
-    $display("FAIL %s: %s", test_name, reason);
-    $fatal(1);
-  endtask
+  `include "dv/unit/common/tb_verdict.svh"
 
   // --------------------------------------------------------------------------
   // Tests
@@ -149,9 +136,7 @@ module tb_sync;
   // Sequence
   // --------------------------------------------------------------------------
   initial begin
-    if (!$value$plusargs("test=%s", test_name)) test_name = "sync";
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    read_plusargs("sync");
     repeat (2) @(negedge clk);
 
     case (test_name)
