@@ -114,24 +114,10 @@ module tb_adapt;
   // --------------------------------------------------------------------------
   string       test_name;
   int unsigned seed;
-  int unsigned rng_state;
   longint      cycle = 0;
   int          checks = 0;
 
-  function automatic int unsigned rand32();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 17;
-    rng_state ^= rng_state << 5;
-    return rng_state;
-  endfunction
-
-  function automatic int rand_below(int limit);
-    return (limit <= 1) ? 0 : int'(rand32() % limit);
-  endfunction
-
-  function automatic bit chance(int percent);
-    return rand_below(100) < percent;
-  endfunction
+  `include "dv/unit/common/tb_random.svh"
 
   function automatic void fail(string reason);
     $display("FAIL %s: %s", test_name, reason);

@@ -60,7 +60,6 @@ module tb_err;
   int unsigned seed;
   int unsigned cycle;
   int unsigned cycle_limit;
-  int unsigned rng_state;
   bit          checking;
 
   // Background stimulus
@@ -83,12 +82,7 @@ module tb_err;
   int unsigned reset_left;
   int unsigned resets_done;
 
-  function automatic int unsigned rand32();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 17;
-    rng_state ^= rng_state << 5;
-    return rng_state;
-  endfunction
+  `include "dv/unit/common/tb_random.svh"
 
   function automatic bit chance_permille(int unsigned permille);
     return (rand32() % 1000) < permille;

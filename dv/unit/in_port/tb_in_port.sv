@@ -106,25 +106,11 @@ module tb_in_port;
   string       test_name;
   int unsigned seed;
   longint      cycle_limit;
-  int unsigned rng_state;
 
-  function automatic int unsigned rand32();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 17;
-    rng_state ^= rng_state << 5;
-    return rng_state;
-  endfunction
-
-  function automatic int rand_below(int limit);
-    return (limit <= 1) ? 0 : int'(rand32() % limit);
-  endfunction
+  `include "dv/unit/common/tb_random.svh"
 
   function automatic int rand_range(int low, int high);
     return low + rand_below(high - low + 1);
-  endfunction
-
-  function automatic bit chance(int pct);
-    return rand_below(100) < pct;
   endfunction
 
   function automatic void fail(string reason);

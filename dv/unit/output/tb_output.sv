@@ -142,18 +142,7 @@ module tb_output;
   int unsigned              cycle_limit;
   int unsigned              min_rate_pct;
 
-  int unsigned              rng_state;
-
-  function automatic int unsigned rand32();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 17;
-    rng_state ^= rng_state << 5;
-    return rng_state;
-  endfunction
-
-  function automatic bit chance(int unsigned pct);
-    return (rand32() % 100) < pct;
-  endfunction
+  `include "dv/unit/common/tb_random.svh"
 
   task automatic fail(string reason);
     $display("FAIL %s: %s", test_name, reason);

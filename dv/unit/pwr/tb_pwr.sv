@@ -79,18 +79,8 @@ module tb_pwr;
   int unsigned wake_max;
   bit          race_ack;
   int unsigned packets_left;
-  int unsigned rng_state;
 
-  function automatic int unsigned rand32();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 17;
-    rng_state ^= rng_state << 5;
-    return rng_state;
-  endfunction
-
-  function automatic bit chance(int unsigned pct);
-    return (rand32() % 100) < pct;
-  endfunction
+  `include "dv/unit/common/tb_random.svh"
 
   task automatic fail(string reason);
     $display("FAIL %s: %s", test_name, reason);
