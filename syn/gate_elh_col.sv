@@ -63,10 +63,4 @@ module elh_col_gate_tb;
     expect_bits("colbuf_clk_on_o", clk_on, '0, '1);
   endtask
 
-  initial begin
-    release_reset();
-    wait_run();
-    report();
-  end
-
 endmodule

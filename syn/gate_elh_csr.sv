@@ -126,12 +126,13 @@ elh_csr u_dut (
   // After the idle cycles the first APB accesses after reset read the ID and
   // two settings.
   initial begin
+    verdict_holds++;
     apb_req = '0;
     presetn = 1'b0;
-    release_reset();
 
     // The core reset ends on a rising edge of pclk, so the APB reset is held
     // to the next one to keep the two apart.
+    @(posedge rst_n);
     @(negedge pclk);
     @(posedge pclk);
     #0.5 presetn = 1'b1;
@@ -141,7 +142,7 @@ elh_csr u_dut (
     apb_read_expect("PWR_AWAKE", 16'h080C, PwrAwakeReset);
     apb_read_expect("PWR_CLOCK", 16'h0810, 32'h0);
     repeat (4) @(posedge clk);
-    report();
+    verdict_holds--;
   end
 
 endmodule

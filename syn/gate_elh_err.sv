@@ -42,10 +42,4 @@ module elh_err_gate_tb;
     expect_bits("irq_o", irq, '0, '1);
   endtask
 
-  initial begin
-    release_reset();
-    wait_run();
-    report();
-  end
-
 endmodule

@@ -110,10 +110,4 @@ elh_in_port u_dut (
     end
   endtask
 
-  initial begin
-    release_reset();
-    wait_run();
-    report();
-  end
-
 endmodule

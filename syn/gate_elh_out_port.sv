@@ -85,10 +85,4 @@ module elh_out_port_gate_tb;
     expect_bits("drained_o", drained, 64'd1, '1);
   endtask
 
-  initial begin
-    release_reset();
-    wait_run();
-    report();
-  end
-
 endmodule

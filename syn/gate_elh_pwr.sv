@@ -62,10 +62,4 @@ module elh_pwr_gate_tb;
     end
   endtask
 
-  initial begin
-    release_reset();
-    wait_run();
-    report();
-  end
-
 endmodule

@@ -45,10 +45,4 @@ elh_row u_dut (
     expect_bits("tile_early_o", tile_early, '0, '1);
   endtask
 
-  initial begin
-    release_reset();
-    wait_run();
-    report();
-  end
-
 endmodule

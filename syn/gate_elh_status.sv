@@ -46,10 +46,4 @@ module elh_status_gate_tb;
     expect_bits("queue_flits_o", queue_flits, col_flits, '1);
   endtask
 
-  initial begin
-    release_reset();
-    wait_run();
-    report();
-  end
-
 endmodule

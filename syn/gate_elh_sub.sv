@@ -48,10 +48,4 @@ module elh_sub_gate_tb;
     expect_bits("rowbuf_clk_on_o", clk_on, '0, '1);
   endtask
 
-  initial begin
-    release_reset();
-    wait_run();
-    report();
-  end
-
 endmodule

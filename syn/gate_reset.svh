@@ -9,11 +9,16 @@
 localparam int unsigned ResetCycles = 4;
 localparam int unsigned CheckW = 512;
 
-logic  clk;
-logic  rst_n;
-int    errors;
-int    cycle;
-string phase;
+logic        clk;
+logic        rst_n;
+int          errors;
+int          cycle;
+string       phase;
+
+// A test with checks of its own after the idle cycles raises verdict_holds
+// at time zero and lowers it when they are done. It has no initializer, so
+// nothing can overwrite the raise.
+int unsigned verdict_holds;
 
 // ----------------------------------------------------------------------------
 // Checks
@@ -38,20 +43,21 @@ always @(negedge clk) begin
   end
 end
 
+task automatic wait_run();
+  wait (phase == "run" && cycle == RunCycles);
+endtask
+
 // ----------------------------------------------------------------------------
-// Clock and reset
+// Clock, reset and verdict
 // ----------------------------------------------------------------------------
 initial begin
   clk = 1'b0;
   forever #1.5 clk = !clk;
 end
 
-// Every flop starts at X. Checks start at the second falling edge in reset.
-task automatic release_reset();
-  errors = 0;
-  cycle  = 0;
-  phase  = "";
-  rst_n  = 1'b0;
+// Every flop starts at X
+initial begin
+  rst_n = 1'b0;
   repeat (2) @(posedge clk);
   phase = "reset";
   cycle = 1;
@@ -59,20 +65,13 @@ task automatic release_reset();
   #0.5 rst_n = 1'b1;
   phase = "run";
   cycle = 0;
-endtask
 
-task automatic wait_run();
-  wait (phase == "run" && cycle == RunCycles);
-endtask
-
-// ----------------------------------------------------------------------------
-// Verdict
-// ----------------------------------------------------------------------------
-task automatic report();
+  wait_run();
+  wait (verdict_holds == 0);
   if (errors == 0) begin
     $display("PASS gate_reset");
   end else begin
     $display("FAIL gate_reset: %0d wrong or unknown outputs", errors);
   end
   $finish;
-endtask
+end
