@@ -380,10 +380,11 @@ of 512 bits for each port.
 the same configuration and SDC, checks that every net is routed, that the
 router leaves no DRC violation and that no setup or hold slack is negative at
 WC or BC (`syn/pnr_check.tcl`), and runs the netlist's reset test in Icarus.
-That test (`syn/gate_<unit>.sv`) starts the synthesized and the routed netlist
-from X, holds reset for four cycles on idle inputs and checks every control
-output, in reset and in the cycles after it, against the value that idle
-inputs must give: valid, busy and event outputs low, no credit returned,
+That test (`syn/gate_<unit>.sv`, which takes its clock, reset sequence,
+checks and verdict from `syn/gate_reset.svh`) starts the synthesized and the
+routed netlist from X, holds reset for four cycles on idle inputs and checks
+every control output, in reset and in the cycles after it, against the value
+that idle inputs must give: valid, busy and event outputs low, no credit returned,
 buffer clock enables off, every VC free to send, settings at their reset
 values, `in_ready` low until the table sweep has ended and at least one
 input-buffer bank awake. Fields qualified by a valid bit are left out,
