@@ -9,6 +9,11 @@
 localparam int unsigned ResetCycles = 4;
 localparam int unsigned CheckW = 512;
 
+// Cycles allowed for a test's own checks after the idle cycles. The APB reads
+// of the elh_csr test need fewer than 1,000.
+localparam int unsigned HoldLimit = 2000;
+localparam int unsigned TimeoutCycles = 2 + ResetCycles + RunCycles + HoldLimit;
+
 logic        clk;
 logic        rst_n;
 int          errors;
@@ -73,5 +78,13 @@ initial begin
   end else begin
     $display("FAIL gate_reset: %0d wrong or unknown outputs", errors);
   end
+  $finish;
+end
+
+// A run that never reaches its verdict fails. A loop in the netlist that
+// stops simulated time is not caught here, only by a limit on the run.
+initial begin
+  repeat (TimeoutCycles) @(posedge clk);
+  $display("FAIL gate_reset: no verdict within %0d cycles", TimeoutCycles);
   $finish;
 end
