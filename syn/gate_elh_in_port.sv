@@ -17,16 +17,15 @@ module elh_in_port_gate_tb;
   localparam int unsigned StatusW = 10;
   localparam int unsigned RunCycles = 64;
 
-  // The table sweep takes groups - 1 cycles from the release of reset, and
-  // in_ready may rise a few cycles after it for the pipeline.
-  localparam int unsigned ReadyBy = Groups - 1 + 4;
+  // The table sweep runs for groups - 1 cycles from the release of reset
+  localparam int unsigned SweepCycles = Groups - 1;
 
   // Event flags: the eleven counts and drops, and route_bad. The level bit
   // below route_bad is qualified by it.
   localparam logic [127:0] EventFlags = (128'h7ff << 30) | (128'h1 << 20);
 
   // Register reset values, as the register file drives them
-  localparam logic [27:0] AdaptReset = {4'd1, 8'd1, 8'd1, 8'd24};
+  localparam logic [27:0] AdaptReset = {4'd2, 8'd1, 8'd2, 8'd6};
   localparam logic [77:0] PwrReset = {16'd4000, 16'd1024, 16'd1536, 16'd2560, 6'd8, 8'd24};
 
   logic                in_ready;
@@ -41,7 +40,6 @@ module elh_in_port_gate_tb;
   logic [RowFlitW-1:0] row_flit;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [  EventW-1:0] event_out;
-  bit                  ready_seen = 1'b0;
 
   `include "syn/gate_reset.svh"
 
@@ -72,42 +70,28 @@ elh_in_port u_dut (
       .event_o      (event_out)
   );
 
-  // Valid, busy and event outputs are low in every cycle with idle inputs.
-  // in_ready is low in reset and during the sweep, then high for good.
+  // Valid, copy and event outputs are low in every cycle with idle inputs.
   // Fields qualified by a valid bit or an event flag are left out, and so is
   // the row flit payload, as it means nothing while row_valid_o is low.
+  //
+  // The sweep starts with the first cycle after the release, and no clock
+  // edge falls between the release and that cycle, so sweep_busy_o is
+  // already high in reset. in_ready_o is its inverse after the release.
+  //
+  // Every bank is awake when reset ends. Shutting one down would leave 18
+  // flits against the margin of 24 plus a packet, so all four stay awake.
   task automatic check_outputs();
-    if (phase == "run" && in_ready === 1'b1) ready_seen = 1'b1;
+    logic sweeping;
+    sweeping = phase == "reset" || cycle < SweepCycles;
     expect_bits("crd_o valid", crd, '0, 128'h8);
     expect_bits("tbl_rd_rsp_o valid", tbl_rd_rsp, '0, 128'h100);
     expect_bits("copy_busy_o", copy_busy, '0, '1);
     expect_bits("sel_o valid", sel, '0, 128'h40);
     expect_bits("row_valid_o", row_valid, '0, '1);
     expect_bits("event_o flags", event_out, '0, EventFlags);
-    expect_bits("in_ready_o", in_ready, ready_seen, '1);
-    expect_bits("sweep_busy_o", sweep_busy, sweep_busy, '1);
-    if (in_ready && sweep_busy) begin
-      errors++;
-      $display("cycle %0d: in_ready_o high during the sweep", cycle);
-    end
-    if (phase == "run" && cycle == 0) begin
-      expect_bits("sweep_busy_o at release", sweep_busy, 128'd1, '1);
-    end
-    if (phase == "run" && cycle >= ReadyBy) begin
-      expect_bits("in_ready_o after the sweep", in_ready, 128'd1, '1);
-      expect_bits("sweep_busy_o after the sweep", sweep_busy, '0, '1);
-    end
-
-    // At least one bank stays awake. At the reset margin of 24 flits every
-    // bank of 6 flits is needed, so all four wake.
-    expect_bits("bank_awake_o", bank_awake, bank_awake, '1);
-    if (bank_awake === '0) begin
-      errors++;
-      $display("cycle %0d: every bank shut down", cycle);
-    end
-    if (phase == "run" && cycle == RunCycles - 1) begin
-      expect_bits("bank_awake_o settled", bank_awake, 128'hf, '1);
-    end
+    expect_bits("sweep_busy_o", sweep_busy, sweeping, '1);
+    expect_bits("in_ready_o", in_ready, !sweeping, '1);
+    expect_bits("bank_awake_o", bank_awake, {Banks{1'b1}}, '1);
   endtask
 
 endmodule
