@@ -285,7 +285,7 @@ pnr-unit-%:
 	    iverilog -g2012 -o $(PNR_WORK)/$*.gate.vvp -s $*_gate_tb syn/gate_$*.sv \
 	      $$results/$$netlist syn/asap7_macros.sv $(STDCELL_V)/*RVT*.v $(STDCELL_V)/empty.v \
 	      2>$(PNR_WORK)/$*.gate.build.log || { cat $(PNR_WORK)/$*.gate.build.log; exit 1; }; \
-	    vvp -n $(PNR_WORK)/$*.gate.vvp >$(PNR_WORK)/$*.gate.log; \
+	    timeout 600 vvp -n $(PNR_WORK)/$*.gate.vvp >$(PNR_WORK)/$*.gate.log; \
 	    verdict=$$(grep -E '^(PASS|FAIL)' $(PNR_WORK)/$*.gate.log || true); \
 	    echo "$$netlist: $${verdict:-FAIL no verdict}"; \
 	    [[ $$verdict == PASS* ]] || exit 1; \

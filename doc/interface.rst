@@ -106,8 +106,9 @@ because the partner is reset too and restarts its credit counts full. Flits
 that the partner had placed on the cable are its own to discard. A flit
 presented while ``in_ready`` is low is not taken.
 
-The first flit presented in the cycle in which ``in_ready`` rises is
-accepted. The first APB access that starts after the sweep ends completes
+``in_ready`` is registered, so it rises in the cycle after the sweep ends,
+``groups`` cycles after the release (513 on the full and mid presets). The
+first flit presented in the cycle in which ``in_ready`` rises is accepted. The first APB access that starts after the sweep ends completes
 normally.
 
 3.3 APB reset

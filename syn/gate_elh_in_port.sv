@@ -76,7 +76,8 @@ elh_in_port u_dut (
   //
   // The sweep starts with the first cycle after the release, and no clock
   // edge falls between the release and that cycle, so sweep_busy_o is
-  // already high in reset. in_ready_o is its inverse after the release.
+  // already high in reset. in_ready_o is registered, so it rises one cycle
+  // after the sweep ends.
   //
   // Every bank is awake when reset ends. Shutting one down would leave 18
   // flits against the margin of 24 plus a packet, so all four stay awake.
@@ -90,7 +91,7 @@ elh_in_port u_dut (
     expect_bits("row_valid_o", row_valid, '0, '1);
     expect_bits("event_o flags", event_out, '0, EventFlags);
     expect_bits("sweep_busy_o", sweep_busy, sweeping, '1);
-    expect_bits("in_ready_o", in_ready, !sweeping, '1);
+    expect_bits("in_ready_o", in_ready, phase == "run" && cycle > SweepCycles, '1);
     expect_bits("bank_awake_o", bank_awake, {Banks{1'b1}}, '1);
   endtask
 

@@ -386,8 +386,12 @@ routed netlist from X, holds reset for four cycles on idle inputs and checks
 every control output, in reset and in the cycles after it, against the value
 that idle inputs must give: valid, busy and event outputs low, no credit returned,
 buffer clock enables off, every VC free to send, settings at their reset
-values, `in_ready` low until the table sweep has ended and at least one
-input-buffer bank awake. Fields qualified by a valid bit are left out,
+values, the table sweep busy for `groups - 1` cycles from the release and
+`in_ready` high from the cycle after it, every input-buffer bank awake on
+the formal preset, and in the `elh_pwr` test the sleep request raised exactly
+the reset idle time after a sweep of 512 cycles. A test that reaches no
+verdict within its cycle bound, or whose simulation runs past 10 minutes,
+fails. Fields qualified by a valid bit are left out,
 because they are not reset. The test of `elh_csr` also reads ID, PWR_AWAKE
 and PWR_CLOCK over APB after reset. Every unit has a test. Units past
 40,000 cells at the mid preset are listed in `PNR_REDUCED` and laid out at
