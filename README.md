@@ -271,7 +271,15 @@ times it at two corners, WC (slow) and BC (fast), on the RVT cells.
 A unit sits between flops of its neighbours, so each side of a boundary gets
 30% of the clock period and a path straight through a unit (such as
 `out_sleep_ack` to `out_valid`) gets the remaining 40%. The values below apply
-to every port except `clk`.
+to every port except `clk`. They are counted from the clock at a flop of the
+unit that hangs directly on `clk` (`-reference_pin` in `syn/elh.sdc`), because
+at the top level the neighbours' flops sit on the same balanced clock tree and
+launch when this unit's flops capture. Before clock tree synthesis this adds
+nothing, so `make synth` is unchanged. Counted from the clock port, the
+pin-bound `elh_row` and `elh_csr` needed a hold chain as long as their own
+clock insertion delay (up to about 400 ps) on every input, and their layouts
+stopped in clock tree synthesis at the hold repair's buffer limit (Section
+6.4).
 
 | Constraint               | Value                    |
 |--------------------------|--------------------------|
