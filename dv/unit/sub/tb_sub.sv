@@ -93,6 +93,19 @@ module tb_sub;
     assign peek_vc[c]   = u_sub.u_alloc.prop_vc_q;
   end
 
+  // Tagged flit checker of the path proof
+  sub_track #(
+      .Cfg    (Cfg),
+      .iflit_t(iflit_t)
+  ) u_track (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_valid(in_valid),
+      .in_flit (in_flit),
+      .ch_valid(ch_valid),
+      .ch_flit (ch_flit)
+  );
+
   // --------------------------------------------------------------------------
   // Test knobs
   // --------------------------------------------------------------------------
@@ -813,8 +826,10 @@ module tb_sub;
 
     if (!failed) begin
       if (delivered_flits == 0) fail("no traffic");
-      $display("tb_sub: %0d flits, %0d packets, %0d age checks, T=%0d", delivered_flits,
-               delivered_packets, age_checks, T);
+      if (u_track.tracked_total == 0) fail("no tagged flit");
+      if (u_track.tracked_q) fail("tagged flit not delivered after the drain");
+      $display("tb_sub: %0d flits, %0d packets, %0d age checks, %0d tagged flits, T=%0d",
+               delivered_flits, delivered_packets, age_checks, u_track.tracked_total, T);
       $display("PASS %s", test_name);
     end
     $finish;
