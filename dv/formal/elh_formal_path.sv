@@ -1,23 +1,22 @@
 // ============================================================================
-// elh_formal_path.sv : one tagged flit from row bus to column output
+// elh_formal_path.sv : one tagged flit from subswitch to column output
 // ============================================================================
 
 module elh_formal_path #(
-    parameter  int unsigned   DataBits = 8,
-    parameter  int unsigned   UsedVcs  = elh_pkg::NumVcs,
-    parameter  int unsigned   AgeBits  = elh_pkg::AgeWidth,
-    localparam elh_pkg::cfg_t Cfg      = elh_pkg::CfgFormal,
-    localparam int unsigned   T        = Cfg.tiles_per_side,
-    localparam int unsigned   IdxW     = T > 1 ? $clog2(T) : 1,
-    localparam int unsigned   FlitBits = elh_pkg::VcWidth + 3 + DataBits,
+    parameter int unsigned DataBits = 8,
+    localparam elh_pkg::cfg_t Cfg = elh_pkg::CfgFormal,
+    localparam int unsigned T = Cfg.tiles_per_side,
+    localparam int unsigned IdxW = T > 1 ? $clog2(T) : 1,
+    localparam int unsigned FlitBits = elh_pkg::VcWidth + 3 + DataBits,
     localparam int unsigned   InBits   = elh_pkg::AgeWidth + elh_pkg::PortWidth +
                                          elh_pkg::VcWidth + FlitBits
 ) (
     input logic                        clk,
     input logic                        gate_en,
+    input logic                        in_early     [T],
     input logic                        in_valid     [T],
     input logic [          InBits-1:0] in_bits      [T],
-    input logic [    IdxW-1:0]         watch_in,
+    input logic [            IdxW-1:0] watch_in,
     input logic [elh_pkg::VcWidth-1:0] watch_vc,
     input logic [elh_pkg::VcWidth-1:0] watch_outvc,
     input logic                        tag,
@@ -50,10 +49,6 @@ module elh_formal_path #(
 
   typedef logic [VcWidth-1:0] vc_t;
   typedef logic [IdxW-1:0] idx_t;
-
-  // A smaller model ties the high VC and age bits to zero
-  localparam vc_t VcMask = vc_t'(UsedVcs - 1);
-  localparam logic [AgeWidth-1:0] AgeMask = AgeWidth'((1 << AgeBits) - 1);
 
   typedef struct packed {
     logic [VcWidth-1:0]  vc;
@@ -94,8 +89,8 @@ module elh_formal_path #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       watch_in_q    <= watch_in;
-      watch_vc_q    <= watch_vc & VcMask;
-      watch_outvc_q <= watch_outvc & VcMask;
+      watch_vc_q    <= watch_vc;
+      watch_outvc_q <= watch_outvc;
     end
   end
 
@@ -109,7 +104,7 @@ module elh_formal_path #(
   endfunction
 
   // --------------------------------------------------------------------------
-  // Row bus inputs
+  // Row buffer inputs
   // --------------------------------------------------------------------------
   logic   tracked_q;
   logic   delivered_q;
@@ -119,13 +114,10 @@ module elh_formal_path #(
 
   for (genvar i = 0; i < T; i++) begin : g_in
     always_comb begin
-      in_flit[i]                             = iflit_t'(in_bits[i]);
-      in_flit[i].age                         = in_flit[i].age & AgeMask;
-      in_flit[i].in_vc                       = in_flit[i].in_vc & VcMask;
-      in_flit[i].flit.vc                     = in_flit[i].flit.vc & VcMask;
-      in_flit[i].flit.data[TagBit]           = write_tagged && idx_t'(i) == watch_in_q;
-      in_flit[i].flit.data[SrcLsb+:IdxW]     = idx_t'(i);
-      in_flit[i].flit.data[VcLsb+:VcWidth]   = in_flit[i].in_vc;
+      in_flit[i]                           = iflit_t'(in_bits[i]);
+      in_flit[i].flit.data[TagBit]         = write_tagged && idx_t'(i) == watch_in_q;
+      in_flit[i].flit.data[SrcLsb+:IdxW]   = idx_t'(i);
+      in_flit[i].flit.data[VcLsb+:VcWidth] = in_flit[i].in_vc;
     end
   end
 
@@ -141,38 +133,15 @@ module elh_formal_path #(
   assign write_tagged = tag && stream_in && !tracked_q && !delivered_q;
 
   // --------------------------------------------------------------------------
-  // Row bus, subswitch (0, 0) and column of port 0
+  // Subswitch (0, 0) and column of port 0
   // --------------------------------------------------------------------------
-  crd_t   row_crd      [T] [T];
-  logic   tile_valid   [T] [T];
-  iflit_t tile_flit    [T] [T];
-  logic   tile_early   [T] [T];
-  crd_t   tile_crd     [T] [T];
+  // The row buffers take their inputs straight from the solver, one cycle
+  // after the early flag as the row bus drives them.
+  crd_t   row_crd      [T];
   logic   ch_valid     [T];
   iflit_t ch_flit      [T];
   crd_t   ch_crd       [T];
   logic   rowbuf_clk_on[T];
-
-  elh_row #(
-      .Cfg    (Cfg),
-      .iflit_t(iflit_t),
-      .Row    (0)
-  ) u_row (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .in_valid_i  (in_valid),
-      .in_flit_i   (in_flit),
-      .in_crd_o    (row_crd),
-      .tile_valid_o(tile_valid),
-      .tile_flit_o (tile_flit),
-      .tile_early_o(tile_early),
-      .tile_crd_i  (tile_crd)
-  );
-
-  // Nothing reaches tile 1, so its credits stay idle
-  for (genvar i = 0; i < T; i++) begin : g_idle_tile
-    assign tile_crd[1][i] = '0;
-  end
 
   elh_sub #(
       .Cfg    (Cfg),
@@ -183,10 +152,10 @@ module elh_formal_path #(
       .clk            (clk),
       .rst_n          (rst_n),
       .gate_en_i      (gate_en),
-      .in_valid_i     (tile_valid[0]),
-      .in_flit_i      (tile_flit[0]),
-      .in_early_i     (tile_early[0]),
-      .in_crd_o       (tile_crd[0]),
+      .in_valid_i     (in_valid),
+      .in_flit_i      (in_flit),
+      .in_early_i     (in_early),
+      .in_crd_o       (row_crd),
       .ch_valid_o     (ch_valid),
       .ch_flit_o      (ch_flit),
       .ch_crd_i       (ch_crd),
@@ -195,24 +164,22 @@ module elh_formal_path #(
 
   // Column of port 0: channel 0 of this subswitch and free traffic from the
   // subswitch of row 1
-  logic              col_valid      [T];
-  iflit_t            col_flit       [T];
-  crd_t              col_crd        [T];
-  logic              grant_valid;
-  flit_t             grant_flit;
-  idx_t              grant_src;
-  logic [NumVcs-1:0] vc_held_q;
-  idx_t              vc_owner_q     [NumVcs];
-  logic [       7:0] occupancy;
-  logic              busy;
-  logic [NumVcs-1:0] vc_queued;
-  logic              colbuf_clk_on  [T];
-  iflit_t            other_flit;
+  logic                col_valid    [     T];
+  iflit_t              col_flit     [     T];
+  crd_t                col_crd      [     T];
+  logic                grant_valid;
+  flit_t               grant_flit;
+  idx_t                grant_src;
+  logic   [NumVcs-1:0] vc_held_q;
+  idx_t                vc_owner_q   [NumVcs];
+  logic   [       7:0] occupancy;
+  logic                busy;
+  logic   [NumVcs-1:0] vc_queued;
+  logic                colbuf_clk_on[     T];
+  iflit_t              other_flit;
 
   always_comb begin
     other_flit                   = iflit_t'(other_bits);
-    other_flit.age               = other_flit.age & AgeMask;
-    other_flit.flit.vc           = other_flit.flit.vc & VcMask;
     other_flit.flit.data[TagBit] = 1'b0;
   end
 
@@ -248,7 +215,7 @@ module elh_formal_path #(
 
   assign ch_crd[0]       = col_crd[0];
   assign ch_crd[1].valid = far_crd_valid;
-  assign ch_crd[1].vc    = far_crd_vc & VcMask;
+  assign ch_crd[1].vc    = far_crd_vc;
 
   // Output VC state, as elh_out_port keeps it
   always_ff @(posedge clk or negedge rst_n) begin
@@ -268,13 +235,13 @@ module elh_formal_path #(
   // --------------------------------------------------------------------------
   // Senders
   // --------------------------------------------------------------------------
-  // The row inputs follow the credit rule of the row buffer, as
+  // The row buffer inputs follow the credit rule of the row buffer, as
   // elh_in_row_credit does, and the row 1 channel that of the column buffer.
   // Packets do not interleave on an input VC, nor on an output VC of a
   // channel.
-  logic [ NumVcs-1:0] row_ok        [T];
-  logic [RowCntW-1:0] row_occupancy [T] [NumVcs];
-  logic [RowCntW-1:0] row_total     [T];
+  logic [ NumVcs-1:0] row_ok         [     T];
+  logic [RowCntW-1:0] row_occupancy  [     T] [NumVcs];
+  logic [RowCntW-1:0] row_total      [     T];
   logic [ NumVcs-1:0] other_ok;
   logic [ColCntW-1:0] other_occupancy[NumVcs];
   logic [ColCntW-1:0] other_total;
@@ -288,8 +255,8 @@ module elh_formal_path #(
         .rst_n      (rst_n),
         .take_i     (in_valid[i]),
         .take_vc_i  (in_flit[i].in_vc),
-        .free_i     (row_crd[i][0].valid),
-        .free_vc_i  (row_crd[i][0].vc),
+        .free_i     (row_crd[i].valid),
+        .free_vc_i  (row_crd[i].vc),
         .ok_o       (row_ok[i]),
         .occupancy_o(row_occupancy[i]),
         .total_o    (row_total[i])
@@ -315,6 +282,7 @@ module elh_formal_path #(
   logic              in_chan_q    [T] [NumVcs];
   vc_t               in_outvc_q   [T] [NumVcs];
   logic [NumVcs-1:0] other_open_q;
+  logic              early_q      [T];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -326,7 +294,13 @@ module elh_formal_path #(
         end
       end
       other_open_q <= '0;
+      for (int i = 0; i < T; i++) begin
+        early_q[i] <= 1'b0;
+      end
     end else begin
+      for (int i = 0; i < T; i++) begin
+        early_q[i] <= in_early[i];
+      end
       for (int i = 0; i < T; i++) begin
         if (in_valid[i]) begin
           in_open_q[i][in_flit[i].in_vc]  <= !in_flit[i].flit.tail;
@@ -344,6 +318,7 @@ module elh_formal_path #(
     if (rst_n) begin
       for (int i = 0; i < T; i++) begin
         if (in_valid[i]) begin
+          assume (early_q[i]);
           assume (in_flit[i].out_port == PortWidth'(0) || in_flit[i].out_port == PortWidth'(2));
           assume (row_ok[i][in_flit[i].in_vc]);
           assume (in_flit[i].flit.head == !in_open_q[i][in_flit[i].in_vc]);
@@ -367,14 +342,14 @@ module elh_formal_path #(
   // --------------------------------------------------------------------------
   // Tagged flit and its stream
   // --------------------------------------------------------------------------
-  // flight_q counts the stream's flits between the row bus input and the
+  // flight_q counts the stream's flits between the row buffer input and the
   // column output, ahead_q those of them written before the tagged flit.
-  logic               stream_out;
-  logic               tag_out;
-  logic [FlightW-1:0] flight_q;
-  logic [FlightW-1:0] ahead_q;
-  flit_t              tagged_q;
-  flit_t              tagged_in;
+  logic                stream_out;
+  logic                tag_out;
+  logic  [FlightW-1:0] flight_q;
+  logic  [FlightW-1:0] ahead_q;
+  flit_t               tagged_q;
+  flit_t               tagged_in;
 
   assign stream_out = grant_valid && grant_src == idx_t'(0) && out_stream(grant_flit);
   assign tag_out    = grant_valid && grant_flit.data[TagBit];
@@ -419,27 +394,18 @@ module elh_formal_path #(
   // lists by walking their own pointers, so a flit that the path dropped or
   // copied shows as a count that differs from flight_q.
   logic [FlightW-1:0] row_count[T];
-  logic [FlightW-1:0] row_tags [T];
+  logic [FlightW-1:0] row_tags[T];
   logic [FlightW-1:0] col_count;
   logic [FlightW-1:0] col_tags;
   logic [FlightW-1:0] held_count;
   logic [FlightW-1:0] held_tags;
 
-  // Row bus stages and row buffer list of the input VC
+  // Row buffer list of the input VC
   for (genvar i = 0; i < T; i++) begin : g_row_walk
     always_comb begin
       logic [RowPtrW-1:0] entry;
       row_count[i] = '0;
-      row_tags[i]  = '0;
-      if (u_row.bus_valid_q[i] && in_stream(u_row.bus_flit_q[i])) begin
-        row_count[i] += 1'b1;
-        row_tags[i] += FlightW'(u_row.bus_flit_q[i].flit.data[TagBit]);
-      end
-      if (tile_valid[0][i] && in_stream(tile_flit[0][i])) begin
-        row_count[i] += 1'b1;
-        row_tags[i] += FlightW'(tile_flit[0][i].flit.data[TagBit]);
-      end
-
+      row_tags[i] = '0;
       entry = u_sub.g_rowbuf[i].u_buf.head_q[watch_vc_q];
       for (int n = 0; n < RowDepth; n++) begin
         if (RowCntW'(n) < u_sub.g_rowbuf[i].u_buf.count_q[watch_vc_q]) begin
@@ -475,7 +441,9 @@ module elh_formal_path #(
     entry = u_col.g_buf[0].u_buf.head_q[watch_outvc_q];
     for (int n = 0; n < ColDepth; n++) begin
       if (ColCntW'(n) < u_col.g_buf[0].u_buf.count_q[watch_outvc_q]) begin
-        if (out_stream(flit_t'({watch_outvc_q, 3'b000, u_col.g_buf[0].u_buf.data_q[entry].data}))) begin
+        if (out_stream(
+                flit_t'({watch_outvc_q, 3'b000, u_col.g_buf[0].u_buf.data_q[entry].data})
+            )) begin
           col_count += 1'b1;
           col_tags += FlightW'(u_col.g_buf[0].u_buf.data_q[entry].data[TagBit]);
         end

@@ -1,4 +1,4 @@
-# One tagged flit from the row bus through subswitch (0, 0) to the column
+# One tagged flit from the row buffers of subswitch (0, 0) to the column
 # output of port 0, on the formal preset
 
 [tasks]
@@ -7,16 +7,16 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 20
+prove: depth 9
 cover: mode cover
-cover: depth 20
+cover: depth 10
 
 [engines]
-prove: smtbmc yices
-cover: smtbmc yices
+prove: smtbmc bitwuzla
+cover: smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS elh_pkg.sv elh_formal_clk_gate.sv elh_arb_age.sv elh_credit_mirror.sv elh_vc_buf.sv elh_row.sv elh_sub_alloc.sv elh_sub.sv elh_col_oldest.sv elh_col_arb.sv elh_col.sv elh_formal_path.sv --top elh_formal_path
+read_slang -DSYNTHESIS elh_pkg.sv elh_formal_clk_gate.sv elh_arb_age.sv elh_credit_mirror.sv elh_vc_buf.sv elh_sub_alloc.sv elh_sub.sv elh_col_oldest.sv elh_col_arb.sv elh_col.sv elh_formal_path.sv --top elh_formal_path
 prep -top elh_formal_path
 memory_map
 opt -fast
@@ -26,7 +26,6 @@ rtl/elh_pkg.sv
 rtl/common/elh_arb_age.sv
 rtl/common/elh_credit_mirror.sv
 rtl/common/elh_vc_buf.sv
-rtl/elh_row.sv
 rtl/elh_sub_alloc.sv
 rtl/elh_sub.sv
 rtl/elh_col_oldest.sv

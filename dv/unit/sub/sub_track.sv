@@ -35,7 +35,7 @@ module sub_track #(
   // The testbench keeps the source input in data[7:0] and a unique sequence
   // number in data[31:8]. A stream is one input, input VC, output port and
   // output VC. The tagged flit is found again by its sequence number.
-  int unsigned flight      [T][NumVcs][P][NumVcs];
+  int unsigned flight        [T][NumVcs][P][NumVcs];
   logic        tracked_q;
   int unsigned watch_in;
   int unsigned watch_vc;
@@ -147,21 +147,19 @@ module sub_track #(
             end
           end
         end
-        tracked_q     <= 1'b1;
-        watching_q    <= 1'b1;
-        watch_in      <= tag_input;
-        watch_vc      <= 32'(flit.in_vc);
-        watch_port    <= 32'(flit.out_port);
-        watch_outvc   <= 32'(flit.flit.vc);
-        tagged_seq_q  <= seq_of(flit);
-        tagged_q      <= flit;
-        ahead_q       <= flight[tag_input][flit.in_vc][port_t'(flit.out_port)][flit.flit.vc] -
-            leaving;
+        tracked_q <= 1'b1;
+        watching_q <= 1'b1;
+        watch_in <= tag_input;
+        watch_vc <= 32'(flit.in_vc);
+        watch_port <= 32'(flit.out_port);
+        watch_outvc <= 32'(flit.flit.vc);
+        tagged_seq_q <= seq_of(flit);
+        tagged_q <= flit;
+        ahead_q <= flight[tag_input][flit.in_vc][port_t'(flit.out_port)][flit.flit.vc] - leaving;
         watched_q     <= flight[tag_input][flit.in_vc][port_t'(flit.out_port)][flit.flit.vc] -
             leaving + 1;
         tracked_total <= tracked_total + 1;
-      end
-      else if (watching_q) begin
+      end else if (watching_q) begin
         watched_q <= watched_q + 32'(stream_in) - 32'(stream_out);
       end
       if (tracked_q && stream_out && !tag_out && ahead_q != 0) begin
@@ -200,12 +198,14 @@ module sub_track #(
   for (genvar c = 0; c < T; c++) begin : g_tile
     for (genvar i = 0; i < T; i++) begin : g_in
       always_comb begin
-        logic [RowPtrW-1:0] entry;
-        iflit_t             flit;
+        logic   [RowPtrW-1:0] entry;
+        iflit_t               flit;
         flit             = '0;
         held_count[c][i] = 0;
         held_tags[c][i]  = 0;
-        if (c == 0 && tb_sub.u_row.bus_valid_q[i] && in_watched(i, tb_sub.u_row.bus_flit_q[i])) begin
+        if (c == 0 && tb_sub.u_row.bus_valid_q[i] && in_watched(
+                i, tb_sub.u_row.bus_flit_q[i]
+            )) begin
           held_count[c][i]++;
           if (tracked_q && seq_of(tb_sub.u_row.bus_flit_q[i]) == tagged_seq_q) held_tags[c][i]++;
         end
@@ -218,13 +218,13 @@ module sub_track #(
         for (int n = 0; n < RowDepth; n++) begin
           if (RowCntW'(n) < tb_sub.g_tile[c].u_sub.g_rowbuf[i].u_buf.count_q[watch_vc[VcWidth-1:0]])
           begin
-            flit                = '0;
-            flit.in_vc          = VcWidth'(watch_vc);
-            flit.out_port       = PortWidth'({
+            flit = '0;
+            flit.in_vc = VcWidth'(watch_vc);
+            flit.out_port = PortWidth'({
               tb_sub.g_tile[c].u_sub.g_rowbuf[i].u_buf.meta_q[entry].chan, IdxW'(c)
             });
-            flit.flit.vc        = tb_sub.g_tile[c].u_sub.g_rowbuf[i].u_buf.meta_q[entry].out_vc;
-            flit.flit.data      = tb_sub.g_tile[c].u_sub.g_rowbuf[i].u_buf.data_q[entry].data;
+            flit.flit.vc = tb_sub.g_tile[c].u_sub.g_rowbuf[i].u_buf.meta_q[entry].out_vc;
+            flit.flit.data = tb_sub.g_tile[c].u_sub.g_rowbuf[i].u_buf.data_q[entry].data;
             if (in_watched(i, flit)) begin
               held_count[c][i]++;
               if (tracked_q && seq_of(flit) == tagged_seq_q) held_tags[c][i]++;
