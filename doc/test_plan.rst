@@ -583,12 +583,13 @@ test of this bench, which builds in about a minute.
 ``dv/formal`` has a wrapper (``elh_formal_*.sv``) that resets the design in
 its first cycle and leaves every other register and input free, a prove task
 and a cover task. The tasks run as parallel jobs (``FORMAL_JOBS``, the core
-count by default), each with a limit of ``FORMAL_TIMEOUT`` seconds (600). The
+count by default), each with a limit of ``FORMAL_TIMEOUT`` seconds (2,400). The
 target prints one line per task with its verdict, its depth or the word
 induction, its engine and its time. It fails on any FAIL, ERROR, UNKNOWN or
 time-out and on a missing result, so an undecided proof never passes. Every
-prove task closes by k-induction, so each proof below is unbounded. Each
-cover task must reach all of its cover statements.
+prove task except path closes by k-induction, so those proofs are unbounded.
+The path proof is a bounded check (Section 7.3). Each cover task must reach
+all of its cover statements.
 
 7.1 Proofs
 ----------
@@ -629,14 +630,26 @@ The proofs and their properties are listed below.
    route         elh_route with              Every routable minimal result and every offered
                  elh_route_cand              candidate keeps the class of its header and leaves
                                              at the arrival level or above
+   path          elh_sub of tile (0, 0) and  A stream is one input, input VC and output VC
+                 elh_col of port 0           toward port 0. One flit of one stream, both
+                                             chosen by the solver, leaves the column exactly
+                                             once, with all its fields, after every earlier
+                                             flit of its stream and before every later one.
+                                             In every cycle each flit of the stream between
+                                             the row buffer input and the column output is
+                                             held exactly once, in a channel stage or in its
+                                             row or column buffer list as found by the list's
+                                             own pointers, and the tagged flit exactly once
    ============  ==========================  ===================================================
 
 The cover statements show the triggers reachable: a full buffer and a full
 shared part (mirror_row, link), a full shared part and one VC holding all of
 it (mirror_link), the tagged flit read, also from a full buffer and from
 behind the deepest queue (vc_buf), a port asleep after sending, waking with
-the acknowledge high and withdrawing its request (pwr), and a level raised
-on a global port, a level error and both candidates offered (route).
+the acknowledge high and withdrawing its request (pwr), a level raised
+on a global port, a level error and both candidates offered (route), and the
+tagged flit leaving the column, also behind an earlier flit of its stream and
+while the column buffer of row 1 holds flits (path).
 
 7.2 Assumptions
 ---------------
@@ -663,7 +676,17 @@ assumption is checked in simulation by an assertion of that unit.
    route         a lookup only after the sweep with the      the header check of elh_in_port,
                  class of its VC, table writes and swaps     a_swap_idle, a_write_idle
                  only while idle                             (elh_route)
+   path          a row buffer write only under the credit    a_early_ahead (elh_sub),
+                 rule and a cycle after its early flag,      a_row_framing and the row credit
+                 packets that do not interleave on an input  mirror of elh_in_port,
+                 VC, the same rule and framing per output    a_grant_credit, a_head_free_vc,
+                 VC on the free channel of row 1, a credit   a_body_own_vc (elh_sub_alloc),
+                 from port 2 only for a flit it holds        a_free_held (elh_credit_mirror)
    ============  ==========================================  ======================================
+
+The path proof also assumes that the body flits of a packet keep the port and
+output VC of its head. No RTL assertion checks this, and the scoreboard of the
+top-level tests does.
 
 7.3 Smaller models
 ------------------
@@ -694,7 +717,30 @@ smaller parameter.
    pwr           port 0 alone            the column units and input ports, whose
                                          behaviour is replaced by the assumptions above,
                                          and ports 1 to 3, whose inputs are free
+   path          formal preset, 8 data   data bits 8 to 63, which no unit on the path
+                 bits, bounded depth 10  reads. The row bus, whose two register stages
+                                         pass flits unchanged, and the input ports, both
+                                         replaced by free traffic under the assumptions
+                                         above. Tile 1, the subswitch of row 1 (a free
+                                         channel) and the output port, of which only the
+                                         VC holds are modelled, with free credits and
+                                         room. Every trace longer than ten cycles
    ============  ======================  =================================================
+
+The path proof is bounded. k-induction was not tried on it, because it would
+need the list invariants of vc_buf for four buffers of ten entries and eight
+VCs, which do not close even for one buffer. The bound does not cover the
+longest path. Depth 10 checks cycles 0 to 9 after reset. A flit can be
+written in cycle 2 at the earliest, the first cycle after its early flag, and
+can leave the column in cycle 8, so the bound checks the first deliveries and
+the cycle after them, with a tagged flit behind at most one earlier flit of
+its stream, and no trace fills a buffer. In every cycle of the bound the
+count and the single copy are checked for all flits of the stream, not only
+for the tagged one. Cycle 9 alone took 3.3 of the 4.6 CPU minutes of the
+prove task, and each cycle took several times as long as the one before, so
+a deeper bound does not fit the time limit of the formal target. Longer
+waits are checked per buffer by vc_buf and in simulation by the checker of
+Section 7.5.
 
 The clock gate of ``elh_vc_buf`` is read as a plain wire
 (``elh_formal_clk_gate.sv``). The vc_buf proof shows that every write falls
@@ -716,10 +762,13 @@ The four invariants of the requirements rest on the proofs as follows.
   a_credit_free_held in simulation.
 * Every packet is delivered exactly once. vc_buf and vc_buf_vcs prove it per
   buffer for the row and column buffers, at the smaller sizes, and the link proof shows that
-  no flit is dropped at an input for lack of a credit. The input buffer of
-  ``elh_in_port``, the row bus, the subswitch allocator, the column arbiter
-  and the egress FIFO are not proved, and the chain of hops is checked end to
-  end only by the scoreboard of the top-level tests.
+  no flit is dropped at an input for lack of a credit. path checks the row
+  buffers, the subswitch allocator, the column channel and the column arbiter
+  together, for one tagged flit and its stream, but only within ten cycles
+  of reset. The input buffer of ``elh_in_port``, the row bus and the egress
+  FIFO are not proved, and beyond that bound the chain of hops is checked end
+  to end only by the scoreboards of the subswitch testbench and the top-level
+  tests.
 * No flit goes to a sleeping port or to a VC level outside its class. pwr
   proves the egress gate of one port. route proves the output VC of every
   route result. The adaptive choice and the queues that carry the result to
@@ -753,7 +802,20 @@ idle_sleep and sleep_race of the mid list.
                  a_no_flit_in_sleep
    route         a_min_vc_kept, a_cand_class_kept,                elh_route
                  a_cand_level_kept
+   path          a_track_known, a_track_stream, a_track_once,     sub_track in the
+                 a_track_order, a_track_not_passed,               subswitch testbench
+                 a_track_intact, a_track_held,
+                 a_track_one_copy, a_track_ahead
    ============  ===============================================  ========================
+
+The path properties run in simulation in ``sub_track``, which the subswitch
+testbench instantiates over its row bus and subswitches at the mid preset.
+There the path ends at the subswitch channel, so the column part of path has
+no simulation counterpart. The checker tags the first flit that enters after
+16 cycles, and after each delivery the first flit that enters 1 to 64 cycles
+later. The stream counts also cover the two row bus stages. Each test fails
+if no flit was tagged or if the last tagged flit has not left after the
+drain. The twelve subswitch tests pass with it (Section 7.6).
 
 7.6 Results
 -----------
@@ -780,7 +842,15 @@ minutes 25 seconds of wall time, most of it in vc_buf_vcs.
    vc_buf        cover   PASS, 3 of 3 within 12       smtbmc yices      1
    vc_buf_vcs    prove   PASS, induction depth 1      smtbmc yices      167
    vc_buf_vcs    cover   PASS, 3 of 3 within 12       smtbmc yices      2
+   path          prove   PASS, bounded depth 10       smtbmc bitwuzla   289
+   path          cover   PASS, 3 of 3 within 10       smtbmc bitwuzla   COVERT
    ============  ======  ===========================  ================  ========
+
+The path rows were not part of that run. Each task was run alone by
+``dv/formal/run.sh`` on the same kind of shared host, with a load average near
+18. Its two tasks take about COVERSUM minutes together, more than any other proof,
+and ``make formal`` runs them as two parallel jobs. With the path checker the
+subswitch testbench passes its twelve tests (``make test``, unit sub).
 
 To check that the proofs can fail, each was run once on a copy of the RTL
 with a one-line fault. The faults and outcomes are listed below.
@@ -800,12 +870,15 @@ with a one-line fault. The faults and outcomes are listed below.
                                                                   at arrival level 0 only, so
                                                                   the lowered level stays at 0
                                                                   or wraps into a level error
+   path          the column buffer read left out for head flits   FAIL at step 9, p_held. A head
+                 (``read_valid`` of ``elh_col``)                  of the watched stream leaves in
+                                                                  step 8 and stays in its list
    ============  ===============================================  ==============================
 
 The last fault survives because route proves the bound of the requirements
 (class kept, level never lower), not the exact level of the output level
 table. The exact level is checked by the scoreboard of the top-level tests.
-=======
+
 8. Coverage
 ===========
 

@@ -497,7 +497,7 @@ module elh_formal_path #(
   always_comb begin
     if (rst_n) begin
       c_delivered : cover (tracked_q && tag_out);
-      c_behind_stream : cover (tracked_q && tag_out && behind_q >= FlightW'(2));
+      c_behind_stream : cover (tracked_q && tag_out && behind_q != '0);
       c_beside_other : cover (tracked_q && tag_out && u_col.g_buf[1].u_buf.total_q != '0);
     end
   end

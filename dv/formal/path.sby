@@ -1,5 +1,8 @@
 # One tagged flit from the row buffers of subswitch (0, 0) to the column
-# output of port 0, on the formal preset
+# output of port 0, on the formal preset. The prove task is bounded at ten
+# cycles, the depth that fits the time limit. The cover task writes its traces
+# as Yosys witness files only, because writing the VCD files took longer than
+# the search.
 
 [tasks]
 prove
@@ -7,9 +10,10 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 9
+prove: depth 10
 cover: mode cover
 cover: depth 10
+cover: vcd off
 
 [engines]
 prove: smtbmc bitwuzla
