@@ -843,14 +843,15 @@ minutes 25 seconds of wall time, most of it in vc_buf_vcs.
    vc_buf_vcs    prove   PASS, induction depth 1      smtbmc yices      167
    vc_buf_vcs    cover   PASS, 3 of 3 within 12       smtbmc yices      2
    path          prove   PASS, bounded depth 10       smtbmc bitwuzla   289
-   path          cover   PASS, 3 of 3 within 10       smtbmc bitwuzla   COVERT
+   path          cover   PASS, 3 of 3 within 10       smtbmc bitwuzla   49
    ============  ======  ===========================  ================  ========
 
 The path rows were not part of that run. Each task was run alone by
 ``dv/formal/run.sh`` on the same kind of shared host, with a load average near
-18. Its two tasks take about COVERSUM minutes together, more than any other proof,
-and ``make formal`` runs them as two parallel jobs. With the path checker the
-subswitch testbench passes its twelve tests (``make test``, unit sub).
+18. The two tasks take 5.6 minutes together, more than any other proof but
+vc_buf_vcs under load, and ``make formal`` runs them as two parallel jobs.
+With the path checker the subswitch testbench passes its twelve tests
+(``make test``, unit sub).
 
 To check that the proofs can fail, each was run once on a copy of the RTL
 with a one-line fault. The faults and outcomes are listed below.
