@@ -874,6 +874,10 @@ with a one-line fault. The faults and outcomes are listed below.
    path          the column buffer read left out for head flits   FAIL at step 9, p_held. A head
                  (``read_valid`` of ``elh_col``)                  of the watched stream leaves in
                                                                   step 8 and stays in its list
+   path          the row buffer read left out for head flits      FAIL at step 5, p_held and
+                 (``rd_valid_o`` of ``elh_sub_alloc``)            p_one_copy. The tagged head is
+                                                                  on the channel and still in
+                                                                  its row buffer list
    ============  ===============================================  ==============================
 
 The last fault survives because route proves the bound of the requirements
