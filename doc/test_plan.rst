@@ -815,7 +815,11 @@ no simulation counterpart. The checker tags the first flit that enters after
 16 cycles, and after each delivery the first flit that enters 1 to 64 cycles
 later. The stream counts also cover the two row bus stages. Each test fails
 if no flit was tagged or if the last tagged flit has not left after the
-drain. The twelve subswitch tests pass with it (Section 7.6).
+drain. The twelve subswitch tests pass with it (Section 7.6). On a copy of
+``elh_sub_alloc`` whose row buffer read is left out for head flits, with the
+checks of the testbench model switched off, a_track_held fails in random seed
+1. In dr1 seed 1 the checker misses the same fault, which only the model
+catches, because the checker watches one stream at a time.
 
 7.6 Results
 -----------
