@@ -736,7 +736,7 @@ can leave the column in cycle 8, so the bound checks the first deliveries and
 the cycle after them, with a tagged flit behind at most one earlier flit of
 its stream, and no trace fills a buffer. In every cycle of the bound the
 count and the single copy are checked for all flits of the stream, not only
-for the tagged one. Cycle 9 alone took 3.3 of the 4.6 CPU minutes of the
+for the tagged one. Cycle 9 alone took 3.4 of the 4.9 CPU minutes of the
 prove task, and each cycle took several times as long as the one before, so
 a deeper bound does not fit the time limit of the formal target. Longer
 waits are checked per buffer by vc_buf and in simulation by the checker of
@@ -846,13 +846,13 @@ minutes 25 seconds of wall time, most of it in vc_buf_vcs.
    vc_buf        cover   PASS, 3 of 3 within 12       smtbmc yices      1
    vc_buf_vcs    prove   PASS, induction depth 1      smtbmc yices      167
    vc_buf_vcs    cover   PASS, 3 of 3 within 12       smtbmc yices      2
-   path          prove   PASS, bounded depth 10       smtbmc bitwuzla   289
+   path          prove   PASS, bounded depth 10       smtbmc bitwuzla   299
    path          cover   PASS, 3 of 3 within 10       smtbmc bitwuzla   49
    ============  ======  ===========================  ================  ========
 
 The path rows were not part of that run. Each task was run alone by
 ``dv/formal/run.sh`` on the same kind of shared host, with a load average near
-18. The two tasks take 5.6 minutes together, more than any other proof but
+18. The two tasks take 5.8 minutes together, more than any other proof but
 vc_buf_vcs under load, and ``make formal`` runs them as two parallel jobs.
 With the path checker the subswitch testbench passes its twelve tests
 (``make test``, unit sub).
