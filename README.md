@@ -207,7 +207,7 @@ so.
 | Line coverage of the RTL                        | at least 90 %              | 2,041 of 2,042 points        | `make coverage`                  |
 | Branch coverage of the RTL                      | at least 90 %              | 569 of 576 (98.8 %)          | `make coverage`                  |
 | Cover points of the test plan                   | every one hit              | 19 of 19                     | `make coverage`                  |
-| Formal proofs, formal preset and smaller models | every proof closed         | 7 of 7 by induction, 7 covers reached | `make formal`           |
+| Formal proofs, formal preset and smaller models | every proof closed         | 7 of 7 by induction, path bounded at depth 10, 8 covers reached | `make formal` |
 | Sleep handshake model                           | no error, no deadlock      | 506 states, no error         | `make model`                     |
 | Mutants killed                                  | every row, at most 2 waived| 51 killed, 2 waived of 53    | `make mutants`                   |
 | Waived mutant m013 equivalent                   | proved                     | proved, 11 s                 | `make eqy`                       |
@@ -249,7 +249,8 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - The routed-packet term of the backlog counts four flits for every packet, because the header carries no length, so a queue of 9-flit packets is under-counted by 4 in 9 until it reaches the column buffers (specification, section 8.8). An assertion catches the count going below zero, but not a count that drifts upward.
 - The shed count of consolidation is not recomputed when PORT_CFG, PORT_FAR or OWN change, so a change of the wiring can leave fewer global ports unshed than the minimum until a busy window restores a class (specification, section 11.3). A boot that writes the port roles while shedding is allowed can do this.
 - A router with one congested port at a load below `shed_below` can shed and restore the same class on demand, at most once every three windows (specification, section 11.3).
-- The formal proofs close only on models smaller than the formal preset for the VC buffer lists and the link credit mirror, and prove exactly-once delivery per buffer, not end to end (test plan, section 7). `vc_buf_vcs` takes about 12 minutes under the load of CI.
+- The formal proofs close only on models smaller than the formal preset for the VC buffer lists and the link credit mirror (test plan, section 7). `vc_buf_vcs` takes about 12 minutes under the load of CI.
+- Exactly-once delivery is proved per buffer by induction, and end to end only from the row buffers of one subswitch to the column output of one port, bounded at ten cycles after reset (`make formal`, task `path`). Ten cycles cover the first deliveries, which leave at cycle 8, but never fill a buffer. The input buffer, the row bus and the egress FIFO are in no end-to-end proof, and the column part of the path has no simulation counterpart of the proof (test plan, section 7).
 - Coverage counts Verilator's coverage points, not source lines, and the missed branch of `elh_adapt` (the wake term of the cost function) is taken in the tests but not counted by Verilator (test plan, section 8).
 - CI leaves out the Verilator lint of the whole full-preset top (`make lint-full-top`, part of `make lint`), because beside the top-level test models it ran out of memory and after them it took CI past 30 minutes. It passed on this release's RTL before the last change to `elh_adapt`, whose enclosing unit `elh_in_port` CI lints at the full preset. CI lints every unit of the full preset with Verilator and the whole full-preset top with slang.
 - `dv/top/tb_loss.svh` is formatted by hand, because Verible cannot parse its generate loops at file scope (`syn/format_waivers.txt`).
