@@ -82,11 +82,17 @@ export TNS_END_PERCENT    = 100
 # repair on global-route parasitics keeps a 20 ps margin, which leaves about
 # 10 ps after routing. The clock tree stage keeps none, because it starts with
 # hundreds of failing endpoints and a 5 ps margin there ran out of hold
-# buffers in an earlier layout. In elh_row and elh_csr most flops end within
-# 20 ps of hold (8,535 and 3,780 endpoints), and the repair adds about 35
-# buffers a minute, so they keep 10 ps.
-ELH_GRT_HOLD_MARGIN_elh_row = 10
-ELH_GRT_HOLD_MARGIN_elh_csr = 10
+# buffers in an earlier layout. In the units that hold most of their state
+# in flops, most flops end within 20 ps of hold (8,535 endpoints in elh_row,
+# 3,780 in elh_csr, 5,246 in elh_in_port at the formal preset). The repair
+# adds about 35 buffers a minute there, and in elh_in_port it reached the
+# buffer limit with every hold slack already positive, so these units keep
+# 10 ps.
+ELH_GRT_HOLD_MARGIN_elh_row     = 10
+ELH_GRT_HOLD_MARGIN_elh_csr     = 10
+ELH_GRT_HOLD_MARGIN_elh_in_port = 10
+ELH_GRT_HOLD_MARGIN_elh_sub     = 10
+ELH_GRT_HOLD_MARGIN_elh_col     = 10
 export ELH_GRT_HOLD_MARGIN  = $(or $(ELH_GRT_HOLD_MARGIN_$(UNIT)),20)
 export PRE_GLOBAL_ROUTE_TCL = $(ELH_SYN_DIR)/grt_hold.tcl
 export PRE_CTS_TCL          = $(ELH_SYN_DIR)/buffer_limit.tcl
