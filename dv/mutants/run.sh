@@ -41,6 +41,7 @@ while (($#)); do
 done
 ((jobs >= 1)) || jobs=1
 selected=("$@")
+build_root=$(realpath -m "$build_root")
 
 for tool in verilator timeout awk g++; do
   command -v "$tool" >/dev/null || { echo "mutants: $tool not found on PATH" >&2; exit 1; }
@@ -122,18 +123,30 @@ make_copy() {
 
 source dv/mutants/apply.sh
 
-# Flags follow dv/run_tests.sh so that a mutant builds like the product.
+# Flags follow dv/run_tests.sh so that a mutant builds like the product. With
+# a second argument, the objects of that clean build are reused: only the
+# generated files whose text differs are copied over them, so make compiles
+# just the files that the mutant changes.
 build_bench() {
-  local copy=$1 dir=$2
-  local bench
+  local copy=$1 dir=$2 reuse=${3:-}
+  local bench file
   bench=tb_$(basename "$dir")
   (
     cd "$copy" &&
-      verilator --binary --assert --timing -j 2 --output-groups 8 -fno-gate \
+      verilator --cc --exe --main --assert --timing -j 2 --output-groups 8 -fno-gate \
         --x-assign unique --x-initial unique \
-        --Mdir obj -o sim --top-module "$bench" \
-        -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-        "$repo/syn/lint_waivers.vlt" -f "$dir/tb.f"
+        --Mdir obj.new -o sim --top-module "$bench" \
+        "$repo/syn/lint_waivers.vlt" -f "$dir/tb.f" || exit 1
+    if [[ -n $reuse && -x $reuse/sim ]]; then
+      cp -a "$reuse" obj || exit 1
+      for file in obj.new/*; do
+        cmp -s "$file" "obj/${file#obj.new/}" || cp "$file" obj/ || exit 1
+      done
+      rm -rf obj.new
+    else
+      mv obj.new obj
+    fi
+    make -C obj -j 2 -f "V$bench.mk" OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 sim
   ) >"$copy/build.log" 2>&1 && [[ -x $copy/obj/sim ]]
 }
 
@@ -195,7 +208,7 @@ mutant_job() {
     fi
     return
   fi
-  if ! build_bench "$copy" "${bench_dir[$id]}"; then
+  if ! build_bench "$copy" "${bench_dir[$id]}" "$build_root/base/$(basename "${bench_dir[$id]}")/obj"; then
     printf 'build error%ssee %s%s%s\n' "$sep" "$copy/build.log" "$sep" "$changed" >"$copy/result"
     rm -rf "$copy/obj"
     return
@@ -233,7 +246,6 @@ baseline_job() {
     index=$((index + 1))
     printf '%s%s%s\n' "$args" "$sep" "$(run_test "$copy" "$copy/test$index.log" "$args")"
   done <"$copy/tests" >"$copy/results"
-  ((keep)) || rm -rf "$copy/obj"
 }
 
 mkdir -p "$build_root"
@@ -279,6 +291,7 @@ for id in "${ids[@]}"; do
   running=$((running + 1))
 done
 pool_drain
+((keep)) || rm -rf "$build_root"/base/*/obj
 
 # ----------------------------------------------------------------------------
 # Report
