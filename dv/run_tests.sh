@@ -169,6 +169,9 @@ build_model() {
   read -ra model_define_args <<<"${model_defines[$model]}"
   ((coverage)) && coverage_args=(--coverage-line --coverage-user dv/coverage/scope.vlt)
   [[ $dir == dv/top ]] && threads=$top_threads && opt=-O1
+  # A reduced build runs only a few tests, so its model is compiled at -Og,
+  # which took a third less compile time than -O1 for a run a quarter longer.
+  [[ $dir == dv/top && ${model%%/*} != "$tag" ]] && opt=-Og
   [[ $dir == dv/top ]] && ((sim_threads > 1)) && thread_args=(--threads "$sim_threads")
   rm -rf "$out/obj"
   mkdir -p "$out"
