@@ -469,8 +469,64 @@ close to the 120 minutes after which CI stops a run.
 
 `make -k -j 8` starts the mutants and the tests first and runs formal, lint
 and elaboration beside them. The mutants ended after about 20 minutes. The
-formal task `vc_buf_vcs` takes about 12 minutes under this load. The
-top-level tests run at `-O1`, the error block's watchdog mutants run against
-its own testbench, and the testbenches drive the APB bus, the router
-programming and the error block's model from one process each, which keeps
-their generated code small.
+formal task `vc_buf_vcs` takes about 12 minutes under this load. The main
+top-level model is compiled at `-O1` and the three reduced ones at `-Og`, the
+error block's watchdog mutants run against its own testbench, and the
+testbenches drive the APB bus, the router programming and the error block's
+model from one process each, which keeps their generated code small.
+
+The CPU time of the parts was measured afterwards on the same machine,
+limited to three cores with `taskset` while other builds ran beside them,
+with `/usr/bin/time` around each command and the compile time of every C++
+file recorded. The figures below are user and system time of the release
+before the two changes that follow, except where a row says otherwise.
+
+| Part                                   | Command                                   | CPU time   |
+|----------------------------------------|-------------------------------------------|-----------:|
+| Tests and coverage, whole              | `make test coverage TEST_JOBS=3`          | 8,059 s    |
+| Main top-level model, convert and compile | as above                               | 1,214 s    |
+| Each reduced top-level model           | as above                                  | 1,159 s to 1,288 s |
+| Unit testbench models, twelve          | as above                                  | 400 s      |
+| Verilator run-time library, 16 models  | as above                                  | 217 s      |
+| Top-level tests, main model, 45        | as above                                  | about 1,920 s |
+| Top-level tests, reduced models, 11    | as above                                  | 470 s      |
+| Unit tests, 139                        | as above                                  | 180 s      |
+| Mutants, before (derived)              | `dv/mutants/run.sh --jobs 2`              | about 3,100 s |
+| Mutants, after                         | `dv/mutants/run.sh --jobs 2`              | 1,267 s    |
+| Formal tasks, 14                       | `make formal FORMAL_JOBS=2`               | 358 s      |
+
+Each top-level model spends about 780 s of its compile in the eight `-O1`
+groups of its generated code. The coverage counters make gcc's alias
+queries the largest pass there. The ten longest tests are low_load (170 s),
+latency_nonmin (113 s), random seed 4 (110 s), low_load with eight global
+ports (105 s), random seeds 3 and 4 of the build without non-minimal routing
+(96 s and 81 s), cost_wake (93 s), random seed 3 (79 s), random of the build
+without sleep (76 s) and cost_idle (73 s). The three tests listed as known
+issues end at their first failure, so their time comes from the log times.
+`vc_buf_vcs` takes 329 s of the formal time. Lint and elaboration were not
+measured apart, and the rest of the 12,926 s of `.ci/run`, about 1,600 s,
+falls to them.
+
+`make mutants` builds each testbench once without a mutant, keeps those
+objects until the last mutant has run, and gives each mutant a copy of
+them. The mutant's generated C++ is written beside it, and only the files
+whose text differs are copied over, so make compiles those files alone. A
+mutant that changes a header still compiles the whole model. The 53 mutant
+builds compiled 420 s of C++ against 2,249 s when each was built in full,
+and a mutant's executable is identical, byte for byte, to one built from
+nothing (checked on m020). The run ended with 51 killed and 2 waived, as
+before.
+
+The reduced top-level models run two to five tests each, so they are
+compiled at `-Og`. Rebuilt at `-Og`, the model without counters spent 499 s
+in its eight groups against 786 s at `-O1`, and its random test took 75 s
+against 60 s. Two other settings were tried and are not used. Lower alias
+query limits for gcc (`--param=dse-max-alias-queries-per-store=32` and
+`--param=sccvn-max-alias-queries-per-access=100`) cut the main model's groups
+only from 776 s to 707 s. Compiling a reduced model at `-O0` saved 495 s,
+but its random test took 263 s.
+
+With both changes, `.ci/run` is projected at about 10,400 s of CPU time
+(2 h 53 min), a fifth less than the last run, which would be about
+27 minutes on 8 cores and 86 minutes on 2 cores. This was not measured by a
+run of `.ci/run`.
