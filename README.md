@@ -526,6 +526,12 @@ query limits for gcc (`--param=dse-max-alias-queries-per-store=32` and
 only from 776 s to 707 s. Compiling a reduced model at `-O0` saved 495 s,
 but its random test took 263 s.
 
+`make test coverage` was run again with the `-Og` models and stopped
+unfinished after 44 tests, every one passing, including 7 of the 11 tests
+of the reduced models. `make coverage` was not run on it. The load average
+of the machine was 17 during that run, and an unchanged `-O0` file took up
+to three times its earlier CPU time, so its figures are not compared here.
+
 With both changes, `.ci/run` is projected at about 10,400 s of CPU time
 (2 h 53 min), a fifth less than the last run, which would be about
 27 minutes on 8 cores and 86 minutes on 2 cores. This was not measured by a
