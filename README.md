@@ -527,7 +527,7 @@ only from 776 s to 707 s. Compiling a reduced model at `-O0` saved 495 s,
 but its random test took 263 s.
 
 `make test coverage` was run again with the `-Og` models and stopped
-unfinished after 44 tests, every one passing, including 7 of the 11 tests
+unfinished after 44 tests, every one passing, including 6 of the 11 tests
 of the reduced models. `make coverage` was not run on it. The load average
 of the machine was 17 during that run, and an unchanged `-O0` file took up
 to three times its earlier CPU time, so its figures are not compared here.
