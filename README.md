@@ -256,6 +256,8 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - `dv/top/tb_loss.svh` is formatted by hand, because Verible cannot parse its generate loops at file scope (`syn/format_waivers.txt`).
 - The counter read path takes up to about 260 core cycles on the full preset, within the 400 the specification allows, and the counter sweeper reads or writes its RAM in every cycle.
 - The Murphi model leaves out several VCs, the other ports, a core reset during the handshake and wake times above five cycles (specification, section 10.4).
+- STATUS bit 0 (sweep busy) can never be read as 1, because every APB access during the table sweep completes with PSLVERR (specification, Table 2). Software learns that the sweep has ended from the first access that completes normally.
+- The plan review's fix for DR9 asks for a cover of a delivered packet in every proof. Only the `vc_buf`, `route` and `path` tasks have one. The other proofs cover the trigger of their property.
 - Age stamps are 10 bits, so the oldest-first preference is only defined while the waiting packets arrived within 512 cycles of each other. It affects fairness, never correctness.
 - Mutants m013 and m015 survive and are waived as equivalent (`dv/mutants/waivers.txt`). eqy proves m013 (`make eqy`). For m015 it gave no result within 15 minutes at the mid preset, and it proved `elh_col` equivalent at the formal preset only in 18 minutes (`dv/mutants/eqy.sh --timeout 1800 m015`). The occupancy count of the mid and formal presets is too narrow to reach the limit of 255, so only the reasoning covers the full preset.
 
