@@ -77,23 +77,16 @@ export TNS_END_PERCENT    = 100
 # Timing repair
 # ----------------------------------------------------------------------------
 
-# The clock tree stage repairs hold to zero slack. From global routing to the
-# routed netlist the worst hold slack at BC then fell by up to 8 ps, so the
-# repair on global-route parasitics keeps a 20 ps margin, which leaves about
-# 10 ps after routing. The clock tree stage keeps none, because it starts with
-# hundreds of failing endpoints and a 5 ps margin there ran out of hold
-# buffers in an earlier layout. In the units that hold most of their state
-# in flops, most flops end within 20 ps of hold (8,535 endpoints in elh_row,
-# 3,780 in elh_csr, 5,246 in elh_in_port at the formal preset). The repair
-# adds about 35 buffers a minute there, and in elh_in_port it reached the
-# buffer limit with every hold slack already positive, so these units keep
-# 10 ps.
-ELH_GRT_HOLD_MARGIN_elh_row     = 10
-ELH_GRT_HOLD_MARGIN_elh_csr     = 10
-ELH_GRT_HOLD_MARGIN_elh_in_port = 10
-ELH_GRT_HOLD_MARGIN_elh_sub     = 10
-ELH_GRT_HOLD_MARGIN_elh_col     = 10
-export ELH_GRT_HOLD_MARGIN  = $(or $(ELH_GRT_HOLD_MARGIN_$(UNIT)),20)
+# The clock tree stage repairs hold to zero slack, and the repair on
+# global-route parasitics keeps a 10 ps margin, because routing then takes up
+# to 8 ps off the fast corner. A 20 ps margin was tried and ran into the hold
+# buffer limit in elh_in_port and elh_out_port with every slack already
+# positive: with the boundary counted from the clock at the unit's flops,
+# thousands of input flops end within 20 ps of hold, and the repair adds
+# about 35 buffers a minute. The clock tree stage keeps no margin, because it
+# starts with hundreds of failing endpoints and a 5 ps margin there ran out
+# of hold buffers in an earlier layout.
+export ELH_GRT_HOLD_MARGIN  = 10
 export PRE_GLOBAL_ROUTE_TCL = $(ELH_SYN_DIR)/grt_hold.tcl
 export PRE_CTS_TCL          = $(ELH_SYN_DIR)/buffer_limit.tcl
 
