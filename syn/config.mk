@@ -91,9 +91,8 @@ export PRE_GLOBAL_ROUTE_TCL = $(ELH_SYN_DIR)/grt_hold.tcl
 export PRE_CTS_TCL          = $(ELH_SYN_DIR)/buffer_limit.tcl
 
 # Hold buffers a repair may add, in percent of the instances (the tool's
-# default is 20). Most flops of the row bus take their data straight from an
-# input port, whose minimum delay of 100 ps is below the clock tree's
-# insertion delay, so nearly every one of its 5,786 input pins needs a hold
-# buffer chain.
+# default is 20). Most flops of the row bus take their data straight from one
+# of its 5,786 input pins, across a die sized for the pin ring, and its clock
+# tree stage adds about 5,600 hold buffers, more than the default allows.
 ELH_BUFFER_PERCENT_elh_row  = 60
 export ELH_BUFFER_PERCENT   = $(or $(ELH_BUFFER_PERCENT_$(UNIT)),20)
