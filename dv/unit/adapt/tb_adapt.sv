@@ -117,7 +117,7 @@ module tb_adapt;
   longint      cycle = 0;
   int          checks = 0;
 
-  `include "dv/unit/common/tb_random.svh"
+  `include "dv/common/tb_random.svh"
 
   function automatic void fail(string reason);
     $display("FAIL %s: %s", test_name, reason);

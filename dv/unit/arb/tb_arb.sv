@@ -96,7 +96,7 @@ module tb_arb;
   // --------------------------------------------------------------------------
   int unsigned grants = 0;
 
-  `include "dv/unit/common/tb_verdict.svh"
+  `include "dv/common/tb_verdict.svh"
 
   // --------------------------------------------------------------------------
   // Reference model

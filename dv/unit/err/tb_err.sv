@@ -82,7 +82,7 @@ module tb_err;
   int unsigned reset_left;
   int unsigned resets_done;
 
-  `include "dv/unit/common/tb_random.svh"
+  `include "dv/common/tb_random.svh"
 
   function automatic bit chance_permille(int unsigned permille);
     return (rand32() % 1000) < permille;

@@ -107,7 +107,7 @@ module tb_in_port;
   int unsigned seed;
   longint      cycle_limit;
 
-  `include "dv/unit/common/tb_random.svh"
+  `include "dv/common/tb_random.svh"
 
   function automatic int rand_range(int low, int high);
     return low + rand_below(high - low + 1);

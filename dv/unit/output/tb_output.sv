@@ -142,7 +142,7 @@ module tb_output;
   int unsigned              cycle_limit;
   int unsigned              min_rate_pct;
 
-  `include "dv/unit/common/tb_random.svh"
+  `include "dv/common/tb_random.svh"
 
   task automatic fail(string reason);
     $display("FAIL %s: %s", test_name, reason);

@@ -80,7 +80,7 @@ module tb_pwr;
   bit          race_ack;
   int unsigned packets_left;
 
-  `include "dv/unit/common/tb_random.svh"
+  `include "dv/common/tb_random.svh"
 
   task automatic fail(string reason);
     $display("FAIL %s: %s", test_name, reason);

@@ -52,7 +52,7 @@ module tb_sync;
   // --------------------------------------------------------------------------
   int unsigned checks = 0;
 
-  `include "dv/unit/common/tb_verdict.svh"
+  `include "dv/common/tb_verdict.svh"
 
   // --------------------------------------------------------------------------
   // Tests
