@@ -250,7 +250,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - In cost_saturated one packet that goes to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329, because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake (`make test`, top cost_saturated). The choice it tests passes: every probe diverts onto a sleeping port.
 - The hold rule is checked per packet only in the adaptive unit bench. At the top level the scoreboard checks that every route is legal, not which legal candidate was taken.
 - `make synth` was not run again on this release for `elh_sub`, for `elh_in_port` after the hold change of `elh_adapt`, or for `elh_pwr` after the on-demand restore. The `elh_in_port` figure in Section 6.3 includes the cut-through but not the hold change, and the `elh_pwr` and `elh_sub` figures come from earlier RTL.
-- Layout: `make pnr` passes for `elh_err` and `elh_status` on this release and for `elh_out_port` and `elh_pwr` on earlier RTL (Section 6.4). `elh_err` ends with +1.2 ps of hold slack at the fast corner. `elh_row` stops in clock tree synthesis, where the hold repair reaches its buffer limit on the input paths (first attempt). `elh_in_port`, `elh_sub`, `elh_col` and `elh_csr` were not laid out, and their netlist reset tests were run only on synthesized netlists.
+- Layout: no unit finished `make pnr` with the boundary delays of this release (Section 6.4). Counted from the clock port, `elh_row` stopped in clock tree synthesis twice at the hold buffer limit (best: -105.2 ps of hold after 16,367 buffers) and `elh_csr` once. With the new boundary delays, `elh_in_port` and `elh_out_port` reached the buffer limit after global routing with a 20 ps margin and every slack positive, `elh_csr` lost its detailed routing to the out-of-memory killer, and `elh_row`, `elh_in_port` and `elh_status` had not ended when the release was cut. `elh_pwr`, `elh_err`, `elh_sub` and `elh_col` were not laid out on this release. The last passing layouts, on the old boundary delays, are those of `elh_err` and `elh_status` on this RTL and `elh_out_port` and `elh_pwr` on earlier RTL, with a worst hold slack of +1.2 ps.
 - The routed-packet term of the backlog counts four flits for every packet, because the header carries no length, so a queue of 9-flit packets is under-counted by 4 in 9 until it reaches the column buffers (specification, section 8.8). An assertion catches the count going below zero, but not a count that drifts upward.
 - The shed count of consolidation is not recomputed when PORT_CFG, PORT_FAR or OWN change, so a change of the wiring can leave fewer global ports unshed than the minimum until a busy window restores a class (specification, section 11.3). A boot that writes the port roles while shedding is allowed can do this.
 - A router with one congested port at a load below `shed_below` can shed and restore the same class on demand, at most once every three windows (specification, section 11.3).
@@ -417,17 +417,33 @@ chosen from their full-preset sizes (Section 6.3). At the mid preset
 
 Hold is repaired twice. The clock tree stage repairs it to zero slack, and
 the repair on global-route parasitics keeps a margin of 10 ps
-(`ELH_GRT_HOLD_MARGIN` in `syn/config.mk`, applied by `syn/grt_hold.tcl`).
-From global routing to the routed netlist the worst BC hold slack fell by
-3 to 8 ps. With a 4 ps margin `elh_out_port` ended at +0.7 ps and
-`elh_pwr` at -1.3 ps. The clock and the SDC are the same as for synthesis.
-The worst hold paths are short flop-to-flop paths at BC, where the 50 ps
-clock uncertainty also applies.
+(`ELH_GRT_HOLD_MARGIN` in `syn/config.mk`, applied by `syn/grt_hold.tcl`),
+because routing takes up to 8 ps off the fast corner. The worst hold paths
+are short flop-to-flop and input-to-flop paths at BC, where the 50 ps clock
+uncertainty also applies. The clock and the SDC are the same as for
+synthesis.
 
-The figures below were measured by `make pnr UNIT=<unit>` with
-`NUM_CORES=2`, one unit after another, for `elh_out_port` and `elh_pwr` on
-earlier RTL and for `elh_err` and `elh_status` on this release. All four
-pass.
+On this release the boundary delays were changed to count from the clock at
+a flop of the unit (Section 6.1), so every earlier layout must be repeated.
+The runs of this release are listed below, each by `make pnr UNIT=<unit>`
+with `NUM_CORES=2`, three units at a time beside other builds.
+
+| Unit           | Boundary delays from | Hold margin | Result                                                                                     |
+|----------------|----------------------|------------:|--------------------------------------------------------------------------------------------|
+| `elh_row`      | clock port           | 0 ps (CTS)  | Stopped in clock tree synthesis at the hold buffer limit: 5,460 buffers                    |
+| `elh_row`      | clock port, limit 60 % | 0 ps (CTS) | Stopped at the limit: 16,367 buffers, hold slack from -391.6 ps to -105.2 ps               |
+| `elh_row`      | unit's flop          | 20, then 10 ps | Clock tree stage passed with 5,605 hold buffers; the 20 ps repair after global routing added about 35 buffers a minute for 8,535 endpoints and was restarted at 10 ps; detailed routing had not ended when the release was cut |
+| `elh_csr`      | clock port           | 0 ps (CTS)  | Stopped at the limit: 5,505 buffers, hold slack from -246.9 ps to -74.5 ps                 |
+| `elh_csr`      | unit's flop          | 10 ps       | Global routing passed with 2,280 hold buffers; detailed routing was killed by the out-of-memory killer at 7.0 GB beside the other builds |
+| `elh_in_port`  | unit's flop          | 20 ps       | Stopped after global routing at the limit: 6,874 buffers with every hold slack already positive (+4.3 ps) |
+| `elh_in_port`  | unit's flop          | 10 ps       | Repair after global routing had not ended when the release was cut                         |
+| `elh_out_port` | unit's flop          | 20 ps       | Stopped after global routing at the limit: 1,364 buffers for 1,453 endpoints with every hold slack positive (+2.2 ps) |
+| `elh_status`   | unit's flop          | 10 ps       | Global routing had not ended when the release was cut                                      |
+
+`elh_pwr`, `elh_err`, `elh_sub` and `elh_col` were not laid out with the new
+boundary delays. The last layouts that passed every check counted the
+boundary from the clock port. They are given below, `elh_out_port` and
+`elh_pwr` on earlier RTL and `elh_err` and `elh_status` on this release's RTL.
 
 | Figure                                     | `elh_out_port`            | `elh_pwr`                 | `elh_err`                 | `elh_status`              |
 |--------------------------------------------|---------------------------|---------------------------|---------------------------|---------------------------|
@@ -441,39 +457,29 @@ pass.
 | Run time                                   | 22 min                    | 26 min                    | 48 min                    | 23 min                    |
 | Peak memory                                | 2.8 GB                    | 3.7 GB                    | 4.2 GB                    | 2.5 GB                    |
 
-The worst hold slack of the four units is +1.2 ps, at BC on `elh_err`. The
-`elh_pwr` run predates the on-demand restore and must be repeated.
+The worst hold slack of these four is +1.2 ps, at BC on `elh_err`. The
+reset tests in this table are the earlier, weaker ones.
 
-`make pnr UNIT=elh_row` stopped in clock tree synthesis on this release: the
-hold repair inserted 5,460 buffers and reached the flow's buffer limit. The
-row bus is pin bound, and most of its flops take their data straight from
-input ports whose minimum input delay of 100 ps is below the clock tree's
-insertion delay. This is the first attempt.
+The reset tests of this release were run in Icarus with the compile line of
+`make pnr` on the netlists of the flow's synthesis step of this release's
+RTL, at the preset that `make pnr` lays out (`make -f
+$FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk PRESET=<preset>
+UNIT=<unit> WORK_HOME=$PWD/build/gate synth`). All nine pass. They were not
+run on routed netlists of this release, because no unit finished its layout.
+For each unit a copy with one expected value changed fails, so the tests can
+fail.
 
-The worst BC hold path of `elh_out_port` is a counter bit of
-`u_far_credit.occupancy_o` fed back through one XOR gate. In `elh_pwr` it
-runs from `global_q[8]` through one gate into `shed_q[8]`.
-
-The tests below were run in Icarus, on the RTL before the cut-through of the
-input buffer and the new port cost, with the compile line of
-`make pnr`, on the netlists of the flow's synthesis step at the preset that
-`make pnr` lays out (`make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk
-PRESET=<preset> UNIT=<unit> WORK_HOME=$PWD/build/pnr synth`). They were not
-run on routed netlists, because these units have not been laid out.
-
-| Unit           | Preset | Cells  | Area (um2) | Reset test, synthesized netlist |
-|----------------|--------|-------:|-----------:|---------------------------------|
-| `elh_in_port`  | formal | 31,528 | 4,402.2    | PASS                            |
-| `elh_sub`      | formal | 25,636 | 3,131.0    | PASS                            |
-| `elh_col`      | formal | 26,663 | 3,287.7    | PASS                            |
-| `elh_row`      | mid    | 19,021 | 3,279.9    | PASS                            |
-| `elh_csr`      | mid    | 21,237 | 4,608.6    | PASS                            |
-| `elh_out_port` | mid    | 5,838  | 855.9      | PASS                            |
-
-A copy of the `elh_csr` test that expects ID 0x454C4800 fails with one
-wrong read, and a copy of the `elh_sub` test that expects `ch_valid_o` high
-fails in every cycle, so the tests can fail. `elh_csr` and the reduced units
-have not been laid out, and `elh_row` stopped in clock tree synthesis.
+| Unit           | Preset | Reset test, synthesized netlist |
+|----------------|--------|---------------------------------|
+| `elh_in_port`  | formal | PASS                            |
+| `elh_sub`      | formal | PASS                            |
+| `elh_col`      | formal | PASS                            |
+| `elh_row`      | mid    | PASS                            |
+| `elh_csr`      | mid    | PASS                            |
+| `elh_out_port` | mid    | PASS                            |
+| `elh_pwr`      | mid    | PASS                            |
+| `elh_err`      | mid    | PASS                            |
+| `elh_status`   | mid    | PASS                            |
 
 ### 6.5 Continuous integration time
 
