@@ -250,7 +250,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - In cost_saturated one packet that goes to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329, because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake (`make test`, top cost_saturated). The choice it tests passes: every probe diverts onto a sleeping port.
 - The hold rule is checked per packet only in the adaptive unit bench. At the top level the scoreboard checks that every route is legal, not which legal candidate was taken.
 - `make synth` was not run again on this release for `elh_sub`, for `elh_in_port` after the hold change of `elh_adapt`, or for `elh_pwr` after the on-demand restore. The `elh_in_port` figure in Section 6.3 includes the cut-through but not the hold change, and the `elh_pwr` and `elh_sub` figures come from earlier RTL.
-- Layout: no unit finished `make pnr` with the boundary delays of this release (Section 6.4). Counted from the clock port, `elh_row` stopped in clock tree synthesis twice at the hold buffer limit (best: -105.2 ps of hold after 16,367 buffers) and `elh_csr` once. With the new boundary delays, `elh_in_port` and `elh_out_port` reached the buffer limit after global routing with a 20 ps margin and every slack positive, `elh_csr` lost its detailed routing to the out-of-memory killer, and `elh_row`, `elh_in_port` and `elh_status` had not ended when the release was cut. `elh_pwr`, `elh_err`, `elh_sub` and `elh_col` were not laid out on this release. The last passing layouts, on the old boundary delays, are those of `elh_err` and `elh_status` on this RTL and `elh_out_port` and `elh_pwr` on earlier RTL, with a worst hold slack of +1.2 ps.
+- Layout: only `elh_status` finished `make pnr` with the boundary delays of this release, and it passes (Section 6.4). Counted from the clock port, `elh_row` stopped in clock tree synthesis twice at the hold buffer limit (best: -105.2 ps of hold after 16,367 buffers) and `elh_csr` once. With the new boundary delays, `elh_in_port` and `elh_out_port` reached the buffer limit after global routing with a 20 ps margin and every slack positive, `elh_csr` lost its detailed routing to the out-of-memory killer, and `elh_row` and `elh_in_port` had not ended when the release was cut. `elh_pwr`, `elh_err`, `elh_sub` and `elh_col` were not laid out on this release. The last passing layouts, on the old boundary delays, are those of `elh_err` and `elh_status` on this RTL and `elh_out_port` and `elh_pwr` on earlier RTL, with a worst hold slack of +1.2 ps.
 - The routed-packet term of the backlog counts four flits for every packet, because the header carries no length, so a queue of 9-flit packets is under-counted by 4 in 9 until it reaches the column buffers (specification, section 8.8). An assertion catches the count going below zero, but not a count that drifts upward.
 - The shed count of consolidation is not recomputed when PORT_CFG, PORT_FAR or OWN change, so a change of the wiring can leave fewer global ports unshed than the minimum until a busy window restores a class (specification, section 11.3). A boot that writes the port roles while shedding is allowed can do this.
 - A router with one congested port at a load below `shed_below` can shed and restore the same class on demand, at most once every three windows (specification, section 11.3).
@@ -438,8 +438,10 @@ with `NUM_CORES=2`, three units at a time beside other builds.
 | `elh_in_port`  | unit's flop          | 20 ps       | Stopped after global routing at the limit: 6,874 buffers with every hold slack already positive (+4.3 ps) |
 | `elh_in_port`  | unit's flop          | 10 ps       | Repair after global routing had not ended when the release was cut                         |
 | `elh_out_port` | unit's flop          | 20 ps       | Stopped after global routing at the limit: 1,364 buffers for 1,453 endpoints with every hold slack positive (+2.2 ps) |
-| `elh_status`   | unit's flop          | 10 ps       | Global routing had not ended when the release was cut                                      |
+| `elh_status`   | unit's flop          | 10 ps       | PASS: 6,379 cells, 758.6 um2, no unrouted net, no DRC violation, setup +702.8 ps (WC) and +948.9 ps (BC), hold +37.7 ps (WC) and +5.4 ps (BC), reset test PASS on the synthesized and routed netlist, 34 min, 3.3 GB |
 
+`elh_status` is the one unit that passed every check with the new boundary
+delays. Its reset test was run on both netlists with this release's test.
 `elh_pwr`, `elh_err`, `elh_sub` and `elh_col` were not laid out with the new
 boundary delays. The last layouts that passed every check counted the
 boundary from the clock port. They are given below, `elh_out_port` and
@@ -464,8 +466,8 @@ The reset tests of this release were run in Icarus with the compile line of
 `make pnr` on the netlists of the flow's synthesis step of this release's
 RTL, at the preset that `make pnr` lays out (`make -f
 $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk PRESET=<preset>
-UNIT=<unit> WORK_HOME=$PWD/build/gate synth`). All nine pass. They were not
-run on routed netlists of this release, because no unit finished its layout.
+UNIT=<unit> WORK_HOME=$PWD/build/gate synth`). All nine pass. Only the test
+of `elh_status` was also run on a routed netlist of this release.
 For each unit a copy with one expected value changed fails, so the tests can
 fail.
 
