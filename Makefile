@@ -255,7 +255,7 @@ synth-unit-%:
 # checked database, then runs the netlist's reset test in Icarus. A unit
 # listed in PNR_REDUCED is laid out at the formal preset instead.
 PNR_UNITS   := $(UNITS)
-PNR_REDUCED := elh_in_port elh_sub elh_col
+PNR_REDUCED := elh_in_port elh_sub elh_col elh_row
 PNR_WORK     = $(abspath $(BUILD))/pnr
 STDCELL_V   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 

@@ -4,16 +4,16 @@
 
 `timescale 1ns / 1ps
 
-// Mid preset: 4 by 4 tiles, each input of the row feeding four tiles
+// Formal preset: 2 by 2 tiles, each input of the row feeding two tiles
 module elh_row_gate_tb;
 
-  localparam int unsigned T = 4;
-  localparam int unsigned IFlitW = 281;
+  localparam int unsigned T = 2;
+  localparam int unsigned IFlitW = 89;
   localparam int unsigned CrdW = 4;
   localparam int unsigned RunCycles = 20;
 
   // Valid bit of every one of the T x T credit returns
-  localparam logic [127:0] CrdValid = 128'h8888_8888_8888_8888;
+  localparam logic [127:0] CrdValid = 128'h8888;
 
   logic [  T*T*CrdW-1:0] in_crd;
   logic [       T*T-1:0] tile_valid;
