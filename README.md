@@ -249,7 +249,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - No full-preset figure was measured on this release's RTL, after two builds of the full-preset model (Section 4): the first ran out of memory in conversion, and the second had compiled 60 of its 97 object files after more than two hours beside the layouts. Use case 3 has never run on the full preset over 200,000 cycles, and the last 50,000-cycle full run, on the old wiring of the power tests, kept 9.00 of 15 global ports awake against 8. A full-preset build needs a machine of its own for about an hour and a half, and the 200,000-cycle run several hours more.
 - In cost_saturated one packet that goes to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329, because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake (`make test`, top cost_saturated). The choice it tests passes: every probe diverts onto a sleeping port.
 - The hold rule is checked per packet only in the adaptive unit bench. At the top level the scoreboard checks that every route is legal, not which legal candidate was taken.
-- `make synth` was not run again on this release for `elh_sub`, for `elh_in_port` after the hold change of `elh_adapt`, or for `elh_pwr` after the on-demand restore. The `elh_in_port` figure in Section 6.3 includes the cut-through but not the hold change, and the `elh_pwr` and `elh_sub` figures come from earlier RTL.
+- `elh_in_port` misses 333 MHz since the hold change of `elh_adapt`, with 3,053 failing endpoints reached from `status_i[485]` and a worst slack of -200.7 ps into the free list of the banks (`make synth UNIT=elh_in_port PRESET=full`, Section 6.3). The `elh_csr` figure in Section 6.3 comes from RTL before the PWR_CLOCK register.
 - Layout: only `elh_status` finished `make pnr` with the boundary delays of this release, and it passes (Section 6.4). Counted from the clock port, `elh_row` stopped in clock tree synthesis twice at the hold buffer limit (best: -105.2 ps of hold after 16,367 buffers) and `elh_csr` once. With the new boundary delays, `elh_in_port` and `elh_out_port` reached the buffer limit after global routing with a 20 ps margin and every slack positive, `elh_csr` lost its detailed routing to the out-of-memory killer, and `elh_row` and `elh_in_port` had not ended when the release was cut. `elh_pwr`, `elh_err`, `elh_sub` and `elh_col` were not laid out on this release. The last passing layouts, on the old boundary delays, are those of `elh_err` and `elh_status` on this RTL and `elh_out_port` and `elh_pwr` on earlier RTL, with a worst hold slack of +1.2 ps.
 - The routed-packet term of the backlog counts four flits for every packet, because the header carries no length, so a queue of 9-flit packets is under-counted by 4 in 9 until it reaches the column buffers (specification, section 8.8). An assertion catches the count going below zero, but not a count that drifts upward.
 - The shed count of consolidation is not recomputed when PORT_CFG, PORT_FAR or OWN change, so a change of the wiring can leave fewer global ports unshed than the minimum until a busy window restores a class (specification, section 11.3). A boot that writes the port roles while shedding is allowed can do this.
@@ -332,23 +332,26 @@ distinct unit of the full preset out of context, one after another, and times
 its netlist at the slow corner in OpenSTA. `make synth UNIT=elh_sub` runs one
 unit and `PRESET=mid` the mid preset. The results, the timing report and every
 failing path (unit, start, end and slack) are written to `build/synth/full/`.
-The figures below were measured by `make synth PRESET=full`, unit by unit, on
-this release, except those of `elh_sub`, which come from the previous release
-with the same RTL. The totals count every instance of a unit in the full top
-and leave out the top's own logic.
+The figures below were measured by `make synth PRESET=full`, unit by unit.
+The `elh_in_port`, `elh_sub` and `elh_pwr` rows come from this release's RTL.
+The `elh_csr` row comes from earlier RTL, before the PWR_CLOCK register and
+the new reset values of the adaptive routing settings. The other rows come from
+earlier RTL, and their units have changed since only in assertions that
+synthesis leaves out. The totals count every instance of a unit in the full
+top and leave out the top's own logic.
 
 | Unit           | Cells   | Macros | Area (um2) | Setup WNS (ps) | Failing ends | Instances | Total cells |
 |----------------|--------:|-------:|-----------:|---------------:|-------------:|----------:|------------:|
-| `elh_in_port`  | 113,029 | 26     | 24,310.3   | +34.7          | 0            | 64        | 7,233,856   |
-| `elh_sub`      | 331,996 | 0      | 41,772.7   | +671.9         | 0            | 64        | 21,247,744  |
+| `elh_in_port`  | 113,754 | 26     | 24,430.5   | -200.7         | 3,053        | 64        | 7,280,256   |
+| `elh_sub`      | 336,567 | 0      | 42,356.6   | +369.4         | 0            | 64        | 21,540,288  |
 | `elh_col`      | 268,932 | 0      | 36,435.6   | +573.7         | 0            | 64        | 17,211,648  |
 | `elh_out_port` | 5,866   | 0      | 859.2      | +1108.8        | 0            | 64        | 375,424     |
 | `elh_row`      | 69,992  | 0      | 12,071.0   | +1720.9        | 0            | 8         | 559,936     |
 | `elh_csr`      | 72,315  | 8      | 12,970.9   | +1003.8        | 0            | 1         | 72,315      |
-| `elh_pwr`      | 51,885  | 0      | 6,769.1    | +925.1         | 0            | 1         | 51,885      |
+| `elh_pwr`      | 51,996  | 0      | 6,771.6    | +841.0         | 0            | 1         | 51,996      |
 | `elh_err`      | 35,042  | 0      | 5,115.0    | +1567.8        | 0            | 1         | 35,042      |
 | `elh_status`   | 38,059  | 0      | 4,952.8    | +774.6         | 0            | 1         | 38,059      |
-| Total          |         | 1,672  | 6,742,555  |                |              |           | 46,825,909  |
+| Total          |         | 1,672  | 6,787,620  |                |              |           | 47,164,964  |
 
 A unit's cells include its macros. The `elh_col` row was measured again by
 `make synth UNIT=elh_col PRESET=full` after its output arbitration was
@@ -361,6 +364,15 @@ reach the grant. The worst path runs from `vc_credit_ok_i` to
 At the mid preset, `make synth UNIT=elh_col PRESET=mid` gives 134,425 cells,
 18,126.0 um2 and +646.4 ps.
 
+`make synth UNIT=elh_sub PRESET=full` gave the `elh_sub` row in 14 minutes
+with a peak of 1.4 GB, where the previous release gave 331,996 cells,
+41,772.7 um2 and +671.9 ps. Its worst path stays within the allocator, from
+`prop_vc_q` to `prop_head_q` (+369.4 ps). `make synth UNIT=elh_pwr
+PRESET=full` gave the `elh_pwr` row after shed classes were made to restore
+on demand, where the RTL before gave 51,885 cells, 6,769.1 um2 and +925.1 ps.
+Its worst path runs from `pwr_cfg_i` into the idle counters of the sleep
+logic (+841.0 ps).
+
 The congestion status network, the top level's own logic, sits in its own
 unit, `elh_status`, so that every piece of logic is timed. The top holds only
 instances, the per-port counter increments and the reset synchronizers. It
@@ -369,19 +381,30 @@ cannot be read with its units as black boxes, because its units take
 box with a type parameter, and reading it with the units elaborated needs the
 17 GB noted above.
 
-Every unit meets 333 MHz. The `elh_in_port` row was measured again by
-`make synth UNIT=elh_in_port PRESET=full` after the cut-through of the input
-buffer was added. The cut-through adds 555 flops a port (the flit data in the
-link stage and beside the decode stage, and the route of a head that cuts
+Every unit except `elh_in_port` meets 333 MHz. The `elh_in_port` row was
+measured again by `make synth UNIT=elh_in_port PRESET=full` after the hold
+rule of `elh_adapt` was changed to compare with the candidate's first hop. It
+fails setup at 3,053 endpoints, every one reached from `status_i[485]` through
+the cut-through decision, with a worst slack of -200.7 ps. The same path had
++34.7 ps before the hold change, at 113,029 cells and 24,310.3 um2. The
+failing endpoints are grouped below by the block that holds them.
+
+| Endpoints                             | Count | Worst slack (ps) |
+|---------------------------------------|------:|-----------------:|
+| Free list of the banks (`u_free`)     | 2,706 | -200.7           |
+| Row-credit mirrors (`u_row_credit`)   | 263   | -133.4           |
+| Credit return (`u_credit_return`)     | 48    | -118.0           |
+| Link credit (`u_link_credit`)         | 36    | -103.3           |
+
+The cut-through of the input buffer added 555 flops a port (the flit data in
+the link stage and beside the decode stage, and the route of a head that cuts
 through), 4,506 cells and 479.1 um2 against the previous 108,523 cells and
 23,831.2 um2, or 288,384 cells in the full router. Its decision waits for the
 adaptive choice, so the row credit is checked for the minimal route and both
 candidates ahead of it, and the entry to free is picked by the pop, which is
-known early. The worst path now runs from `status_i` through the decision
-into the free list of the banks (+34.7 ps, against +158.6 ps into the queue
-front before). The candidate 2 search of `elh_route` registers the terms of
+known early. The candidate 2 search of `elh_route` registers the terms of
 each port that depend on the destination in the lookup cycle (320 flops per
-input port), and its worst path has +560.6 ps.
+input port).
 
 The next-pointer and queue-front arrays of `elh_in_port` are declared per
 bank (1,632 and 864 bits each), so the unit is synthesized with the memory
