@@ -367,11 +367,11 @@ At the mid preset, `make synth UNIT=elh_col PRESET=mid` gives 134,425 cells,
 `make synth UNIT=elh_sub PRESET=full` gave the `elh_sub` row in 14 minutes
 with a peak of 1.4 GB, where the previous release gave 331,996 cells,
 41,772.7 um2 and +671.9 ps. Its worst path stays within the allocator, from
-`prop_vc_q` to `prop_head_q` (+369.4 ps). `make synth UNIT=elh_pwr
-PRESET=full` gave the `elh_pwr` row after shed classes were made to restore
-on demand, where the RTL before gave 51,885 cells, 6,769.1 um2 and +925.1 ps.
-Its worst path runs from `pwr_cfg_i` into the idle counters of the sleep
-logic (+841.0 ps).
+`prop_vc_q` to `prop_head_q` (+369.4 ps).
+`make synth UNIT=elh_pwr PRESET=full` gave the `elh_pwr` row after shed
+classes were made to restore on demand, where the RTL before gave 51,885
+cells, 6,769.1 um2 and +925.1 ps. Its worst path runs from `pwr_cfg_i` into
+the idle counters of the sleep logic (+841.0 ps).
 
 The congestion status network, the top level's own logic, sits in its own
 unit, `elh_status`, so that every piece of logic is timed. The top holds only
