@@ -249,7 +249,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - No full-preset figure was measured on this release's RTL, after two builds of the full-preset model (Section 4): the first ran out of memory in conversion, and the second had compiled 60 of its 97 object files after more than two hours beside the layouts. Use case 3 has never run on the full preset over 200,000 cycles, and the last 50,000-cycle full run, on the old wiring of the power tests, kept 9.00 of 15 global ports awake against 8. A full-preset build needs a machine of its own for about an hour and a half, and the 200,000-cycle run several hours more.
 - In cost_saturated one packet that goes to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329, because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake (`make test`, top cost_saturated). The choice it tests passes: every probe diverts onto a sleeping port.
 - The hold rule is checked per packet only in the adaptive unit bench. At the top level the scoreboard checks that every route is legal, not which legal candidate was taken.
-- `elh_in_port` misses 333 MHz since the hold change of `elh_adapt`, with 3,053 failing endpoints reached from `status_i[485]` and a worst slack of -200.7 ps into the free list of the banks (`make synth UNIT=elh_in_port PRESET=full`, Section 6.3). The `elh_csr` figure in Section 6.3 comes from RTL before the PWR_CLOCK register.
+- `elh_in_port` misses 333 MHz since the hold change of `elh_adapt`, with 3,053 failing endpoints reached from `status_i[485]` and a worst slack of -200.7 ps into the free list of the banks (`make synth UNIT=elh_in_port PRESET=full`, Section 6.3).
 - Layout: only `elh_status` finished `make pnr` with the boundary delays of this release, and it passes (Section 6.4). Counted from the clock port, `elh_row` stopped in clock tree synthesis twice at the hold buffer limit (best: -105.2 ps of hold after 16,367 buffers) and `elh_csr` once. With the new boundary delays, `elh_in_port` and `elh_out_port` reached the buffer limit after global routing with a 20 ps margin and every slack positive, `elh_csr` lost its detailed routing to the out-of-memory killer, and `elh_row` and `elh_in_port` had not ended when the release was cut. `elh_pwr`, `elh_err`, `elh_sub` and `elh_col` were not laid out on this release. The last passing layouts, on the old boundary delays, are those of `elh_err` and `elh_status` on this RTL and `elh_out_port` and `elh_pwr` on earlier RTL, with a worst hold slack of +1.2 ps.
 - The routed-packet term of the backlog counts four flits for every packet, because the header carries no length, so a queue of 9-flit packets is under-counted by 4 in 9 until it reaches the column buffers (specification, section 8.8). An assertion catches the count going below zero, but not a count that drifts upward.
 - The shed count of consolidation is not recomputed when PORT_CFG, PORT_FAR or OWN change, so a change of the wiring can leave fewer global ports unshed than the minimum until a busy window restores a class (specification, section 11.3). A boot that writes the port roles while shedding is allowed can do this.
@@ -333,11 +333,9 @@ its netlist at the slow corner in OpenSTA. `make synth UNIT=elh_sub` runs one
 unit and `PRESET=mid` the mid preset. The results, the timing report and every
 failing path (unit, start, end and slack) are written to `build/synth/full/`.
 The figures below were measured by `make synth PRESET=full`, unit by unit.
-The `elh_in_port`, `elh_sub` and `elh_pwr` rows come from this release's RTL.
-The `elh_csr` row comes from earlier RTL, before the PWR_CLOCK register and
-the new reset values of the adaptive routing settings. The other rows come from
-earlier RTL, and their units have changed since only in assertions that
-synthesis leaves out. The totals count every instance of a unit in the full
+The `elh_in_port`, `elh_sub`, `elh_csr` and `elh_pwr` rows come from this
+release's RTL. The other rows come from earlier RTL, and their units have
+changed since only in assertions that synthesis leaves out. The totals count every instance of a unit in the full
 top and leave out the top's own logic.
 
 | Unit           | Cells   | Macros | Area (um2) | Setup WNS (ps) | Failing ends | Instances | Total cells |
@@ -347,11 +345,11 @@ top and leave out the top's own logic.
 | `elh_col`      | 268,932 | 0      | 36,435.6   | +573.7         | 0            | 64        | 17,211,648  |
 | `elh_out_port` | 5,866   | 0      | 859.2      | +1108.8        | 0            | 64        | 375,424     |
 | `elh_row`      | 69,992  | 0      | 12,071.0   | +1720.9        | 0            | 8         | 559,936     |
-| `elh_csr`      | 72,315  | 8      | 12,970.9   | +1003.8        | 0            | 1         | 72,315      |
+| `elh_csr`      | 72,210  | 8      | 12,961.7   | +1003.8        | 0            | 1         | 72,210      |
 | `elh_pwr`      | 51,996  | 0      | 6,771.6    | +841.0         | 0            | 1         | 51,996      |
 | `elh_err`      | 35,042  | 0      | 5,115.0    | +1567.8        | 0            | 1         | 35,042      |
 | `elh_status`   | 38,059  | 0      | 4,952.8    | +774.6         | 0            | 1         | 38,059      |
-| Total          |         | 1,672  | 6,787,620  |                |              |           | 47,164,964  |
+| Total          |         | 1,672  | 6,787,611  |                |              |           | 47,164,859  |
 
 A unit's cells include its macros. The `elh_col` row was measured again by
 `make synth UNIT=elh_col PRESET=full` after its output arbitration was
@@ -372,6 +370,10 @@ with a peak of 1.4 GB, where the previous release gave 331,996 cells,
 classes were made to restore on demand, where the RTL before gave 51,885
 cells, 6,769.1 um2 and +925.1 ps. Its worst path runs from `pwr_cfg_i` into
 the idle counters of the sleep logic (+841.0 ps).
+`make synth UNIT=elh_csr PRESET=full` gave the `elh_csr` row with the
+PWR_CLOCK register and the new reset values of the adaptive routing settings,
+where the RTL before gave 72,315 cells and 12,970.9 um2 with the same
++1003.8 ps.
 
 The congestion status network, the top level's own logic, sits in its own
 unit, `elh_status`, so that every piece of logic is timed. The top holds only
