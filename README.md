@@ -335,8 +335,8 @@ failing path (unit, start, end and slack) are written to `build/synth/full/`.
 The figures below were measured by `make synth PRESET=full`, unit by unit.
 The `elh_in_port`, `elh_sub`, `elh_csr` and `elh_pwr` rows come from this
 release's RTL. The other rows come from earlier RTL, and their units have
-changed since only in assertions that synthesis leaves out. The totals count every instance of a unit in the full
-top and leave out the top's own logic.
+changed since only in assertions that synthesis leaves out. The totals count
+every instance of a unit in the full top and leave out the top's own logic.
 
 | Unit           | Cells   | Macros | Area (um2) | Setup WNS (ps) | Failing ends | Instances | Total cells |
 |----------------|--------:|-------:|-----------:|---------------:|-------------:|----------:|------------:|
@@ -366,10 +366,12 @@ At the mid preset, `make synth UNIT=elh_col PRESET=mid` gives 134,425 cells,
 with a peak of 1.4 GB, where the previous release gave 331,996 cells,
 41,772.7 um2 and +671.9 ps. Its worst path stays within the allocator, from
 `prop_vc_q` to `prop_head_q` (+369.4 ps).
+
 `make synth UNIT=elh_pwr PRESET=full` gave the `elh_pwr` row after shed
 classes were made to restore on demand, where the RTL before gave 51,885
 cells, 6,769.1 um2 and +925.1 ps. Its worst path runs from `pwr_cfg_i` into
 the idle counters of the sleep logic (+841.0 ps).
+
 `make synth UNIT=elh_csr PRESET=full` gave the `elh_csr` row with the
 PWR_CLOCK register and the new reset values of the adaptive routing settings,
 where the RTL before gave 72,315 cells and 12,970.9 um2 with the same
