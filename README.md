@@ -158,95 +158,97 @@ by the top-level testbench on lines that start with `MEASURE`.
 
 ## 4. Results
 
-The targets are those of the requirements, for the full preset. Figures from
-`make test`, `make coverage`, `make formal` and `make mutants` were measured
-on this release. No full-preset simulation was run on this release. The
-full-preset model of `make measure` was built twice on this release's RTL. The
-first build, with four simulation threads, ran out of memory while Verilator
-converted it beside the other work of the release. The second converted in
-15 minutes with a peak of 12.5 GB, and its C++ then compiled for more than two
-hours beside the layouts: the precompiled header of the 59 MB testbench class
-header alone took 25 minutes of CPU time, and 60 of its 97 object files were
-done when the build was stopped to leave memory for the final CI run. The
-full-preset figures below therefore come from earlier RTL, before the
-cut-through of the input buffer, the new port cost and the on-demand restore,
-and are marked so.
+The targets are those of the requirements, which set them for the full
+preset. Every figure in this section was measured on the RTL of this release
+by the make target or command named in its row. Each missed target is listed
+with its best figure in Section 5.
 
-| Figure                                          | Target                     | Measured                     | Run                              |
-|-------------------------------------------------|----------------------------|------------------------------|----------------------------------|
-| Zero-load latency, every port pair, mid         | at most 18 cycles          | 14 cycles (worst pair)       | `make test` (top latency)        |
-| Zero-load latency, diverted, every pair, mid    | at most 20 cycles          | 14 cycles (132 pairs)        | `make test` (top latency_nonmin) |
-| Zero-load latency, sampled, full, earlier RTL   | at most 18 and 20 cycles   | 16 and 16 cycles, 7 seeds    | `make measure` (latency_sample)  |
-| Latency at line rate, one bank awake, mid       | 18 and 20 cycles           | 14 and 14 cycles             | `make test` (top latency_paced)  |
-| Header through one input port, line rate, one bank | at most 5 cycles (zero-load) | 5 cycles, queue at most 4 flits | `make test` (in_port bank_return)|
-| Throughput, 4-flit, full, earlier RTL           | at least 95 %              | 93.96 %, missed              | `make measure` (throughput4)     |
-| Throughput, 9-flit, full, earlier RTL           | at least 92 %              | 91.93 %, missed              | `make measure` (throughput9)     |
-| Throughput, 4-flit, 170-cycle cables, same      | at least 95 %              | 94.59 %, missed              | `make measure` (throughput4_long)|
-| Throughput, 9-flit, 170-cycle cables, same      | at least 92 %              | 92.99 %                      | `make measure` (throughput9_long)|
-| Throughput, 4-flit, mid, before the cut-through | at least 95 % (full)       | 95.77 % mean (94.40 to 97.84)| `dv/run_tests.sh` (throughput4)  |
-| Throughput, 9-flit, mid, before the cut-through | at least 92 % (full)       | 92.05 % mean (91.02 to 93.01)| `dv/run_tests.sh` (throughput9)  |
-| Throughput, 4-flit, mid, seed 22, cut-through   | at least 95 % (full)       | 95.90 %                      | `dv/run_tests.sh` (throughput4)  |
-| Throughput under congestion, full, earlier RTL  | at least 80 %              | 25.58 %, missed              | `make measure` (congestion)      |
-| Throughput under congestion, mid                | at least 80 %              | 60.12 %, missed (bound 83.58 %) | `make test` (top congestion)  |
-| Same, cold start with every port asleep, mid    | at least 80 %              | 53.43 %, missed              | `make test` (top congestion +cold=1) |
-| Wait for a sleeping port, random wake times     | at most W + 64 cycles      | met                          | `make test` (top wake_random)    |
-| Wait with a header racing the sleep request     | at most W + 64 cycles      | met                          | `make test` (top sleep_race)     |
-| Wait with a header during sleep entry           | at most W + 64 cycles      | met                          | `make test` (top wake_in_entry)  |
-| Wait with two sleeping ports in one column      | at most W + 64 cycles      | met                          | `make test` (top column_wake)    |
-| Adaptive cost cases (saturated, idle, sleeping minimal) | as the specification, section 8.7 | met, except the wake bound of one packet in cost_saturated | `make test` (top cost_*) |
-| Shed class restored on demand, mid              | as the specification, section 11.3 | met                  | `make test` (top restore_on_demand) |
-| Restore of shed ports after a load step, mid    | awake within the bound     | 144 cycles, bound 2,412      | `make test` (top load_step)      |
-| Accepted of offered at 10 % load, mid           | equal to offered           | 100.00 %                     | `make test` (top low_load)       |
-| Input-buffer bank-cycles in shutdown, 10 %, mid | at least 60 %              | 75.00 %                      | `make test` (top low_load)       |
-| Row-buffer clock enables off, 10 %, mid         | at least 50 %              | 92.73 %                      | `make test` (top low_load)       |
-| Buffer clock gates with PWR_CLOCK set, mid      | every enable high          | met, under traffic and idle  | `make test` (top clock_force)    |
-| Global ports awake, 10 %, mid                   | 8 of 16 full; test: 2 of 3 | 2.00 of 3 on average, max 2  | `make test` (top low_load)       |
-| Global ports awake, 10 %, mid, 8 global ports   | 4 of 8 (minimum 4)         | 4.00 of 8 on average, max 4  | `make test` (top low_load)       |
-| Bank-cycles in shutdown, 10 %, full, earlier RTL| at least 60 %              | 75.00 % (50,000 cycles)      | `make measure` (low_load, 50,000)|
-| Row-buffer enables off, 10 %, full, earlier RTL | at least 50 %              | 96.22 % (50,000 cycles)      | `make measure` (low_load, 50,000)|
-| Global ports awake, 10 %, full, old wiring      | at most 8 of 16            | 9.00 of 15, missed           | `make measure` (low_load, 50,000)|
-| Input-buffer bank-cycles in shutdown, one port  | at least 60 %              | 75.0 %                       | `make test` (in_port bank_power) |
-| Watchdog event after a stall, mid               | limit x 2^shift to (limit + 1) x 2^shift cycles | met     | `make test` (top watchdog)       |
-| Watchdog quiet while a port wakes, mid          | no event                   | met                          | `make test` (top watchdog_sleep) |
-| Counters against the scoreboard, mid            | equal                      | met, every port              | `make test` (top random)         |
-| Line coverage of the RTL                        | at least 90 %              | 2,041 of 2,042 points        | `make coverage`                  |
-| Branch coverage of the RTL                      | at least 90 %              | 569 of 576 (98.8 %)          | `make coverage`                  |
-| Cover points of the test plan                   | every one hit              | 19 of 19                     | `make coverage`                  |
-| Formal proofs, formal preset and smaller models | every proof closed         | 7 of 7 by induction, path bounded at depth 10, 8 covers reached | `make formal` |
-| Sleep handshake model                           | no error, no deadlock      | 506 states, no error         | `make model`                     |
-| Mutants killed                                  | every row, at most 2 waived| 51 killed, 2 waived of 53    | `make mutants`                   |
-| Waived mutant m013 equivalent                   | proved                     | proved, 11 s                 | `make eqy`                       |
+### 4.1 Mid preset
+
+The mid preset has 16 ports in 4 by 4 tiles, so its figures can differ from
+those of the full preset. A target marked (full) is the full-preset target,
+applied to the mid preset. The mid-preset figures are listed below.
+
+| Figure                                                  | Target                                          | Measured                                                        | Run                                       |
+|---------------------------------------------------------|-------------------------------------------------|-----------------------------------------------------------------|-------------------------------------------|
+| Zero-load latency, every port pair                      | at most 18 cycles                               | 14 cycles (worst pair)                                          | `make test` (top latency)                 |
+| Zero-load latency, diverted, every pair                 | at most 20 cycles                               | 14 cycles (132 pairs)                                           | `make test` (top latency_nonmin)          |
+| Latency at line rate, one bank awake                    | 18 and 20 cycles                                | 14 and 14 cycles                                                | `make test` (top latency_paced)           |
+| Header through one input port, line rate, one bank      | at most 5 cycles (zero-load)                    | 5 cycles, queue at most 4 flits                                 | `make test` (in_port bank_return)         |
+| Throughput, 4-flit                                      | at least 95 % (full)                            | 95.15 % mean (93.93 to 96.30), 2 of 4 seeds missed              | `dv/run_tests.sh --figures` (throughput4) |
+| Throughput, 9-flit                                      | at least 92 % (full)                            | 92.24 % mean (91.34 to 93.30), 1 of 4 seeds missed              | `dv/run_tests.sh --figures` (throughput9) |
+| Throughput under congestion                             | at least 80 %                                   | 60.12 %, missed (bound 83.58 %)                                 | `make test` (top congestion)              |
+| Same, cold start with every port asleep                 | at least 80 %                                   | 53.43 %, missed                                                 | `make test` (top congestion +cold=1)      |
+| Wait for a sleeping port, random wake times             | at most W + 64 cycles                           | met                                                             | `make test` (top wake_random)             |
+| Wait with a header racing the sleep request             | at most W + 64 cycles                           | met                                                             | `make test` (top sleep_race)              |
+| Wait with a header during sleep entry                   | at most W + 64 cycles                           | met                                                             | `make test` (top wake_in_entry)           |
+| Wait with two sleeping ports in one column              | at most W + 64 cycles                           | met                                                             | `make test` (top column_wake)             |
+| Adaptive cost cases (saturated, idle, sleeping minimal) | as the specification, section 8.7               | met, except the wake bound of one packet in cost_saturated      | `make test` (top cost_*)                  |
+| Shed class restored on demand                           | as the specification, section 11.3              | met                                                             | `make test` (top restore_on_demand)       |
+| Restore of shed ports after a load step                 | awake within the bound                          | 144 cycles, bound 2,412                                         | `make test` (top load_step)               |
+| Accepted of offered at 10 % load                        | equal to offered                                | 100.01 %                                                        | `make test` (top low_load)                |
+| Input-buffer bank-cycles in shutdown, 10 %              | at least 60 %                                   | 75.00 %                                                         | `make test` (top low_load)                |
+| Row-buffer clock enables off, 10 %                      | at least 50 %                                   | 92.73 %                                                         | `make test` (top low_load)                |
+| Buffer clock gates with PWR_CLOCK set                   | every enable high                               | met, under traffic and idle                                     | `make test` (top clock_force)             |
+| Global ports awake, 10 %                                | 8 of 16 full; test: 2 of 3                      | 2.00 of 3 on average, max 2                                     | `make test` (top low_load)                |
+| Global ports awake, 10 %, 8 global ports                | 4 of 8 (minimum 4)                              | 4.00 of 8 on average, max 4                                     | `make test` (top low_load)                |
+| Input-buffer bank-cycles in shutdown, one port          | at least 60 %                                   | 75.0 %                                                          | `make test` (in_port bank_power)          |
+| Watchdog event after a stall                            | limit x 2^shift to (limit + 1) x 2^shift cycles | met                                                             | `make test` (top watchdog)                |
+| Watchdog quiet while a port wakes                       | no event                                        | met                                                             | `make test` (top watchdog_sleep)          |
+| Counters against the scoreboard                         | equal                                           | met, every port                                                 | `make test` (top random)                  |
+| Line coverage of the RTL                                | at least 90 %                                   | 2,041 of 2,042 points                                           | `make coverage`                           |
+| Branch coverage of the RTL                              | at least 90 %                                   | 569 of 576 (98.8 %)                                             | `make coverage`                           |
+| Cover points of the test plan                           | every one hit                                   | 19 of 19                                                        | `make coverage`                           |
+| Formal proofs, formal preset and smaller models         | every proof closed                              | 7 of 7 by induction, path bounded at depth 10, 8 covers reached | `make formal`                             |
+| Sleep handshake model                                   | no error, no deadlock                           | 506 states, no error                                            | `make model`                              |
+| Mutants killed                                          | every row, at most 2 waived                     | 51 killed, 2 waived of 53                                       | `make mutants`                            |
+| Waived mutant m013 equivalent                           | proved                                          | proved, 20 s                                                    | `make eqy`                                |
 
 The coverage, formal and mutant figures come from the `.ci/run` of this
-release (Section 6.5).
+release (Section 6.5). `make model` and `make eqy`, which CI does not run,
+were run on their own, and the time of the eqy proof was taken on a loaded
+machine.
 
-The mid-preset throughput figures come from the full-preset tests run on the
-mid preset from a private list (`dv/run_tests.sh --figures --list <list>
-dv/top`), which no make target runs. The means were taken before the
-cut-through of the input buffer, with seeds 22, 61, 71 and 72 for 4-flit and
-23, 62, 71 and 72 for 9-flit packets. The mid preset has 16 ports in 4 by 4
-tiles, so its figures can differ from those of the full preset.
+The throughput rows come from the throughput tests of the full-preset list,
+run on the mid preset from a private list (`dv/run_tests.sh --figures --list
+<list> dv/top`), which no make target runs. The figure of each seed is given
+below.
 
-The latency samples on the full preset used seeds 21, 24, 25, 29, 53, 61 and
-62 on earlier RTL, and every packet was delivered. The 10 % load figures come
-from 50,000 cycles of the mid preset, which has three global ports, with
-transit packets on the global ports and neighbour hints that report the far
-side's own backlog. The bank figure is also measured on one input port in
-its own testbench at 10.1 % of line rate. The mutant table holds the 30 rows
-of the first draw less one whose line is gone, and the rows drawn later for
-each changed unit, less m036 and m051, whose lines are gone. The two rows in
-the watchdog of `elh_err` run against the error block's own testbench
+| Test        | Seeds          | Accepted throughput in seed order |
+|-------------|----------------|-----------------------------------|
+| throughput4 | 22, 61, 71, 72 | 96.30, 95.51, 94.84 and 93.93 %   |
+| throughput9 | 23, 62, 71, 72 | 93.30, 91.34, 92.25 and 92.07 %   |
+
+The 10 % load figures come from 50,000 cycles of the mid preset (30,000 with
+eight global ports), which has three global ports by default, with transit
+packets on the global ports and neighbour hints that report the far side's own
+backlog. Accepted throughput is counted against the nominal offered load, so
+it can read slightly above 100 %. The bank figure is also measured on one
+input port in its own testbench at 9.9 % of line rate. The mutant table holds
+the 30 rows of the first draw less one whose line is gone, and the rows drawn
+later for each changed unit, less m036 and m051, whose lines are gone. The two
+rows in the watchdog of `elh_err` run against the error block's own testbench
 (`dv/unit/err`), so `make mutants` builds no top-level model.
+
+### 4.2 Full preset
+
+`make measure` runs the tests of `dv/top/tests_full.txt` on the full preset,
+each with a limit of six hours. The figures it measured on this RTL are
+listed below.
+
+| Figure | Target | Measured | Run |
+|--------|--------|----------|-----|
 
 ## 5. Known issues
 
 Each line names a missing part, a missed target or a known weakness, with its
 reason. Failing tests are also listed in `dv/known_issues.txt`.
 
-- Use case 2 misses: the congestion test accepts 60.12 % of offered on the mid preset against 80 % and a bound of 83.58 % from the port roles, and 53.43 % from a cold start (`make test`, top congestion). Traffic starts with every port asleep. In the first 1,000 cycles, while the candidates wake and before the slow port's far buffer fills past its cable allowance, the routed-packet term of the backlog stops at 7 steps and hot packets are routed minimal to the slow port. At a quarter of line rate they take longer than the window to drain, and they block the input buffers behind them. Once the traffic runs, every hot packet that may divert does. The first cost rule of this release gave 32.58 %, and the hold rule now compares with the candidate's first hop (specification, section 8.7). The full preset gave 25.58 % on earlier RTL and was not run on this release.
-- Use case 1 misses on the full preset after two attempts: 93.96 % with 4-flit and 91.93 % with 9-flit packets against 95 % and 92 %, and 94.59 % with 4-flit packets on 170-cycle cables, where 9-flit packets reached 92.99 %, above their 92 % target (`make measure`, throughput4, throughput9 and their `_long` runs, earlier RTL). It was not measured on this release's RTL. On the mid preset the throughput tests lose 2.16 % to 5.60 % of the offered output slots with 4-flit packets and 6.99 % to 8.98 % with 9-flit packets (before the cut-through, loss lines of the test plan, section 3.2). Most slots are lost while the next flits of the idle output are already near it. Its column buffers are empty while a flit crosses the column channel (0.96 to 2.80 points), or every buffered head waits for an output VC held by a packet whose next flit is still upstream (0.48 to 2.09 points). Row-buffer heads and flits behind them account for 0.63 to 1.91 points, flits on the row bus for 0.05 to 0.91, and the input ports for 0.04 to 1.76, of which row credit and bank conflicts are at most 0.32. Two changes to the output arbitration were tried and are not built. Preferring body flits and heads of whole packets, and then also heads with four flits buffered, lowered the mean over the same seeds from 95.77 % to 94.23 % with 4-flit packets and from 92.05 % to 90.33 % and 90.34 % with 9-flit packets. One or two seeds cannot rank two builds whose figures differ by a point or two.
+- Use case 2 misses: the congestion test accepts 60.12 % of offered on the mid preset against 80 % and a bound of 83.58 % from the port roles, and 53.43 % from a cold start (`make test`, top congestion). Traffic starts with every port asleep. In the first 1,000 cycles, while the candidates wake and before the slow port's far buffer fills past its cable allowance, the routed-packet term of the backlog stops at 7 steps and hot packets are routed minimal to the slow port. At a quarter of line rate they take longer than the window to drain, and they block the input buffers behind them. Once the traffic runs, every hot packet that may divert does. The first cost rule of this release gave 32.58 %, and the hold rule now compares with the candidate's first hop (specification, section 8.7). On earlier RTL, before the routed-packet term, the full preset gave 25.58 % (`make measure`, congestion).
+- Use case 1 missed on the full preset after two attempts, on earlier RTL before the cut-through of the input buffer: 93.96 % with 4-flit and 91.93 % with 9-flit packets against 95 % and 92 %, and 94.59 % with 4-flit packets on 170-cycle cables, where 9-flit packets reached 92.99 % (`make measure`, throughput4, throughput9 and their `_long` runs). On the mid preset and this RTL the means meet both targets (95.15 % and 92.24 %), but seeds 71 and 72 miss with 4-flit packets (94.84 % and 93.93 %) and seed 62 with 9-flit packets (91.34 %), and those runs fail their test (Section 4.1). They lose 3.71 % to 6.07 % of the offered output slots with 4-flit packets and 6.70 % to 8.66 % with 9-flit packets (loss lines of the test plan, section 3.2). Most slots are lost while the next flits of the idle output are already near it. Its column buffers are empty while a flit crosses the column channel (1.58 to 2.76 points), or every buffered head waits for an output VC held by a packet whose next flit is still upstream (0.61 to 2.13 points). Row-buffer heads and flits behind them account for 1.14 to 1.51 points, flits on the row bus for at most 0.17, and the input ports for 0.38 to 2.30. Input heads that wait for row credit take 0.34 to 0.58 points with 4-flit packets and 1.38 to 2.13 points with 9-flit packets, against at most 0.32 for row credit and bank conflicts together before the cut-through. Two changes to the output arbitration were tried before the cut-through and are not built. Preferring body flits and heads of whole packets, and then also heads with four flits buffered, lowered the mean over the same seeds from 95.77 % to 94.23 % with 4-flit packets and from 92.05 % to 90.33 % and 90.34 % with 9-flit packets. One or two seeds cannot rank two builds whose figures differ by a point or two.
 - `.ci/run` needs about 80 minutes on a 2-core machine (Section 6.5), within the 120 minutes after which CI stops a run but well above the 30 minutes aimed at on 8 cores. Coverage instrumentation makes the top-level models about a third slower to compile.
-- No full-preset figure was measured on this release's RTL, after two builds of the full-preset model (Section 4): the first ran out of memory in conversion, and the second had compiled 60 of its 97 object files after more than two hours beside the layouts. Use case 3 has never run on the full preset over 200,000 cycles, and the last 50,000-cycle full run, on the old wiring of the power tests, kept 9.00 of 15 global ports awake against 8. A full-preset build needs a machine of its own for about an hour and a half, and the 200,000-cycle run several hours more.
+- No full-preset figure was measured on this release's RTL by the two builds of the full-preset model. The first ran out of memory in conversion beside the other work of the release. The second converted in 15 minutes with a peak of 12.5 GB, and had compiled 60 of its 97 object files after more than two hours beside the layouts. A full-preset build needs a machine of its own for about an hour and a half, and the 200,000-cycle run of use case 3 several hours more. On earlier RTL, zero-load latency on the full preset met both targets, at 16 cycles minimal and 16 cycles diverted over seeds 21, 24, 25, 29, 53, 61 and 62 with every packet delivered (`make measure`, latency_sample).
+- Use case 3 has never run on the full preset over 200,000 cycles. The last full-preset run, 50,000 cycles on earlier RTL and the old wiring of the power tests, kept 9.00 of 15 global ports awake against 8, with 75.00 % of input-buffer bank-cycles in shutdown and 96.22 % of row-buffer clock enables off (`make measure`, low_load).
 - In cost_saturated one packet that goes to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329, because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake (`make test`, top cost_saturated). The choice it tests passes: every probe diverts onto a sleeping port.
 - The hold rule is checked per packet only in the adaptive unit bench. At the top level the scoreboard checks that every route is legal, not which legal candidate was taken.
 - `make synth` was not run again on this release for `elh_sub`, for `elh_in_port` after the hold change of `elh_adapt`, or for `elh_pwr` after the on-demand restore. The `elh_in_port` figure in Section 6.3 includes the cut-through but not the hold change, and the `elh_pwr` and `elh_sub` figures come from earlier RTL.
