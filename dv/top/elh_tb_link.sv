@@ -123,6 +123,7 @@ module elh_tb_link #(
   int     inject_tokens;
   int     send_vc;
   bit     mid_packet;
+  bit     send_forced;
 
   // --------------------------------------------------------------------------
   // Downstream receiver state
@@ -273,6 +274,7 @@ module elh_tb_link #(
   // --------------------------------------------------------------------------
   always @(posedge clk or negedge rst_n) begin
     int vc;
+    bit forced;
     if (!rst_n) begin
       in_valid <= 1'b0;
       in_flit  <= '0;
@@ -282,6 +284,7 @@ module elh_tb_link #(
       inject_tokens = 0;
       send_vc       = 0;
       mid_packet    = 1'b0;
+      send_forced <= 1'b0;
     end else if (env != null) begin
 
       // Reset and sweep
@@ -297,6 +300,7 @@ module elh_tb_link #(
         up_occupancy[vc]++;
         mid_packet = !in_flit.tail;
         send_vc    = vc;
+        env.in_no_credit[Port] = send_forced;
         env.ingress(Port, in_flit, $time);
       end
 
@@ -321,16 +325,30 @@ module elh_tb_link #(
         inject_tokens += env.inject_num[Port];
         if (inject_tokens > 2 * env.inject_den[Port]) inject_tokens = 2 * env.inject_den[Port];
         vc = -1;
-        if (inject_tokens >= env.inject_den[Port]) vc = choose_vc();
+        forced = 1'b0;
+
+        // A test may force one flit on a VC, with or without a credit
+        if (inject_tokens >= env.inject_den[Port] && env.force_vc[Port] >= 0 &&
+            env.tx_q[Port][env.force_vc[Port]].size() > 0) begin
+          vc = env.force_vc[Port];
+          forced = !credit_ok(up_occupancy, vc, InDepth);
+          env.force_vc[Port] = -1;
+        end else if (inject_tokens >= env.inject_den[Port]) begin
+          vc = choose_vc();
+        end
         if (vc >= 0) begin
           inject_tokens -= env.inject_den[Port];
-          in_valid <= 1'b1;
-          in_flit  <= env.tx_q[Port][vc][0];
+          in_valid    <= 1'b1;
+          in_flit     <= env.tx_q[Port][vc][0];
+          send_forced <= forced;
         end else begin
-          in_valid <= 1'b0;
+          in_valid    <= 1'b0;
+          send_forced <= 1'b0;
         end
       end
       env.link_up_busy[Port] = occupancy_sum(up_occupancy);
+      foreach (up_occupancy[v]) env.up_occ[Port][v] = up_occupancy[v];
+      env.up_pending[Port] = up_return_due.size();
     end
   end
 

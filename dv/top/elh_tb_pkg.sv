@@ -340,6 +340,8 @@ package elh_tb_pkg;
     bit head_taken;
     longint t_in;
     bit malformed;
+    bit no_credit;
+    bit poison_tail;
     bit overlong;
     int ecc_kind;
     int ecc_index;
@@ -419,6 +421,8 @@ package elh_tb_pkg;
 
     // Link status, written by the link models every cycle
     int link_up_busy[P];
+    int up_occ[P][NumVcs];
+    int up_pending[P];
     int link_down_busy[P];
     longint first_ready_time[P];
     longint first_take_time[P];
@@ -435,6 +439,12 @@ package elh_tb_pkg;
     int in_drop[P][NumVcs];
     int in_seq[P][NumVcs];
     int headless[P];
+
+    // Flits sent against the credit rule: the VC a link model forces once, the
+    // flag of a forced flit taken without a credit, and the drops it causes
+    int force_vc[P];
+    bit in_no_credit[P];
+    int no_credit_drops[P];
 
     // Egress model
     elh_tb_packet out_open[P][NumVcs];
@@ -507,6 +517,9 @@ package elh_tb_pkg;
         first_ready_time[p] = -1;
         first_take_time[p] = -1;
         headless[p] = 0;
+        force_vc[p] = -1;
+        in_no_credit[p] = 1'b0;
+        no_credit_drops[p] = 0;
         dests[p].delete();
         for (int v = 0; v < NumVcs; v++) begin
           tx_q[p][v].delete();
@@ -581,6 +594,7 @@ package elh_tb_pkg;
       if (int'(hdr.router) >= NumRouters) return 1'b1;
       if (int'(hdr.endpoint) >= NumEndpoints) return 1'b1;
       if (hdr.tclass != f.vc[2]) return 1'b1;
+      if (hdr.nonmin && int'(hdr.inter_group) >= NumGroups) return 1'b1;
       return !level_allowed(role[src], level);
     endfunction
 
@@ -958,6 +972,11 @@ package elh_tb_pkg;
       vc = int'(f.vc);
       id = int'(f.data[IdLsb+:32]);
       if (first_take_time[port] < 0) first_take_time[port] = t;
+      if (in_no_credit[port]) begin
+        in_no_credit[port] = 1'b0;
+        ingress_no_credit(port, f, t);
+        return;
+      end
       if (f.head) begin
         if (!pkts.exists(id)) begin
           fail($sformatf("port %0d took a head of unknown packet %0d", port, id));
@@ -1002,8 +1021,43 @@ package elh_tb_pkg;
         in_drop[port][vc] = DropOverlong;
         return;
       end
+      if (f.tail && open_pkt.poison_tail) f.poison = 1'b1;
       open_pkt.taken.push_back(f);
       if (f.tail) in_open[port][vc] = null;
+    endfunction
+
+    // A flit taken while the credit rule allowed no entry for its VC is
+    // dropped. A dropped head leaves the rest of its packet headless. A dropped
+    // body or tail poisons the tail that closes its packet, so a dropped tail
+    // leaves the packet open.
+    function void ingress_no_credit(int port, flit_t f, longint t);
+      int vc;
+      int id;
+      elh_tb_packet pkt;
+      vc = int'(f.vc);
+      id = int'(f.data[IdLsb+:32]);
+      no_credit_drops[port]++;
+      if (in_drop[port][vc] != DropNone) begin
+        fail($sformatf("port %0d vc %0d: flit forced while the VC is discarding", port, vc));
+        return;
+      end
+      if (f.head) begin
+        if (in_open[port][vc] != null) begin
+          fail($sformatf("port %0d vc %0d: head forced on an open VC", port, vc));
+          return;
+        end
+        pkt = pkts[id];
+        pkt.head_taken = 1'b1;
+        pkt.t_in = t;
+        pkt.no_credit = 1'b1;
+        live.delete(id);
+        return;
+      end
+      if (in_open[port][vc] == null) begin
+        fail($sformatf("port %0d vc %0d: body flit forced with no open packet", port, vc));
+        return;
+      end
+      in_open[port][vc].poison_tail = 1'b1;
     endfunction
 
     // ------------------------------------------------------------------------
@@ -1095,6 +1149,11 @@ package elh_tb_pkg;
       if (pkt.malformed) begin
         fail($sformatf("port %0d: malformed packet %0d delivered (%s)", port, pkt.id, flit_text(f)
              ));
+        return;
+      end
+      if (pkt.no_credit) begin
+        fail($sformatf(
+             "port %0d: packet %0d delivered, its head was taken without a credit", port, pkt.id));
         return;
       end
       if (pkt.delivered_head) begin
