@@ -1812,11 +1812,33 @@ module tb_top;
   `include "dv/top/tb_cover.svh"
 
   // --------------------------------------------------------------------------
+  // Included tests
+  // --------------------------------------------------------------------------
+  // The tests of the included files run in a process of their own. Verilator
+  // compiles every test that one process calls into one C++ function, and with
+  // all of them in the sequencer that file no longer compiled within the
+  // memory of a shared host.
+  string included_name;
+  bit    included_request;
+  event  included_done;
+
+  initial begin : included_process
+    bit found;
+    forever begin
+      wait (included_request);
+      included_request = 1'b0;
+      run_error_test(included_name, found);
+      if (!found) run_adaptive_test(included_name, found);
+      if (!found) run_power_test(included_name);
+      ->included_done;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Sequencer
   // --------------------------------------------------------------------------
   initial begin
     string test_name;
-    bit found;
     int seed;
     int cycles;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -1865,9 +1887,9 @@ module tb_top;
       "hint_move":        test_hint_move();
       "group_ends":       test_group_ends();
       default: begin
-        run_error_test(test_name, found);
-        if (!found) run_adaptive_test(test_name, found);
-        if (!found) run_power_test(test_name);
+        included_name    = test_name;
+        included_request = 1'b1;
+        @(included_done);
       end
     endcase
     env.final_check();
