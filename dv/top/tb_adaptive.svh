@@ -809,6 +809,151 @@ task automatic test_congestion(int target_permille);
 endtask
 
 // ----------------------------------------------------------------------------
+// Backlog hint at the input pins
+// ----------------------------------------------------------------------------
+// Hint that every in_hint must carry: the largest backlog of the global ports,
+// halved, from far-buffer credits in use and the cable allowance
+function automatic int expected_hint(int credits[P], int allowance[P], role_e roles[P]);
+  int backlog;
+  int largest;
+  largest = 0;
+  for (int p = 0; p < P; p++) begin
+    if (roles[p] != RoleGlobal) continue;
+    backlog = credits[p] > allowance[p] ? (credits[p] - allowance[p]) / 32 : 0;
+    if (backlog > 15) backlog = 15;
+    if (backlog > largest) largest = backlog;
+  end
+  return largest / 2;
+endfunction
+
+// Every case is run and each mismatch printed, and the test fails at its end
+int    hint_mismatches;
+string hint_first_mismatch;
+
+task automatic expect_in_hint(int expected, string when);
+  string text;
+  bit    seen;
+  run_cycles(8);
+  seen = 1'b0;
+  repeat (16) begin
+    @(posedge clk);
+    for (int p = 0; p < P && !seen; p++) begin
+      if (in_hint[p] !== HintWidth'(expected)) begin
+        text = $sformatf(
+            "%s: in_hint of port %0d is %0d, expected %0d (cycle %0d)",
+            when,
+            p,
+            in_hint[p],
+            expected,
+            $time / ClkPeriod
+        );
+        $display("MISMATCH %s", text);
+        if (hint_mismatches == 0) hint_first_mismatch = text;
+        hint_mismatches++;
+        seen = 1'b1;
+      end
+    end
+  end
+endtask
+
+task automatic write_port_cfg(int port, role_e role, int allowance);
+  env.role[port] = role;
+  env.allowance[port] = allowance;
+  reg_write(reg_addr(RegPortCfg, port), (32'(role) << fld(FldRole)) | (32'(allowance) << fld(
+            FldAllowance)));
+endtask
+
+// Far buffers that never drain hold a known number of credits once every
+// packet has left, so the backlog is (C - A) / 32 with no queue in the router.
+// The allowance and the roles are then rewritten with the router idle.
+task automatic test_backlog_hint();
+  localparam int GlobalFlits = 216;
+  localparam int EndpointFlits = 324;
+  int allowances[$] = '{0, 24, 25, 88, 89, 152, 153, 216, 217, 300, 511};
+  int local_ports[$];
+  int global_ports[$];
+  int endpoint_ports[$];
+  int credits[P];
+  int src;
+  int hot_global;
+  int hot_endpoint;
+  role_e roles[P];
+  elh_tb_packet sent[$];
+
+  boot_awake();
+  hint_mismatches = 0;
+  env.gen_ordered_pct = 100;
+  ports_of(RoleLocal, local_ports);
+  ports_of(RoleGlobal, global_ports);
+  ports_of(RoleEndpoint, endpoint_ports);
+  src          = local_ports[$urandom%local_ports.size()];
+  hot_global   = global_ports[$urandom%global_ports.size()];
+  hot_endpoint = endpoint_ports[$urandom%endpoint_ports.size()];
+  foreach (credits[p]) credits[p] = 0;
+  expect_in_hint(0, "idle");
+
+  // Fill two far buffers that return no credit
+  env.drain_num[hot_global]   = 0;
+  env.drain_num[hot_endpoint] = 0;
+  for (int i = 0; i < GlobalFlits / MaxPacketFlits; i++)
+    sent.push_back(env.packet_to(src, hot_global, MaxPacketFlits, 1));
+  for (int i = 0; i < EndpointFlits / MaxPacketFlits; i++)
+    sent.push_back(env.packet_to(src, hot_endpoint, MaxPacketFlits));
+  foreach (sent[i]) wait_done(sent[i], 20000);
+  run_cycles(64);
+  credits[hot_global]   = int'(mon_count[hot_global][CntFlitsOut]);
+  credits[hot_endpoint] = int'(mon_count[hot_endpoint][CntFlitsOut]);
+  if (credits[hot_global] != GlobalFlits || credits[hot_endpoint] != EndpointFlits)
+    env.fail($sformatf(
+             "far buffers hold %0d and %0d flits, expected %0d and %0d",
+             credits[hot_global],
+             credits[hot_endpoint],
+             GlobalFlits,
+             EndpointFlits
+             ));
+
+  for (int v = 0; v < NumVcs; v++) begin
+    $display("port %0d holds %0d far credits on vc %0d, port %0d holds %0d", hot_global,
+             vc_out_count[hot_global][v], v, hot_endpoint, vc_out_count[hot_endpoint][v]);
+  end
+
+  // Allowance steps around the backlog boundaries, and beyond the credits in use
+  write_port_cfg(hot_endpoint, RoleEndpoint, 0);
+  foreach (allowances[i]) begin
+    write_port_cfg(hot_global, RoleGlobal, allowances[i]);
+    roles = env.role;
+    expect_in_hint(expected_hint(credits, env.allowance, roles), $sformatf(
+                   "allowance %0d with %0d credits in use", allowances[i], credits[hot_global]));
+  end
+
+  // Only global ports count
+  write_port_cfg(hot_global, RoleGlobal, 0);
+  roles = env.role;
+  expect_in_hint(expected_hint(credits, env.allowance, roles), "endpoint port with a backlog");
+  write_port_cfg(hot_endpoint, RoleGlobal, 0);
+  roles = env.role;
+  expect_in_hint(expected_hint(credits, env.allowance, roles), "two global ports with a backlog");
+  write_port_cfg(hot_endpoint, RoleEndpoint, 0);
+  foreach (global_ports[i])
+    write_port_cfg(global_ports[i], RoleLocal, env.allowance[global_ports[i]]);
+  roles = env.role;
+  expect_in_hint(expected_hint(credits, env.allowance, roles), "no global port");
+  foreach (global_ports[i])
+    write_port_cfg(global_ports[i], RoleGlobal, env.allowance[global_ports[i]]);
+
+  // Credits home
+  env.drain_num[hot_global]   = 1;
+  env.drain_num[hot_endpoint] = 1;
+  wait_quiet(5000);
+  foreach (credits[p]) credits[p] = 0;
+  roles = env.role;
+  expect_in_hint(expected_hint(credits, env.allowance, roles), "credits returned");
+  if (hint_mismatches != 0)
+    env.fail($sformatf(
+             "%0d cases of in_hint differ, the first %s", hint_mismatches, hint_first_mismatch));
+endtask
+
+// ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
 task automatic run_adaptive_test(input string name, output bit found);
@@ -819,6 +964,7 @@ task automatic run_adaptive_test(input string name, output bit found);
     "cost_idle":         test_cost_idle();
     "cost_wake":         test_cost_wake();
     "restore_on_demand": test_restore_on_demand();
+    "backlog_hint":      test_backlog_hint();
     default:             found = 1'b0;
   endcase
 endtask

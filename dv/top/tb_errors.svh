@@ -161,11 +161,13 @@ function automatic void model_counts(int port, ref longint counts[NumCounters],
   foreach (counts[k]) counts[k] = 0;
   either = 0;
   counts[CntDropHeadless] = longint'(env.headless[port]);
+  counts[CntDropNoCredit] = longint'(env.no_credit_drops[port]);
   counts[CntEccCorrected] = longint'(ecc_injected[port][EccSingle]);
   counts[CntEccUncorrected] = longint'(ecc_injected[port][EccDouble]);
   foreach (env.pkts[id]) begin
     pkt = env.pkts[id];
     if (pkt.src != port || !pkt.head_taken || pkt.t_in < err_reset_time) continue;
+    if (pkt.no_credit) continue;
     if (pkt.malformed) begin
       counts[CntDropMalformed]++;
       continue;
@@ -965,6 +967,261 @@ task automatic test_no_counters();
 endtask
 
 // ----------------------------------------------------------------------------
+// Ingress legality and the credit rule
+// ----------------------------------------------------------------------------
+// A header with nonmin set and an inter_group at or beyond the number of
+// groups is malformed. The same field is ignored while nonmin is clear, and
+// the last group is a legal intermediate group.
+task automatic test_inter_group();
+  localparam int Rounds = 12;
+  int local_ports[$];
+  int global_ports[$];
+  int sources[$];
+  int src;
+  int dst;
+  int level;
+  int tclass;
+  int len;
+  int last_group_port;
+  dest_t dest;
+  logic [DataW-1:0] data;
+  logic [31:0] status;
+  logic [31:0] capture;
+  elh_tb_packet pkt;
+  elh_tb_packet bad[$];
+  elh_tb_packet good[$];
+  elh_tb_packet last[$];
+
+  // Own group 0 puts the last group in the last group-table row
+  boot(0);
+  env.interleave = 1'b1;
+  ports_of(RoleLocal, local_ports);
+  ports_of(RoleGlobal, global_ports);
+  last_group_port = local_ports[env.rand_range(0, local_ports.size()-1)];
+  table_write(0, env.group_index(NumGroups - 1), entry_of(last_group_port));
+  swap();
+  env.build_dests();
+
+  for (int round = 0; round < Rounds; round++) begin
+    if (round % 2 == 0) src = local_ports[$urandom%local_ports.size()];
+    else src = global_ports[$urandom%global_ports.size()];
+    sources.push_back(src);
+    tclass = int'($urandom % 2);
+    level = env.role[src] == RoleGlobal ? env.rand_range(1, NumLevels - 1) :
+        env.rand_range(0, NumLevels - 1);
+
+    // Malformed: nonmin with an intermediate group out of range
+    dest = env.pick_dest(env.pick_output());
+    dest.nonmin = 1'b1;
+    case (round)
+      0:       dest.inter_group = NumGroups;
+      1:       dest.inter_group = (1 << GroupWidth) - 1;
+      default: dest.inter_group = env.rand_range(NumGroups, (1 << GroupWidth) - 1);
+    endcase
+    len = env.rand_range(1, MaxPacketFlits);
+    bad.push_back(env.make_packet(
+                  src, tclass * NumLevels + level, env.header_data(dest, tclass), len));
+
+    // The next packet on the same VC is delivered
+    do dst = env.pick_output(); while (level + (env.role[dst] == RoleGlobal) > 3);
+    good.push_back(env.packet_to(src, dst, env.rand_range(1, MaxPacketFlits), level, tclass));
+
+    // Out-of-range inter_group with nonmin clear
+    dest = env.pick_dest(dst);
+    if (!dest.nonmin) begin
+      data = env.header_data(dest, tclass);
+      data[HdrInterLsb+:GroupWidth] = GroupWidth'(env.rand_range(NumGroups, (1 << GroupWidth) - 1));
+      good.push_back(env.make_packet(
+                     src, tclass * NumLevels + level, data, env.rand_range(1, MaxPacketFlits)));
+    end
+
+    // The last group as intermediate group
+    dest = env.pick_dest(env.pick_output());
+    dest.nonmin = 1'b1;
+    dest.inter_group = NumGroups - 1;
+    last.push_back(env.make_packet(
+                   src,
+                   tclass * NumLevels + level,
+                   env.header_data(
+                       dest, tclass
+                   ),
+                   env.rand_range(
+                       1, MaxPacketFlits)
+                   ));
+    if (round % 4 == 3) wait_quiet(5000);
+  end
+  wait_quiet(10000);
+
+  foreach (bad[i]) begin
+    if (!bad[i].head_taken || !bad[i].malformed || bad[i].delivered_head)
+      env.fail($sformatf(
+               "packet %0d with inter_group %0d was not dropped as malformed",
+               bad[i].id,
+               int'(bad[i].sent[0].data[HdrInterLsb+:GroupWidth])
+               ));
+  end
+  foreach (good[i]) begin
+    if (!good[i].done) env.fail($sformatf("packet %0d was not delivered", good[i].id));
+  end
+  foreach (last[i]) begin
+    if (!last[i].done || last[i].out_port != last_group_port)
+      env.fail($sformatf(
+               "packet %0d through the last group left on port %0d, expected %0d",
+               last[i].id,
+               last[i].out_port,
+               last_group_port
+               ));
+  end
+
+  // Counted and reported as ingress drops, never as route drops
+  reg_read(IrqStatusOffset, status);
+  if (status !== cause_bit(CauseIngressDrop))
+    env.fail($sformatf("IRQ_STATUS %08h, expected %08h", status, cause_bit(CauseIngressDrop)));
+  reg_read(RouteCaptOffset, capture);
+  if (capture[0] !== 1'b0) env.fail($sformatf("ROUTE_CAPT %08h holds a route drop", capture));
+  check_counters_of(sources, 0);
+endtask
+
+// Waits until port src has taken no flit and seen no credit for 64 cycles
+task automatic settle_input(int src, int limit);
+  int quiet;
+  int waited;
+  quiet  = 0;
+  waited = 0;
+  while (quiet < 64) begin
+    @(posedge clk);
+    waited++;
+    if ((in_valid[src] && in_ready[src]) || in_crd_valid[src] || env.up_pending[src] != 0)
+      quiet = 0;
+    else quiet++;
+    if (waited > limit) env.fail($sformatf("port %0d did not settle", src));
+  end
+endtask
+
+// One-flit packets from src on vc toward dst, which takes nothing, until the
+// credit rule allows no further flit on vc. One packet stays queued.
+task automatic fill_input(int src, int dst, int vc);
+  int quiet;
+  int waited;
+  quiet  = 0;
+  waited = 0;
+  forever begin
+    if (env.tx_q[src][vc].size() == 0)
+      void'(env.packet_to(src, dst, 1, vc % NumLevels, vc / NumLevels));
+    @(posedge clk);
+    waited++;
+    if ((in_valid[src] && in_ready[src]) || in_crd_valid[src] || env.up_pending[src] != 0)
+      quiet = 0;
+    else quiet++;
+    if (quiet >= 64) break;
+    if (waited > 20000) env.fail($sformatf("input buffer of port %0d never filled", src));
+  end
+  if (credit_ok(env.up_occ[src], vc, InDepth))
+    env.fail($sformatf("port %0d vc %0d still has a credit after the fill", src, vc));
+endtask
+
+// Sends the next queued flit of vc although the credit rule allows no entry
+task automatic force_flit(int src, int vc);
+  int drops;
+  if (credit_ok(env.up_occ[src], vc, InDepth) || env.up_pending[src] != 0)
+    env.fail($sformatf("port %0d vc %0d has a credit, nothing to force", src, vc));
+  drops = env.no_credit_drops[src];
+  env.force_vc[src] = vc;
+  settle_input(src, 2000);
+  if (env.no_credit_drops[src] != drops + 1)
+    env.fail($sformatf("forced flit on port %0d vc %0d was not taken", src, vc));
+  if (env.up_occ[src][vc] == 0 || credit_ok(env.up_occ[src], vc, InDepth))
+    env.fail($sformatf("port %0d vc %0d: credit count moved after a forced flit", src, vc));
+endtask
+
+// Lets dst take flits until pkt's flit index is taken at src
+task automatic release_until(int dst, elh_tb_packet pkt, int index);
+  int waited;
+  waited = 0;
+  env.ready_hold[dst] = 1'b0;
+  while (pkt.taken.size() <= index) begin
+    @(posedge clk);
+    waited++;
+    if (waited > 2000) env.fail($sformatf("flit %0d of packet %0d was not taken", index, pkt.id));
+  end
+  env.ready_hold[dst] = 1'b1;
+endtask
+
+// A full input buffer: a head, a body and a tail that arrive without a credit
+// are dropped, each returns its credit, and the packets around them follow the
+// error table
+task automatic test_no_credit();
+  int local_ports[$];
+  int endpoint_ports[$];
+  int sources[$];
+  int src;
+  int dst;
+  int vc;
+  int other_vc;
+  int index;
+  logic [31:0] status;
+  elh_tb_packet single;
+  elh_tb_packet body_drop;
+  elh_tb_packet tail_drop;
+  elh_tb_packet closer;
+  boot_awake();
+  env.interleave = 1'b1;
+  ports_of(RoleLocal, local_ports);
+  ports_of(RoleEndpoint, endpoint_ports);
+  src      = local_ports[$urandom%local_ports.size()];
+  dst      = endpoint_ports[$urandom%endpoint_ports.size()];
+  vc       = int'($urandom % 2) * NumLevels + env.rand_range(0, NumLevels - 1);
+  other_vc = vc ^ NumLevels;
+  sources.push_back(src);
+  env.ready_hold[dst] = 1'b1;
+
+  // Head of a one-flit packet
+  fill_input(src, dst, vc);
+  single = env.pkts[int'(env.tx_q[src][vc][0].data[IdLsb+:32])];
+  force_flit(src, vc);
+
+  // Body: the head goes in on a freed entry, the shared part is refilled on
+  // the other class, and the tail follows once the port drains
+  body_drop = env.packet_to(src, dst, 3, vc % NumLevels, vc / NumLevels, 1'b0);
+  env.tx_q[src][vc].push_back(body_drop.sent[0]);
+  release_until(dst, body_drop, 0);
+  fill_input(src, dst, other_vc);
+  env.tx_q[src][vc].push_back(body_drop.sent[1]);
+  force_flit(src, vc);
+  env.tx_q[src][vc].push_back(body_drop.sent[2]);
+
+  // Tail: the packet stays open, and the tail of the next packet closes it
+  tail_drop = env.packet_to(src, dst, 3, vc % NumLevels, vc / NumLevels, 1'b0);
+  env.tx_q[src][vc].push_back(tail_drop.sent[0]);
+  env.tx_q[src][vc].push_back(tail_drop.sent[1]);
+  release_until(dst, tail_drop, 1);
+  fill_input(src, dst, other_vc);
+  env.tx_q[src][vc].push_back(tail_drop.sent[2]);
+  force_flit(src, vc);
+  closer = env.packet_to(src, dst, 3, vc % NumLevels, vc / NumLevels);
+
+  env.ready_hold[dst] = 1'b0;
+  wait_quiet(20000);
+
+  // Outcomes of Table 9
+  if (!single.no_credit || single.delivered_head)
+    env.fail($sformatf("one-flit packet %0d was not dropped", single.id));
+  if (!body_drop.done || body_drop.taken.size() != 2 || !body_drop.taken[1].poison)
+    env.fail($sformatf("packet %0d did not end in a poisoned tail", body_drop.id));
+  if (!tail_drop.done || tail_drop.taken.size() != 4 || !closer.malformed)
+    env.fail($sformatf(
+             "packet %0d was not closed by the tail of packet %0d", tail_drop.id, closer.id));
+  if (env.no_credit_drops[src] != 3)
+    env.fail($sformatf(
+             "%0d flits dropped for want of a credit, expected 3", env.no_credit_drops[src]));
+
+  reg_read(IrqStatusOffset, status);
+  if (status !== cause_bit(CauseIngressDrop))
+    env.fail($sformatf("IRQ_STATUS %08h, expected %08h", status, cause_bit(CauseIngressDrop)));
+  check_counters_of(sources, 0);
+endtask
+
+// ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
 task automatic run_error_test(input string name, output bit found);
@@ -978,6 +1235,8 @@ task automatic run_error_test(input string name, output bit found);
     "watchdog_sleep": test_watchdog_sleep();
     "err_resets":     test_err_resets();
     "no_counters":    test_no_counters();
+    "inter_group":    test_inter_group();
+    "no_credit":      test_no_credit();
     default:          found = 1'b0;
   endcase
 endtask
