@@ -49,7 +49,10 @@ time the header was taken.
 A build without non-minimal routing, a BUILD register without bit 0, or the
 plusarg ``+expect_minimal`` makes every packet take exactly its minimal port.
 The testbench can override the neighbour hint of any port, which the
-adaptive tests use to steer the choice. The link model sends a random hint
+adaptive tests use to steer the choice. A test can also make a link model
+send one flit on a VC whose credit rule allows no entry, once the port has
+settled so that the sender's credit count equals the buffer's occupancy. The
+reference model then expects the drop of the specification's error table. The link model sends a random hint
 every 50 cycles, or, in the congestion test, the hint its far router would
 send (Section 5.1). The tests of Section 5 check the port that each probe
 packet takes against the cost rule of the specification.
@@ -302,6 +305,21 @@ measurements on the full preset in ``make measure``.
    group_ends        own group 0 with destination group 512, own group 512 with destinations
                      0 and 511 (the first and last group-table entries), sent from every port
                      of the last tile row on VC 4 and VC 0, each delivered within 500 cycles
+   inter_group       headers with nonmin set and an inter_group of 513 or more (513, 1023
+                     and random) from local and global ports are dropped as malformed, and
+                     the packet behind each on its VC is delivered. The same field with
+                     nonmin clear is ignored, and group 512 as intermediate group routes by
+                     the last group-table row. IRQ_STATUS holds only ingress_drop, ROUTE_CAPT
+                     stays invalid and the counters match
+   no_credit         an input VC filled to its credit limit while its output takes nothing,
+                     then a head, a body and a tail sent without a credit. Each is dropped and
+                     returns one credit, the body's packet ends in a poisoned tail, the packet
+                     that lost its tail is closed with poison by the next packet's tail,
+                     drop_no_credit reads 3 and IRQ_STATUS holds only ingress_drop
+   backlog_hint      ``in_hint`` of every port against the backlog rule. Two far buffers that
+                     return no credit hold 216 and 324 flits, the allowance of the global one
+                     steps across each quantization boundary and past the credits in use, the
+                     endpoint one counts only once made global, and no global port gives 0
    ================  =========================================================================
 
 The counters are compared with counts kept by the testbench: the flits and
