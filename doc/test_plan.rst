@@ -317,9 +317,10 @@ measurements on the full preset in ``make measure``.
                      that lost its tail is closed with poison by the next packet's tail,
                      drop_no_credit reads 3 and IRQ_STATUS holds only ingress_drop
    backlog_hint      ``in_hint`` of every port against the backlog rule. Two far buffers that
-                     return no credit hold 216 and 324 flits, the allowance of the global one
-                     steps across each quantization boundary and past the credits in use, the
-                     endpoint one counts only once made global, and no global port gives 0
+                     stop draining hold about 216 and 324 flits, counted at the pins. The
+                     allowance of the global one steps to each side of every quantization
+                     boundary and past the credits in use, the endpoint one counts only once
+                     made global, and no global port gives 0
    ================  =========================================================================
 
 The counters are compared with counts kept by the testbench: the flits and

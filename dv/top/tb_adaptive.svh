@@ -863,13 +863,24 @@ task automatic write_port_cfg(int port, role_e role, int allowance);
             FldAllowance)));
 endtask
 
-// Far buffers that never drain hold a known number of credits once every
+// Far credits returned at the pins since the last core reset
+longint far_credits_back[P];
+
+always @(posedge clk) begin
+  for (int p = 0; p < P; p++) begin
+    if (!rst_n) far_credits_back[p] = 0;
+    else if (out_crd_valid[p]) far_credits_back[p]++;
+  end
+end
+
+// Far buffers that stop draining hold a known number of credits once every
 // packet has left, so the backlog is (C - A) / 32 with no queue in the router.
 // The allowance and the roles are then rewritten with the router idle.
 task automatic test_backlog_hint();
   localparam int GlobalFlits = 216;
   localparam int EndpointFlits = 324;
-  int allowances[$] = '{0, 24, 25, 88, 89, 152, 153, 216, 217, 300, 511};
+  int allowances[$];
+  int allowances_rel[$] = '{-192, -191, -128, -127, -64, -63, 0, 1, 90};
   int local_ports[$];
   int global_ports[$];
   int endpoint_ports[$];
@@ -901,21 +912,21 @@ task automatic test_backlog_hint();
     sent.push_back(env.packet_to(src, hot_endpoint, MaxPacketFlits));
   foreach (sent[i]) wait_done(sent[i], 20000);
   run_cycles(64);
-  credits[hot_global]   = int'(mon_count[hot_global][CntFlitsOut]);
-  credits[hot_endpoint] = int'(mon_count[hot_endpoint][CntFlitsOut]);
-  if (credits[hot_global] != GlobalFlits || credits[hot_endpoint] != EndpointFlits)
-    env.fail($sformatf(
-             "far buffers hold %0d and %0d flits, expected %0d and %0d",
-             credits[hot_global],
-             credits[hot_endpoint],
-             GlobalFlits,
-             EndpointFlits
-             ));
-
-  for (int v = 0; v < NumVcs; v++) begin
-    $display("port %0d holds %0d far credits on vc %0d, port %0d holds %0d", hot_global,
-             vc_out_count[hot_global][v], v, hot_endpoint, vc_out_count[hot_endpoint][v]);
+  // A link model may drain a flit or two before its drain stops, so the
+  // credits in use are taken from the pins
+  credits[hot_global] = int'(mon_count[hot_global][CntFlitsOut] - far_credits_back[hot_global]);
+  credits[hot_endpoint] =
+      int'(mon_count[hot_endpoint][CntFlitsOut] - far_credits_back[hot_endpoint]);
+  $display("far credits in use: %0d on port %0d, %0d on port %0d", credits[hot_global], hot_global,
+           credits[hot_endpoint], hot_endpoint);
+  if (credits[hot_global] < 192 || credits[hot_endpoint] < credits[hot_global] + 64)
+    env.fail("far buffers hold too few flits for the cases");
+  foreach (allowances_rel[i]) begin
+    if (credits[hot_global] + allowances_rel[i] <= 511)
+      allowances.push_back(credits[hot_global] + allowances_rel[i]);
   end
+  allowances.push_back(0);
+  allowances.push_back(511);
 
   // Allowance steps around the backlog boundaries, and beyond the credits in use
   write_port_cfg(hot_endpoint, RoleEndpoint, 0);
