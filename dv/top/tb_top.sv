@@ -1816,8 +1816,8 @@ module tb_top;
   // --------------------------------------------------------------------------
   // The tests of the included files run in a process of their own. Verilator
   // compiles every test that one process calls into one C++ function, and with
-  // all of them in the sequencer that file no longer compiled within the
-  // memory of a shared host.
+  // all of them in the sequencer that file grew past 10 MB and its compile was
+  // killed for memory on a shared host.
   string included_name;
   bit    included_request;
   event  included_done;
