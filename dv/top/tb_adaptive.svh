@@ -809,6 +809,162 @@ task automatic test_congestion(int target_permille);
 endtask
 
 // ----------------------------------------------------------------------------
+// Backlog hint at the input pins
+// ----------------------------------------------------------------------------
+// Hint that every in_hint must carry: the largest backlog of the global ports,
+// halved, from far-buffer credits in use and the cable allowance
+function automatic int expected_hint(int credits[P], int allowance[P], role_e roles[P]);
+  int backlog;
+  int largest;
+  largest = 0;
+  for (int p = 0; p < P; p++) begin
+    if (roles[p] != RoleGlobal) continue;
+    backlog = credits[p] > allowance[p] ? (credits[p] - allowance[p]) / 32 : 0;
+    if (backlog > 15) backlog = 15;
+    if (backlog > largest) largest = backlog;
+  end
+  return largest / 2;
+endfunction
+
+// Every case is run and each mismatch printed, and the test fails at its end
+int    hint_mismatches;
+string hint_first_mismatch;
+
+task automatic expect_in_hint(int expected, string when);
+  string text;
+  bit    seen;
+  run_cycles(8);
+  seen = 1'b0;
+  repeat (16) begin
+    @(posedge clk);
+    for (int p = 0; p < P && !seen; p++) begin
+      if (in_hint[p] !== HintWidth'(expected)) begin
+        text = $sformatf(
+            "%s: in_hint of port %0d is %0d, expected %0d (cycle %0d)",
+            when,
+            p,
+            in_hint[p],
+            expected,
+            $time / ClkPeriod
+        );
+        $display("MISMATCH %s", text);
+        if (hint_mismatches == 0) hint_first_mismatch = text;
+        hint_mismatches++;
+        seen = 1'b1;
+      end
+    end
+  end
+endtask
+
+task automatic write_port_cfg(int port, role_e role, int allowance);
+  env.role[port] = role;
+  env.allowance[port] = allowance;
+  reg_write(reg_addr(RegPortCfg, port), (32'(role) << fld(FldRole)) | (32'(allowance) << fld(
+            FldAllowance)));
+endtask
+
+// Far credits returned at the pins since the last core reset
+longint far_credits_back[P];
+
+always @(posedge clk) begin
+  for (int p = 0; p < P; p++) begin
+    if (!rst_n) far_credits_back[p] = 0;
+    else if (out_crd_valid[p]) far_credits_back[p]++;
+  end
+end
+
+// Far buffers that stop draining hold a known number of credits once every
+// packet has left, so the backlog is (C - A) / 32 with no queue in the router.
+// The allowance and the roles are then rewritten with the router idle.
+task automatic test_backlog_hint();
+  localparam int GlobalFlits = 216;
+  localparam int EndpointFlits = 324;
+  int allowances[$];
+  int allowances_rel[$] = '{-192, -191, -128, -127, -64, -63, 0, 1, 90};
+  int local_ports[$];
+  int global_ports[$];
+  int endpoint_ports[$];
+  int credits[P];
+  int src;
+  int hot_global;
+  int hot_endpoint;
+  role_e roles[P];
+  elh_tb_packet sent[$];
+
+  boot_awake();
+  hint_mismatches = 0;
+  env.gen_ordered_pct = 100;
+  ports_of(RoleLocal, local_ports);
+  ports_of(RoleGlobal, global_ports);
+  ports_of(RoleEndpoint, endpoint_ports);
+  src          = local_ports[$urandom%local_ports.size()];
+  hot_global   = global_ports[$urandom%global_ports.size()];
+  hot_endpoint = endpoint_ports[$urandom%endpoint_ports.size()];
+  foreach (credits[p]) credits[p] = 0;
+  expect_in_hint(0, "idle");
+
+  // Fill two far buffers that return no credit
+  env.drain_num[hot_global]   = 0;
+  env.drain_num[hot_endpoint] = 0;
+  for (int i = 0; i < GlobalFlits / MaxPacketFlits; i++)
+    sent.push_back(env.packet_to(src, hot_global, MaxPacketFlits, 1));
+  for (int i = 0; i < EndpointFlits / MaxPacketFlits; i++)
+    sent.push_back(env.packet_to(src, hot_endpoint, MaxPacketFlits));
+  foreach (sent[i]) wait_done(sent[i], 20000);
+  run_cycles(64);
+  // A link model may drain a flit or two before its drain stops, so the
+  // credits in use are taken from the pins
+  credits[hot_global] = int'(mon_count[hot_global][CntFlitsOut] - far_credits_back[hot_global]);
+  credits[hot_endpoint] =
+      int'(mon_count[hot_endpoint][CntFlitsOut] - far_credits_back[hot_endpoint]);
+  $display("far credits in use: %0d on port %0d, %0d on port %0d", credits[hot_global], hot_global,
+           credits[hot_endpoint], hot_endpoint);
+  if (credits[hot_global] < 192 || credits[hot_endpoint] < credits[hot_global] + 64)
+    env.fail("far buffers hold too few flits for the cases");
+  foreach (allowances_rel[i]) begin
+    if (credits[hot_global] + allowances_rel[i] <= 511)
+      allowances.push_back(credits[hot_global] + allowances_rel[i]);
+  end
+  allowances.push_back(0);
+  allowances.push_back(511);
+
+  // Allowance steps around the backlog boundaries, and beyond the credits in use
+  write_port_cfg(hot_endpoint, RoleEndpoint, 0);
+  foreach (allowances[i]) begin
+    write_port_cfg(hot_global, RoleGlobal, allowances[i]);
+    roles = env.role;
+    expect_in_hint(expected_hint(credits, env.allowance, roles), $sformatf(
+                   "allowance %0d with %0d credits in use", allowances[i], credits[hot_global]));
+  end
+
+  // Only global ports count
+  write_port_cfg(hot_global, RoleGlobal, 0);
+  roles = env.role;
+  expect_in_hint(expected_hint(credits, env.allowance, roles), "endpoint port with a backlog");
+  write_port_cfg(hot_endpoint, RoleGlobal, 0);
+  roles = env.role;
+  expect_in_hint(expected_hint(credits, env.allowance, roles), "two global ports with a backlog");
+  write_port_cfg(hot_endpoint, RoleEndpoint, 0);
+  foreach (global_ports[i])
+    write_port_cfg(global_ports[i], RoleLocal, env.allowance[global_ports[i]]);
+  roles = env.role;
+  expect_in_hint(expected_hint(credits, env.allowance, roles), "no global port");
+  foreach (global_ports[i])
+    write_port_cfg(global_ports[i], RoleGlobal, env.allowance[global_ports[i]]);
+
+  // Credits home
+  env.drain_num[hot_global]   = 1;
+  env.drain_num[hot_endpoint] = 1;
+  wait_quiet(5000);
+  foreach (credits[p]) credits[p] = 0;
+  roles = env.role;
+  expect_in_hint(expected_hint(credits, env.allowance, roles), "credits returned");
+  if (hint_mismatches != 0)
+    env.fail($sformatf(
+             "%0d cases of in_hint differ, the first %s", hint_mismatches, hint_first_mismatch));
+endtask
+
+// ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
 task automatic run_adaptive_test(input string name, output bit found);
@@ -819,6 +975,7 @@ task automatic run_adaptive_test(input string name, output bit found);
     "cost_idle":         test_cost_idle();
     "cost_wake":         test_cost_wake();
     "restore_on_demand": test_restore_on_demand();
+    "backlog_hint":      test_backlog_hint();
     default:             found = 1'b0;
   endcase
 endtask
