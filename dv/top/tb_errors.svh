@@ -987,7 +987,6 @@ task automatic test_inter_group();
   logic [DataW-1:0] data;
   logic [31:0] status;
   logic [31:0] capture;
-  elh_tb_packet pkt;
   elh_tb_packet bad[$];
   elh_tb_packet good[$];
   elh_tb_packet last[$];
