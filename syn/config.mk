@@ -86,9 +86,7 @@ export TNS_END_PERCENT    = 100
 # about 35 buffers a minute. The clock tree stage keeps no margin, because it
 # starts with hundreds of failing endpoints and a 5 ps margin there ran out
 # of hold buffers in an earlier layout.
-# elh_csr keeps 15 ps, because routing took 9.4 ps of its 10 ps margin.
-ELH_GRT_HOLD_MARGIN_elh_csr = 15
-export ELH_GRT_HOLD_MARGIN  = $(or $(ELH_GRT_HOLD_MARGIN_$(UNIT)),10)
+export ELH_GRT_HOLD_MARGIN  = 10
 export PRE_GLOBAL_ROUTE_TCL = $(ELH_SYN_DIR)/grt_hold.tcl
 export PRE_CTS_TCL          = $(ELH_SYN_DIR)/buffer_limit.tcl
 
