@@ -116,7 +116,7 @@ The following targets are provided.
 | `make measure`   | Top-level measurements on the full preset (`PRESET=mid` for the mid preset)           |
 | `make model`     | Murphi model of the sleep handshake (`dv/model/sleep.m`), outside CI                  |
 | `make synth`     | Synthesis and slow-corner timing of every unit of the full preset (Section 6.3)       |
-| `make pnr`       | Layout of the mid-preset units and their sign-off checks (Section 6.4)                |
+| `make pnr`       | Layout of every unit, four at the formal preset, with sign-off checks (Section 6.4)   |
 | `make clean`     | Removes `build/`                                                                      |
 
 `make test` also runs the top-level lists of the reduced builds,
@@ -244,6 +244,7 @@ listed below.
 Each line names a missing part, a missed target or a known weakness, with its
 reason. Failing tests are also listed in `dv/known_issues.txt`.
 
+- `elh_in_port` misses 333 MHz at the full and mid presets since the hold change of `elh_adapt`: -200.7 ps with 3,053 failing endpoints at the full preset (`make synth UNIT=elh_in_port PRESET=full`, Section 6.3) and -125.1 ps with 1,659 at the mid preset (`make synth UNIT=elh_in_port PRESET=mid`). Every failing path starts at `status_i`, runs through the cost compare of `elh_adapt` and the cut-through decision, and ends in the free list of the banks, the row-credit mirrors or the credit and link counters. The formal-preset layout meets timing (+67.4 ps at WC, Section 6.4). The miss was found after the layouts of this release had started and is not fixed. Taking the status compare out of this cycle changes the cycle in which the adaptive decision samples the status network, which the specification (section 8.7) must then state, and the input port must be laid out again.
 - Use case 2 misses: the congestion test accepts 60.12 % of offered on the mid preset against 80 % and a bound of 83.58 % from the port roles, and 53.43 % from a cold start (`make test`, top congestion). Traffic starts with every port asleep. In the first 1,000 cycles, while the candidates wake and before the slow port's far buffer fills past its cable allowance, the routed-packet term of the backlog stops at 7 steps and hot packets are routed minimal to the slow port. At a quarter of line rate they take longer than the window to drain, and they block the input buffers behind them. Once the traffic runs, every hot packet that may divert does. The first cost rule of this release gave 32.58 %, and the hold rule now compares with the candidate's first hop (specification, section 8.7). On earlier RTL, before the routed-packet term, the full preset gave 25.58 % (`make measure`, congestion).
 - Use case 1 missed on the full preset after two attempts, on earlier RTL before the cut-through of the input buffer: 93.96 % with 4-flit and 91.93 % with 9-flit packets against 95 % and 92 %, and 94.59 % with 4-flit packets on 170-cycle cables, where 9-flit packets reached 92.99 % (`make measure`, throughput4, throughput9 and their `_long` runs). On the mid preset and this RTL the means meet both targets (95.15 % and 92.24 %), but seeds 71 and 72 miss with 4-flit packets (94.84 % and 93.93 %) and seed 62 with 9-flit packets (91.34 %), and those runs fail their test (Section 4.1). They lose 3.71 % to 6.07 % of the offered output slots with 4-flit packets and 6.70 % to 8.66 % with 9-flit packets (loss lines of the test plan, section 3.2). Most slots are lost while the next flits of the idle output are already near it. Its column buffers are empty while a flit crosses the column channel (1.58 to 2.76 points), or every buffered head waits for an output VC held by a packet whose next flit is still upstream (0.61 to 2.13 points). Row-buffer heads and flits behind them account for 1.14 to 1.51 points, flits on the row bus for at most 0.17, and the input ports for 0.38 to 2.30. Input heads that wait for row credit take 0.34 to 0.58 points with 4-flit packets and 1.38 to 2.13 points with 9-flit packets, against at most 0.32 for row credit and bank conflicts together before the cut-through. Two changes to the output arbitration were tried before the cut-through and are not built. Preferring body flits and heads of whole packets, and then also heads with four flits buffered, lowered the mid-preset mean over the same seeds from 95.77 % to 94.23 % with 4-flit packets and from 92.05 % to 90.33 % and 90.34 % with 9-flit packets. One or two seeds cannot rank two builds whose figures differ by a point or two.
 - `.ci/run` needs about 80 minutes on a 2-core machine (Section 6.5), within the 120 minutes after which CI stops a run but well above the 30 minutes aimed at on 8 cores. Coverage instrumentation makes the top-level models about a third slower to compile.
@@ -251,8 +252,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - Use case 3 has never run on the full preset over 200,000 cycles. The last full-preset run, 50,000 cycles on earlier RTL and the old wiring of the power tests, kept 9.00 of 15 global ports awake against 8, with 75.00 % of input-buffer bank-cycles in shutdown and 96.22 % of row-buffer clock enables off (`make measure`, low_load).
 - In cost_saturated one packet that goes to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329, because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake (`make test`, top cost_saturated). The choice it tests passes: every probe diverts onto a sleeping port.
 - The hold rule is checked per packet only in the adaptive unit bench. At the top level the scoreboard checks that every route is legal, not which legal candidate was taken.
-- `elh_in_port` misses 333 MHz since the hold change of `elh_adapt`, with 3,053 failing endpoints reached from `status_i[485]` and a worst slack of -200.7 ps into the free list of the banks (`make synth UNIT=elh_in_port PRESET=full`, Section 6.3).
-- Layout: only `elh_status` finished `make pnr` with the boundary delays of this release, and it passes (Section 6.4). Counted from the clock port, `elh_row` stopped in clock tree synthesis twice at the hold buffer limit (best: -105.2 ps of hold after 16,367 buffers) and `elh_csr` once. With the new boundary delays, `elh_in_port` and `elh_out_port` reached the buffer limit after global routing with a 20 ps margin and every slack positive, `elh_csr` lost its detailed routing to the out-of-memory killer, and `elh_row` and `elh_in_port` had not ended when the release was cut. `elh_pwr`, `elh_err`, `elh_sub` and `elh_col` were not laid out on this release. The last passing layouts, on the old boundary delays, are those of `elh_err` and `elh_status` on this RTL and `elh_out_port` and `elh_pwr` on earlier RTL, with a worst hold slack of +1.2 ps.
+- Layout: `elh_in_port`, `elh_sub`, `elh_col` and `elh_row` are laid out only at the formal preset (Section 6.4), so none of them has a mid-preset layout. The worst hold slack of the layouts is +0.6 ps, at BC in `elh_csr`. A second layout of `elh_csr` with a 15 ps margin was stopped in detailed routing for lack of memory and gave no figure.
 - The routed-packet term of the backlog counts four flits for every packet, because the header carries no length, so a queue of 9-flit packets is under-counted by 4 in 9 until it reaches the column buffers (specification, section 8.8). An assertion catches the count going below zero, but not a count that drifts upward.
 - The shed count of consolidation is not recomputed when PORT_CFG, PORT_FAR or OWN change, so a change of the wiring can leave fewer global ports unshed than the minimum until a busy window restores a class (specification, section 11.3). A boot that writes the port roles while shedding is allowed can do this.
 - A router with one congested port at a load below `shed_below` can shed and restore the same class on demand, at most once every three windows (specification, section 11.3).
