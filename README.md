@@ -232,12 +232,24 @@ rows in the watchdog of `elh_err` run against the error block's own testbench
 
 ### 4.2 Full preset
 
-`make measure` runs the tests of `dv/top/tests_full.txt` on the full preset,
-each with a limit of six hours. The figures it measured on this RTL are
-listed below.
+The full-preset model of `make measure` was built on this release's RTL, and
+six tests of `dv/top/tests_full.txt` were run on it one by one with the
+plusargs of that list. Their figures are listed below.
 
-| Figure | Target | Measured | Run |
-|--------|--------|----------|-----|
+| Figure                                     | Target                   | Measured                                                  | Run                               |
+|--------------------------------------------|--------------------------|-----------------------------------------------------------|-----------------------------------|
+| Zero-load latency, sampled                 | at most 18 and 20 cycles | 14 and 14 cycles, seeds 21, 24 and 25                     | `make measure` (latency_sample)   |
+| Throughput, 4-flit                         | at least 95 %            | 96.95 %, seed 22                                          | `make measure` (throughput4)      |
+| Throughput, 9-flit                         | at least 92 %            | 92.44 %, seed 23                                          | `make measure` (throughput9)      |
+| Throughput under congestion                | at least 80 %            | 26.01 %, missed (bound 86.46 %), seed 28                  | `make measure` (congestion)       |
+
+Each latency seed sends one to three diverted packets, so the diverted
+figure rests on few packets. The other tests of the list (latency seeds 29
+and 53, latency_nonmin, the two `_long` throughput runs, congestion seeds 37
+and 38, wake_random, ecc_traffic and the 200,000-cycle low_load run of use
+case 3) were not run on this RTL. The model runs about 28 cycles a second
+with four threads on a loaded machine, so a throughput test takes about
+10 minutes and the low_load run more than two hours.
 
 ## 5. Known issues
 
@@ -245,10 +257,10 @@ Each line names a missing part, a missed target or a known weakness, with its
 reason. Failing tests are also listed in `dv/known_issues.txt`.
 
 - `elh_in_port` misses 333 MHz at the full and mid presets since the hold change of `elh_adapt`: -200.7 ps with 3,053 failing endpoints at the full preset (`make synth UNIT=elh_in_port PRESET=full`, Section 6.3) and -125.1 ps with 1,659 at the mid preset (`make synth UNIT=elh_in_port PRESET=mid`). Every failing path starts at `status_i`, runs through the cost compare of `elh_adapt` and the cut-through decision, and ends in the free list of the banks, the row-credit mirrors or the credit and link counters. The formal-preset layout meets timing (+67.4 ps at WC, Section 6.4). The miss was found after the layouts of this release had started and is not fixed. Taking the status compare out of this cycle changes the cycle in which the adaptive decision samples the status network, which the specification (section 8.7) must then state, and the input port must be laid out again.
-- Use case 2 misses: the congestion test accepts 60.12 % of offered on the mid preset against 80 % and a bound of 83.58 % from the port roles, and 53.43 % from a cold start (`make test`, top congestion). Traffic starts with every port asleep. In the first 1,000 cycles, while the candidates wake and before the slow port's far buffer fills past its cable allowance, the routed-packet term of the backlog stops at 7 steps and hot packets are routed minimal to the slow port. At a quarter of line rate they take longer than the window to drain, and they block the input buffers behind them. Once the traffic runs, every hot packet that may divert does. The first cost rule of this release gave 32.58 %, and the hold rule now compares with the candidate's first hop (specification, section 8.7). On earlier RTL, before the routed-packet term, the full preset gave 25.58 % (`make measure`, congestion).
-- Use case 1 missed on the full preset after two attempts, on earlier RTL before the cut-through of the input buffer: 93.96 % with 4-flit and 91.93 % with 9-flit packets against 95 % and 92 %, and 94.59 % with 4-flit packets on 170-cycle cables, where 9-flit packets reached 92.99 % (`make measure`, throughput4, throughput9 and their `_long` runs). On the mid preset and this RTL the means meet both targets (95.15 % and 92.24 %), but seeds 71 and 72 miss with 4-flit packets (94.84 % and 93.93 %) and seed 62 with 9-flit packets (91.34 %), and those runs fail their test (Section 4.1). They lose 3.71 % to 6.07 % of the offered output slots with 4-flit packets and 6.70 % to 8.66 % with 9-flit packets (loss lines of the test plan, section 3.2). Most slots are lost while the next flits of the idle output are already near it. Its column buffers are empty while a flit crosses the column channel (1.58 to 2.76 points), or every buffered head waits for an output VC held by a packet whose next flit is still upstream (0.61 to 2.13 points). Row-buffer heads and flits behind them account for 1.14 to 1.51 points, flits on the row bus for at most 0.17, and the input ports for 0.38 to 2.30. Input heads that wait for row credit take 0.34 to 0.58 points with 4-flit packets and 1.38 to 2.13 points with 9-flit packets, against at most 0.32 for row credit and bank conflicts together before the cut-through. Two changes to the output arbitration were tried before the cut-through and are not built. Preferring body flits and heads of whole packets, and then also heads with four flits buffered, lowered the mid-preset mean over the same seeds from 95.77 % to 94.23 % with 4-flit packets and from 92.05 % to 90.33 % and 90.34 % with 9-flit packets. One or two seeds cannot rank two builds whose figures differ by a point or two.
+- Use case 2 misses: the congestion test accepts 60.12 % of offered on the mid preset against 80 % and a bound of 83.58 % from the port roles, and 53.43 % from a cold start (`make test`, top congestion). Traffic starts with every port asleep. In the first 1,000 cycles, while the candidates wake and before the slow port's far buffer fills past its cable allowance, the routed-packet term of the backlog stops at 7 steps and hot packets are routed minimal to the slow port. At a quarter of line rate they take longer than the window to drain, and they block the input buffers behind them. Once the traffic runs, every hot packet that may divert does. The first cost rule of this release gave 32.58 %, and the hold rule now compares with the candidate's first hop (specification, section 8.7). The full preset accepts 26.01 % (bound 86.46 %, `make measure`, congestion seed 28, Section 4.2).
+- Use case 1 is met on the full preset by one seed each (96.95 % and 92.44 %, Section 4.2), and the 170-cycle cable runs were not made on this RTL. On earlier RTL, before the cut-through, the full preset missed with 93.96 % and 91.93 %, and 94.59 % with 4-flit packets on 170-cycle cables. On the mid preset and this RTL the means meet both targets (95.15 % and 92.24 %), but seeds 71 and 72 miss with 4-flit packets (94.84 % and 93.93 %) and seed 62 with 9-flit packets (91.34 %), and those runs fail their test (Section 4.1). They lose 3.71 % to 6.07 % of the offered output slots with 4-flit packets and 6.70 % to 8.66 % with 9-flit packets (loss lines of the test plan, section 3.2). Most slots are lost while the next flits of the idle output are already near it. Its column buffers are empty while a flit crosses the column channel (1.58 to 2.76 points), or every buffered head waits for an output VC held by a packet whose next flit is still upstream (0.61 to 2.13 points). Row-buffer heads and flits behind them account for 1.14 to 1.51 points, flits on the row bus for at most 0.17, and the input ports for 0.38 to 2.30. Input heads that wait for row credit take 0.34 to 0.58 points with 4-flit packets and 1.38 to 2.13 points with 9-flit packets, against at most 0.32 for row credit and bank conflicts together before the cut-through. Two changes to the output arbitration were tried before the cut-through and are not built. Preferring body flits and heads of whole packets, and then also heads with four flits buffered, lowered the mid-preset mean over the same seeds from 95.77 % to 94.23 % with 4-flit packets and from 92.05 % to 90.33 % and 90.34 % with 9-flit packets. One or two seeds cannot rank two builds whose figures differ by a point or two.
 - `.ci/run` needs about 80 minutes on a 2-core machine (Section 6.5), within the 120 minutes after which CI stops a run but well above the 30 minutes aimed at on 8 cores. Coverage instrumentation makes the top-level models about a third slower to compile.
-- The first two builds of the full-preset model on this release's RTL gave no figure. The first ran out of memory in conversion beside the other work of the release. The second converted in 15 minutes with a peak of 12.5 GB, and was stopped after more than two hours beside the layouts, with 60 of its 97 object files compiled, to leave memory for the final CI run. A full-preset build needs a machine of its own for about an hour and a half, and the 200,000-cycle run of use case 3 several hours more. On earlier RTL, zero-load latency on the full preset met both targets, at 16 cycles minimal and 16 cycles diverted over seeds 21, 24, 25, 29, 53, 61 and 62 with every packet delivered (`make measure`, latency_sample).
+- Ten of the sixteen full-preset tests were not run on this RTL (Section 4.2). The first build of the full-preset model of this RTL ran out of memory in conversion. The second was finished after its compile had been stopped with 60 of its 97 object files done, by compiling its two largest testbench groups file by file, because each group needs 2 GB and more than an hour as one job. A full-preset build needs a machine of its own for about an hour and a half. On earlier RTL, latency seeds 29, 53, 61 and 62 also met both targets (16 and 16 cycles).
 - Use case 3 has never run on the full preset over 200,000 cycles. The last full-preset run, 50,000 cycles on earlier RTL and the old wiring of the power tests, kept 9.00 of 15 global ports awake against 8, with 75.00 % of input-buffer bank-cycles in shutdown and 96.22 % of row-buffer clock enables off (`make measure`, low_load).
 - In cost_saturated one packet that goes to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329, because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake (`make test`, top cost_saturated). The choice it tests passes: every probe diverts onto a sleeping port.
 - The hold rule is checked per packet only in the adaptive unit bench. At the top level the scoreboard checks that every route is legal, not which legal candidate was taken.
