@@ -162,8 +162,9 @@ plan, an assertion and its module, or the make target of a run.
    * - DR18
      - The mid preset is far above 60,000 cells and cannot be laid out whole.
      - Minor
-     - Layout runs unit by unit, and a unit above 40,000 cells at a reduced
-       size named in the README.
+     - Layout runs unit by unit. A unit above 40,000 cells, or one whose
+       detailed routing does not fit in the machine's memory, is laid out at
+       the formal preset, named in the README.
      - make pnr
    * - DR19
      - A two-stage allocator working on state one cycle old grants a column
