@@ -264,7 +264,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - Use case 3 has never run on the full preset over 200,000 cycles. The last full-preset run, 50,000 cycles on earlier RTL and the old wiring of the power tests, kept 9.00 of 15 global ports awake against 8, with 75.00 % of input-buffer bank-cycles in shutdown and 96.22 % of row-buffer clock enables off (`make measure`, low_load).
 - In cost_saturated one packet that goes to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329, because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake (`make test`, top cost_saturated). The choice it tests passes: every probe diverts onto a sleeping port.
 - The hold rule is checked per packet only in the adaptive unit bench. At the top level the scoreboard checks that every route is legal, not which legal candidate was taken.
-- Layout: `elh_in_port`, `elh_sub`, `elh_col` and `elh_row` are laid out only at the formal preset (Section 6.4), so none of them has a mid-preset layout. The worst hold slack of the layouts is +0.6 ps, at BC in `elh_csr`. A second layout of `elh_csr` with a 15 ps margin was stopped in detailed routing for lack of memory and gave no figure.
+- Layout: `elh_col` fails `make pnr` with -2.8 ps of hold at BC after one layout with this release's settings (Section 6.4). A second layout with a 20 ps hold margin after global routing had not ended when this revision was committed. `elh_in_port`, `elh_sub`, `elh_col` and `elh_row` are laid out only at the formal preset, so none of them has a mid-preset layout. Among the passing layouts the worst hold slack is +0.6 ps, at BC in `elh_csr`. A second layout of `elh_csr` with a 15 ps margin was stopped in detailed routing for lack of memory and gave no figure.
 - The routed-packet term of the backlog counts four flits for every packet, because the header carries no length, so a queue of 9-flit packets is under-counted by 4 in 9 until it reaches the column buffers (specification, section 8.8). An assertion catches the count going below zero, but not a count that drifts upward.
 - The shed count of consolidation is not recomputed when PORT_CFG, PORT_FAR or OWN change, so a change of the wiring can leave fewer global ports unshed than the minimum until a busy window restores a class (specification, section 11.3). A boot that writes the port roles while shedding is allowed can do this.
 - A router with one congested port at a load below `shed_below` can shed and restore the same class on demand, at most once every three windows (specification, section 11.3).
@@ -433,96 +433,87 @@ of 512 bits for each port.
 
 ### 6.4 Layout
 
-`make pnr` lays out the mid-preset units one by one with the stock flow from
-the same configuration and SDC, checks that every net is routed, that the
-router leaves no DRC violation and that no setup or hold slack is negative at
-WC or BC (`syn/pnr_check.tcl`), and runs the netlist's reset test in Icarus.
-That test (`syn/gate_<unit>.sv`, which takes its clock, reset sequence,
-checks and verdict from `syn/gate_reset.svh`) starts the synthesized and the
-routed netlist from X, holds reset for four cycles on idle inputs and checks
-every control output, in reset and in the cycles after it, against the value
-that idle inputs must give: valid, busy and event outputs low, no credit returned,
-buffer clock enables off, every VC free to send, settings at their reset
-values, the table sweep busy for `groups - 1` cycles from the release and
-`in_ready` high from the cycle after it, every input-buffer bank awake on
-the formal preset, and in the `elh_pwr` test the sleep request raised exactly
-the reset idle time after a sweep of 512 cycles. A test that reaches no
-verdict within its cycle bound, or whose simulation runs past 10 minutes,
-fails. Fields qualified by a valid bit are left out,
+`make pnr` lays out the units one by one with the stock flow from the same
+configuration and SDC as `make synth`, checks that every net is routed, that
+the router leaves no DRC violation and that no setup or hold slack is
+negative at WC or BC (`syn/pnr_check.tcl`), and runs the netlist's reset
+test in Icarus on the synthesized and the routed netlist. The whole mid-preset
+top cannot be laid out in one run on a 24 GB machine, so the flow works unit
+by unit. Units listed in `PNR_REDUCED` are laid out at the formal preset
+instead of the mid preset:
+
+| Unit          | Reason                                                                                              |
+|---------------|-----------------------------------------------------------------------------------------------------|
+| `elh_in_port` | Past 40,000 cells at the mid preset, chosen from its full-preset size (Section 6.3)                 |
+| `elh_sub`     | Past 40,000 cells at the mid preset, chosen from its full-preset size (Section 6.3)                 |
+| `elh_col`     | 134,425 cells at the mid preset (`make synth UNIT=elh_col PRESET=mid`)                              |
+| `elh_row`     | 19,021 cells at the mid preset, 29,394 with the hold buffers of its 5,786 pins, and its detailed routing held 14.0 GB at half of its first pass |
+
+The reset test (`syn/gate_<unit>.sv`, which takes its clock, reset sequence,
+checks and verdict from `syn/gate_reset.svh`) starts the netlist from X,
+holds reset for four cycles on idle inputs and checks every control output,
+in reset and in the cycles after it, against the value that idle inputs must
+give: valid, busy and event outputs low, no credit returned, buffer clock
+enables off, every VC free to send, settings at their reset values, the table
+sweep busy for `groups - 1` cycles from the release and `in_ready` high from
+the cycle after it, every input-buffer bank awake on the formal preset, and
+in the `elh_pwr` test the sleep request raised exactly the reset idle time
+after a sweep of 512 cycles. Fields qualified by a valid bit are left out,
 because they are not reset. The test of `elh_csr` also reads ID, PWR_AWAKE
-and PWR_CLOCK over APB after reset. Every unit has a test. Units past
-40,000 cells at the mid preset are listed in `PNR_REDUCED` and laid out at
-the formal preset instead. These are `elh_in_port`, `elh_sub` and `elh_col`,
-chosen from their full-preset sizes (Section 6.3). At the mid preset
-`elh_col` has 134,425 cells.
+and PWR_CLOCK over APB after reset. A test that reaches no verdict within
+its cycle bound, or whose simulation runs past 10 minutes, fails. For each
+unit a copy of the test with one expected value changed fails on the
+synthesized netlist, so the tests can fail.
 
 Hold is repaired twice. The clock tree stage repairs it to zero slack, and
 the repair on global-route parasitics keeps a margin of 10 ps
-(`ELH_GRT_HOLD_MARGIN` in `syn/config.mk`, applied by `syn/grt_hold.tcl`),
-because routing takes up to 8 ps off the fast corner. The worst hold paths
-are short flop-to-flop and input-to-flop paths at BC, where the 50 ps clock
-uncertainty also applies. The clock and the SDC are the same as for
-synthesis.
+(`ELH_GRT_HOLD_MARGIN` in `syn/config.mk`, applied by `syn/grt_hold.tcl`).
+Detailed routing then takes a few picoseconds off the fast corner, and in `elh_col` more than the margin.
+The worst hold paths are short flop-to-flop and input-to-flop paths at BC,
+where the 50 ps clock uncertainty also applies.
 
-On this release the boundary delays were changed to count from the clock at
-a flop of the unit (Section 6.1), so every earlier layout must be repeated.
-The runs of this release are listed below, each by `make pnr UNIT=<unit>`
-with `NUM_CORES=2`, three units at a time beside other builds.
+Every unit but `elh_col` passes. The figures below were measured by `make pnr
+UNIT=<unit> NUM_CORES=2` on this release's RTL and flow settings, with three
+to five layouts at a time on one 8-core machine with 24 GB. The detailed
+routing of `elh_in_port` and `elh_csr` continued from the global route of an
+earlier run with the same RTL and settings, stopped when its machine ran
+short of memory. Run time is the sum of the flow's stage times, and peak
+memory is that of the largest stage.
 
-| Unit           | Boundary delays from | Hold margin | Result                                                                                     |
-|----------------|----------------------|------------:|--------------------------------------------------------------------------------------------|
-| `elh_row`      | clock port           | 0 ps (CTS)  | Stopped in clock tree synthesis at the hold buffer limit: 5,460 buffers                    |
-| `elh_row`      | clock port, limit 60 % | 0 ps (CTS) | Stopped at the limit: 16,367 buffers, hold slack from -391.6 ps to -105.2 ps               |
-| `elh_row`      | unit's flop          | 20, then 10 ps | Clock tree stage passed with 5,605 hold buffers; the 20 ps repair after global routing added about 35 buffers a minute for 8,535 endpoints and was restarted at 10 ps; detailed routing had not ended when the release was cut |
-| `elh_csr`      | clock port           | 0 ps (CTS)  | Stopped at the limit: 5,505 buffers, hold slack from -246.9 ps to -74.5 ps                 |
-| `elh_csr`      | unit's flop          | 10 ps       | Global routing passed with 2,280 hold buffers; detailed routing was killed by the out-of-memory killer at 7.0 GB beside the other builds |
-| `elh_in_port`  | unit's flop          | 20 ps       | Stopped after global routing at the limit: 6,874 buffers with every hold slack already positive (+4.3 ps) |
-| `elh_in_port`  | unit's flop          | 10 ps       | Repair after global routing had not ended when the release was cut                         |
-| `elh_out_port` | unit's flop          | 20 ps       | Stopped after global routing at the limit: 1,364 buffers for 1,453 endpoints with every hold slack positive (+2.2 ps) |
-| `elh_status`   | unit's flop          | 10 ps       | PASS: 6,379 cells, 758.6 um2, no unrouted net, no DRC violation, setup +702.8 ps (WC) and +948.9 ps (BC), hold +37.7 ps (WC) and +5.4 ps (BC), reset test PASS on the synthesized and routed netlist, 34 min, 3.3 GB |
+| Unit           | Preset | Cells  | Area (um2) | Setup WC and BC (ps) | Hold WC and BC (ps) | Reset test | Run time | Peak memory |
+|----------------|--------|-------:|-----------:|----------------------|---------------------|------------|---------:|------------:|
+| `elh_in_port`  | formal | 36,678 | 4,991.5    | +67.4 and +1123.0    | +48.3 and +2.2      | PASS, PASS | 158 min  | 10.4 GB     |
+| `elh_sub`      | formal | 26,782 | 3,272.0    | +54.2 and +1044.7    | +50.2 and +4.1      | PASS, PASS | 143 min  | 7.8 GB      |
+| `elh_col`      | formal | 28,273 | 3,466.9    | +278.8 and +991.8    | +31.3 and -2.8, FAIL | PASS, not run | 145 min  | 8.6 GB      |
+| `elh_row`      | formal | 3,051  | 421.7      | +1637.3 and +1848.4  | +43.7 and +5.7      | PASS, PASS | 6 min    | 2.2 GB      |
+| `elh_out_port` | mid    | 7,239  | 985.7      | +1053.0 and +1104.1  | +42.2 and +5.7      | PASS, PASS | 30 min   | 2.7 GB      |
+| `elh_csr`      | mid    | 31,666 | 5,517.0    | +893.9 and +1035.0   | +31.9 and +0.6      | PASS, PASS | 93 min   | 8.9 GB      |
+| `elh_pwr`      | mid    | 10,699 | 1,343.7    | +1061.4 and +1582.6  | +39.6 and +3.8      | PASS, PASS | 39 min   | 3.6 GB      |
+| `elh_err`      | mid    | 12,220 | 1,576.9    | +1379.5 and +1728.4  | +38.1 and +2.1      | PASS, PASS | 49 min   | 3.8 GB      |
+| `elh_status`   | mid    | 6,379  | 758.6      | +702.8 and +948.9    | +37.7 and +5.4      | PASS, PASS | 33 min   | 3.1 GB      |
 
-`elh_status` is the one unit that passed every check with the new boundary
-delays. Its reset test was run on both netlists with this release's test.
-`elh_pwr`, `elh_err`, `elh_sub` and `elh_col` were not laid out with the new
-boundary delays. The last layouts that passed every check counted the
-boundary from the clock port. They are given below, `elh_out_port` and
-`elh_pwr` on earlier RTL and `elh_err` and `elh_status` on this release's RTL.
+Cells leave out fill and tap cells. The reset test column gives the verdict
+on the synthesized and on the routed netlist. `make pnr` runs the reset test
+only after the checks pass, so the test of `elh_col` was run by hand on its
+synthesized netlist with the compile line of `make pnr`, and its routed
+netlist was not tested. Its layout left -2.8 ps of hold at BC, although the
+repair after global routing had added 2,173 hold buffers with a 10 ps
+margin. A
+second layout with a 20 ps margin (`ELH_GRT_HOLD_MARGIN=20` on the command
+line) was started and had not ended when this revision was committed, so
+`syn/config.mk` still gives 10 ps. Among the passing units the worst hold
+slack is +0.6 ps, at BC in `elh_csr`, where 2,280 hold buffers were added
+after global routing. A second layout of `elh_csr` with a 15 ps margin passed global routing with
+3,312 hold buffers and was stopped in detailed routing to leave memory for
+`elh_sub` and `elh_col`, so it gave no figure.
 
-| Figure                                     | `elh_out_port`            | `elh_pwr`                 | `elh_err`                 | `elh_status`              |
-|--------------------------------------------|---------------------------|---------------------------|---------------------------|---------------------------|
-| Cells, without fill and tap cells          | 7,818                     | 11,184                    | 14,350                    | 7,046                     |
-| Cell area                                  | 1,028.0 um2               | 1,366.3 um2               | 1,732.3 um2               | 807.3 um2                 |
-| Unrouted nets                              | 0                         | 0                         | 0                         | 0                         |
-| Router DRC violations                      | 0                         | 0                         | 0                         | 0                         |
-| Worst setup slack, WC and BC               | +1052.8 ps and +1104.0 ps | +1231.3 ps and +1679.8 ps | +1407.8 ps and +1751.6 ps | +703.1 ps and +949.5 ps   |
-| Worst hold slack, WC and BC                | +16.4 ps and +5.9 ps      | +31.7 ps and +2.1 ps      | +16.2 ps and +1.2 ps      | +19.9 ps and +5.3 ps      |
-| Reset test, synthesized and routed netlist | PASS and PASS             | PASS and PASS             | PASS and PASS             | PASS and PASS             |
-| Run time                                   | 22 min                    | 26 min                    | 48 min                    | 23 min                    |
-| Peak memory                                | 2.8 GB                    | 3.7 GB                    | 4.2 GB                    | 2.5 GB                    |
-
-The worst hold slack of these four is +1.2 ps, at BC on `elh_err`. The
-reset tests in this table are the earlier, weaker ones.
-
-The reset tests of this release were run in Icarus with the compile line of
-`make pnr` on the netlists of the flow's synthesis step of this release's
-RTL, at the preset that `make pnr` lays out (`make -f
-$FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk PRESET=<preset>
-UNIT=<unit> WORK_HOME=$PWD/build/gate synth`). All nine pass. Only the test
-of `elh_status` was also run on a routed netlist of this release.
-For each unit a copy with one expected value changed fails, so the tests can
-fail.
-
-| Unit           | Preset | Reset test, synthesized netlist |
-|----------------|--------|---------------------------------|
-| `elh_in_port`  | formal | PASS                            |
-| `elh_sub`      | formal | PASS                            |
-| `elh_col`      | formal | PASS                            |
-| `elh_row`      | mid    | PASS                            |
-| `elh_csr`      | mid    | PASS                            |
-| `elh_out_port` | mid    | PASS                            |
-| `elh_pwr`      | mid    | PASS                            |
-| `elh_err`      | mid    | PASS                            |
-| `elh_status`   | mid    | PASS                            |
+Counted from the clock port, as in earlier releases, the boundary delays
+needed a hold chain on nearly every input of the pin-bound units, and the
+layouts of `elh_row` (twice, the second time with 16,367 buffers and -105.2 ps
+of hold left) and `elh_csr` stopped in clock tree synthesis at the buffer
+limit. With a 20 ps margin after global routing, `elh_in_port` and
+`elh_out_port` reached the buffer limit with every hold slack already
+positive. These runs led to the boundary and margin settings above.
 
 ### 6.5 Continuous integration time
 
