@@ -517,6 +517,17 @@ positive. These runs led to the boundary and margin settings above.
 
 ### 6.5 Continuous integration time
 
+The checks of `.ci/run` were run again on the final RTL and testbench of this
+release, in a fresh clone with an empty `HOME`, as two make calls because
+layouts held most of the machine's memory: `make -j3 formal lint-units elab`
+(7 min 26 s, every formal task passing) and then `make -j5 test coverage
+TEST_JOBS=5` (30 min 2 s, user 9,218 s and system 198 s, beside one layout),
+which ended with 195 passed, 0 failed and 3 known issues, 2,041 of 2,042 line
+points, 569 of 576 branches and 19 of 19 cover points. `make mutants` was not
+run again, because no file it builds or runs has changed since the run below.
+The figures below come from the whole `.ci/run` of the previous revision,
+which had three top-level tests fewer (about 31 s of CPU time).
+
 `.ci/run` was measured on this release in a fresh clone with an empty `HOME`
 on an 8-core machine with 24 GB, while three layouts ran beside it at a lower
 priority. It took 25 min 40 s (user 9,142 s and system 274 s, 2 h 37 min of
