@@ -264,7 +264,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - Use case 3 has never run on the full preset over 200,000 cycles. The last full-preset run, 50,000 cycles on earlier RTL and the old wiring of the power tests, kept 9.00 of 15 global ports awake against 8, with 75.00 % of input-buffer bank-cycles in shutdown and 96.22 % of row-buffer clock enables off (`make measure`, low_load).
 - In cost_saturated one packet that goes to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329, because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake (`make test`, top cost_saturated). The choice it tests passes: every probe diverts onto a sleeping port.
 - The hold rule is checked per packet only in the adaptive unit bench. At the top level the scoreboard checks that every route is legal, not which legal candidate was taken.
-- Layout: `elh_col` fails `make pnr` with -2.8 ps of hold at BC after one layout with this release's settings (Section 6.4). A second layout with a 20 ps hold margin after global routing had not ended when this revision was committed. `elh_in_port`, `elh_sub`, `elh_col` and `elh_row` are laid out only at the formal preset, so none of them has a mid-preset layout. Among the passing layouts the worst hold slack is +0.6 ps, at BC in `elh_csr`. A second layout of `elh_csr` with a 15 ps margin was stopped in detailed routing for lack of memory and gave no figure.
+- Layout: `elh_col` fails `make pnr` with -2.8 ps of hold at BC after one layout with this release's settings (Section 6.4). A second layout with a 20 ps hold margin after global routing was stopped in global routing to leave the machine to CI, so it gave no figure. `elh_in_port`, `elh_sub`, `elh_col` and `elh_row` are laid out only at the formal preset, so none of them has a mid-preset layout. Among the passing layouts the worst hold slack is +0.6 ps, at BC in `elh_csr`. A second layout of `elh_csr` with a 15 ps margin was stopped in detailed routing for lack of memory and gave no figure.
 - The routed-packet term of the backlog counts four flits for every packet, because the header carries no length, so a queue of 9-flit packets is under-counted by 4 in 9 until it reaches the column buffers (specification, section 8.8). An assertion catches the count going below zero, but not a count that drifts upward.
 - The shed count of consolidation is not recomputed when PORT_CFG, PORT_FAR or OWN change, so a change of the wiring can leave fewer global ports unshed than the minimum until a busy window restores a class (specification, section 11.3). A boot that writes the port roles while shedding is allowed can do this.
 - A router with one congested port at a load below `shed_below` can shed and restore the same class on demand, at most once every three windows (specification, section 11.3).
@@ -500,8 +500,8 @@ netlist was not tested. Its layout left -2.8 ps of hold at BC, although the
 repair after global routing had added 2,173 hold buffers with a 10 ps
 margin. A
 second layout with a 20 ps margin (`ELH_GRT_HOLD_MARGIN=20` on the command
-line) was started and had not ended when this revision was committed, so
-`syn/config.mk` still gives 10 ps. Among the passing units the worst hold
+line) was started and stopped in global routing to leave the machine to CI,
+so it gave no figure and `syn/config.mk` still gives 10 ps. Among the passing units the worst hold
 slack is +0.6 ps, at BC in `elh_csr`, where 2,280 hold buffers were added
 after global routing. A second layout of `elh_csr` with a 15 ps margin passed global routing with
 3,312 hold buffers and was stopped in detailed routing to leave memory for
