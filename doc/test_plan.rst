@@ -828,8 +828,8 @@ smaller parameter.
    Proof         Model                   Left out
    ============  ======================  =================================================
    mirror_link   24 entries, 4 VCs       VCs 4 to 7 of the input and far buffers. With
-                                         eight VCs, k-induction did not close in ten
-                                         minutes. The full-buffer covers are left to
+                                         eight VCs, k-induction on yices did not close in
+                                         ten minutes. The full-buffer covers are left to
                                          mirror_row because each cover step past 22 takes
                                          the solver minutes
    link          10 entries, 8 VCs,      the 24-entry input buffer, cable delays above two
@@ -840,7 +840,7 @@ smaller parameter.
    vc_buf_vcs    5 entries, 4 VCs        the 10-entry buffers, VCs 4 to 7 and lists
                                          longer than two entries. Ten entries with eight
                                          or two VCs, and six entries with two or four VCs,
-                                         did not close in four minutes
+                                         did not close in four minutes on yices
    pwr           port 0 alone            the column units and input ports, whose
                                          behaviour is replaced by the assumptions above,
                                          and ports 1 to 3, whose inputs are free
@@ -951,36 +951,45 @@ catches, because the checker watches one stream at a time.
 7.6 Results
 -----------
 
-The run below is ``make formal FORMAL_JOBS=2`` on a shared host. It took 3
-minutes 25 seconds of wall time, most of it in vc_buf_vcs.
+Each task below was run by itself with ``dv/formal/run.sh``, at most two at a
+time, on a shared 8-core host. Time is the wall time that the script prints,
+and CPU is the user and system time of the task with its solvers. The sixteen
+tasks take 9.8 CPU minutes in all, of which the path prove task takes 7.0.
 
 .. table:: Table 12. Formal results
 
-   ============  ======  ===========================  ================  ========
-   Proof         Task    Result                       Engine            Time (s)
-   ============  ======  ===========================  ================  ========
-   link          prove   PASS, induction depth 3      smtbmc yices      22
-   link          cover   PASS, 2 of 2 within 20       smtbmc yices      2
-   mirror_link   prove   PASS, induction depth 2      smtbmc yices      10
-   mirror_link   cover   PASS, 2 of 2 within 24       smtbmc bitwuzla   43
-   mirror_row    prove   PASS, induction depth 2      smtbmc yices      5
-   mirror_row    cover   PASS, 4 of 4 within 14       smtbmc yices      1
-   pwr           prove   PASS, induction depth 4      smtbmc yices      1
-   pwr           cover   PASS, 4 of 4 within 24       smtbmc yices      1
-   route         prove   PASS, induction depth 4      smtbmc yices      1
-   route         cover   PASS, 4 of 4 within 24       smtbmc yices      2
-   vc_buf        prove   PASS, induction depth 1      smtbmc yices      3
-   vc_buf        cover   PASS, 3 of 3 within 12       smtbmc yices      1
-   vc_buf_vcs    prove   PASS, induction depth 1      smtbmc yices      167
-   vc_buf_vcs    cover   PASS, 3 of 3 within 12       smtbmc yices      2
-   path          prove   PASS, bounded depth 10       smtbmc bitwuzla   299
-   path          cover   PASS, 3 of 3 within 10       smtbmc bitwuzla   49
-   ============  ======  ===========================  ================  ========
+   ============  ======  ===========================  ================  ========  =======
+   Proof         Task    Result                       Engine            Time (s)  CPU (s)
+   ============  ======  ===========================  ================  ========  =======
+   link          prove   PASS, induction depth 3      smtbmc bitwuzla   20        21
+   link          cover   PASS, 2 of 2 within 20       smtbmc yices      4         5
+   mirror_link   prove   PASS, induction depth 2      smtbmc bitwuzla   10        10
+   mirror_link   cover   PASS, 2 of 2 within 24       smtbmc bitwuzla   76        75
+   mirror_row    prove   PASS, induction depth 2      smtbmc bitwuzla   5         6
+   mirror_row    cover   PASS, 4 of 4 within 14       smtbmc yices      1         1
+   pwr           prove   PASS, induction depth 4      smtbmc yices      3         2
+   pwr           cover   PASS, 4 of 4 within 24       smtbmc yices      3         3
+   route         prove   PASS, induction depth 4      smtbmc yices      2         2
+   route         cover   PASS, 4 of 4 within 24       smtbmc yices      4         4
+   vc_buf        prove   PASS, induction depth 1      smtbmc bitwuzla   3         3
+   vc_buf        cover   PASS, 3 of 3 within 12       smtbmc yices      1         1
+   vc_buf_vcs    prove   PASS, induction depth 1      smtbmc bitwuzla   6         6
+   vc_buf_vcs    cover   PASS, 3 of 3 within 12       smtbmc yices      2         1
+   path          prove   PASS, bounded depth 10       smtbmc bitwuzla   443       419
+   path          cover   PASS, 3 of 3 within 10       smtbmc yices      27        30
+   ============  ======  ===========================  ================  ========  =======
 
-The path rows were not part of that run. Each task was run alone by
-``dv/formal/run.sh`` on the same kind of shared host, with a load average near
-18. The two tasks take 5.8 minutes together, more than any other proof but
-vc_buf_vcs under load, and ``make formal`` runs them as two parallel jobs.
+The engines were chosen by running the large tasks on the alternatives, with
+the same model, properties and depth. Bitwuzla closes the k-induction of link,
+the two mirrors and the two vc_buf proofs in about half the CPU time of yices
+or less, and vc_buf_vcs in 6 CPU seconds instead of 299. abc pdr was slower
+than k-induction on link and vc_buf_vcs. The path prove task stays on
+bitwuzla, because yices, boolector and abc bmc3 fell behind it by step 7 at
+the latest (abc bmc3 spent over two CPU minutes on step 7). Its cover task
+runs on yices, which needs about 40 % less CPU time there than bitwuzla. On the mirror_link
+cover, yices and boolector were several times slower than bitwuzla, and
+``vcd off`` or the ``--stbv`` encoding saved no measurable time.
+
 With the path checker the subswitch testbench passes its twelve tests
 (``make test``, unit sub).
 
@@ -1009,11 +1018,23 @@ with a one-line fault. The faults and outcomes are listed below.
                  (``rd_valid_o`` of ``elh_sub_alloc``)            p_one_copy. The tagged head is
                                                                   on the channel and still in
                                                                   its row buffer list
+   link          ``add_free`` of ``elh_in_credit`` without its    UNKNOWN, the per-VC sum of the
+                 VC match, so a free counts on every VC           loop fails
+   mirror_link   as mirror_row                                    UNKNOWN, p_shared_room fails
+   vc_buf_vcs    ``write_to_idle`` taken at a count of two        UNKNOWN, the head list property
+                 instead of one                                   fails
+   path (cover)  the column buffer fault above                    FAIL, c_behind_stream is not
+                                                                  reached
    ============  ===============================================  ==============================
 
-The last fault survives because route proves the bound of the requirements
-(class kept, level never lower), not the exact level of the output level
-table. The exact level is checked by the scoreboard of the top-level tests.
+The link, mirror_link and vc_buf_vcs rows were run after the change of engine,
+on bitwuzla, and the path cover row on yices. The mirror_row fault was run again on bitwuzla, and
+the vc_buf_vcs fault also on vc_buf, both with the same outcome (UNKNOWN).
+
+The second route fault survives because route proves the bound of the
+requirements (class kept, level never lower), not the exact level of the
+output level table. The exact level is checked by the scoreboard of the
+top-level tests.
 
 8. Coverage
 ===========

@@ -1,7 +1,7 @@
 # Credit mirror at the input and far buffer depth of the formal preset,
 # with four VCs because eight do not close by induction at this width. The
 # full-buffer covers are left to mirror_row, because each step past 22 takes
-# the solver minutes here.
+# the solver minutes here. Bitwuzla is faster than yices for both tasks.
 
 [tasks]
 prove
@@ -14,7 +14,7 @@ cover: mode cover
 cover: depth 24
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]

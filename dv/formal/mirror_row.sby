@@ -1,4 +1,5 @@
-# Credit mirror at the row and column buffer depth of the formal preset
+# Credit mirror at the row and column buffer depth of the formal preset. The
+# induction runs on bitwuzla, which is faster here than yices.
 
 [tasks]
 prove
@@ -11,7 +12,7 @@ cover: mode cover
 cover: depth 14
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

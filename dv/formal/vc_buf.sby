@@ -1,5 +1,6 @@
 # Shared flit buffer with per-VC lists, cut to four entries and two VCs
-# because the row and column size (ten entries, eight VCs) does not close
+# because the row and column size (ten entries, eight VCs) does not close.
+# The induction step runs on bitwuzla, which is faster here than yices.
 
 [tasks]
 prove
@@ -12,7 +13,7 @@ cover: mode cover
 cover: depth 12
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

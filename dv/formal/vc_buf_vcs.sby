@@ -1,5 +1,6 @@
 # Shared flit buffer with per-VC lists, cut to five entries and four VCs
-# because the row and column size (ten entries, eight VCs) does not close
+# because the row and column size (ten entries, eight VCs) does not close.
+# Bitwuzla closes the induction step in seconds, where yices took minutes.
 
 [tasks]
 prove
@@ -12,7 +13,7 @@ cover: mode cover
 cover: depth 12
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
