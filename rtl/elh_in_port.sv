@@ -25,11 +25,9 @@ module elh_in_port #(
     output logic                                            copy_busy_o,
     output logic                                            sweep_busy_o,
     input  elh_pkg::status_t                                status_i     [P],
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Read only by the adaptive stage, which a build without non-minimal
-    // routing leaves out, and of the power settings only the bank margin is
-    // used here.
     input  elh_pkg::adapt_cfg_t                             adapt_cfg_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Of the power settings only the bank margin is used here.
     input  elh_pkg::pwr_cfg_t                               pwr_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                 [elh_pkg::GlobalSlots-1:0] class_awake_i,
@@ -198,14 +196,14 @@ module elh_in_port #(
   logic               leave;
   logic [VcWidth-1:0] leave_vc;
   ptr_t               leave_ptr;
-  logic               link_valid_q;
+  logic               link_valid;
   ptr_t               link_ptr_q;
-  logic [VcWidth-1:0] link_vc_q;
+  logic [VcWidth-1:0] link_vc;
 
   // A pop and a cut-through never meet, so the early pop picks the entry
   // and the late cut-through only enables the free.
   assign leave     = pop || cut;
-  assign leave_vc  = pop ? pop_vc : link_vc_q;
+  assign leave_vc  = pop ? pop_vc : link_vc;
   assign leave_ptr = pop ? pop_ptr : link_ptr_q;
 
   elh_in_free #(
@@ -267,11 +265,8 @@ module elh_in_port #(
   logic                  route_miss;
   logic                  route_level_err;
   logic                  route_nonmin;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Left unread in a build without non-minimal routing.
   cand_t                 route_cand      [2];
   logic                  route_eligible;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   elh_route #(
       .Cfg (Cfg),
@@ -335,134 +330,27 @@ module elh_in_port #(
   end
 
   // --------------------------------------------------------------------------
-  // Candidate choice stage
-  // --------------------------------------------------------------------------
-  logic                  link_head_q;
-  logic                  link_tail_q;
-  logic   [AgeWidth-1:0] link_age_q;
-  logic   [   DataW-1:0] link_data_q;
-  logic                  link_poison_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Class and nonmin come from the route result, the reserved bit stays in the
-  // stored flit.
-  hdr_t                  link_hdr_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  route_t                chosen;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      link_valid_q <= 1'b0;
-    end else begin
-      link_valid_q <= write_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (write_valid_q) begin
-      link_ptr_q    <= write_ptr_q;
-      link_vc_q     <= write_vc_q;
-      link_head_q   <= write_head_q;
-      link_tail_q   <= write_tail_q;
-      link_age_q    <= write_age_q;
-      link_hdr_q    <= write_hdr_q;
-      link_data_q   <= write_word_q[DataW-1:0];
-      link_poison_q <= write_word_q[DataW];
-    end
-  end
-
-  logic divert;
-  logic pick;
-
-  if (Cfg.en_nonminimal) begin : g_adapt
-    elh_adapt #(
-        .Cfg (Cfg),
-        .Port(Port)
-    ) u_adapt (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .valid_i   (route_valid),
-        .ordered_i (link_hdr_q.ordered),
-        .eligible_i(route_eligible),
-        .min_port_i(route_port),
-        .min_bad_i (route_miss || route_level_err),
-        .cand_i    (route_cand),
-        .status_i  (status_i),
-        .cfg_i     (adapt_cfg_i),
-        .divert_o  (divert),
-        .pick_o    (pick),
-        .restore_o (restore_o)
-    );
-  end else begin : g_minimal
-    assign divert = 1'b0;
-    assign pick = 1'b0;
-    assign restore_o = 1'b0;
-  end
-
-  always_comb begin
-    chosen             = '0;
-    chosen.port        = route_port;
-    chosen.vc          = route_vc;
-    chosen.nonmin      = route_nonmin;
-    chosen.inter_group = link_hdr_q.inter_group;
-    chosen.ordered     = link_hdr_q.ordered;
-    chosen.group       = link_hdr_q.group;
-    chosen.router      = link_hdr_q.router;
-    chosen.endpoint    = link_hdr_q.endpoint;
-    if (divert) begin
-      chosen.port        = route_cand[pick].port;
-      chosen.vc          = route_cand[pick].vc;
-      chosen.nonmin      = 1'b1;
-      chosen.inter_group = route_cand[pick].inter_group;
-    end
-  end
-
-  front_t link_front;
-
-  always_comb begin
-    link_front.first = link_head_q;
-    link_front.last  = link_tail_q;
-    link_front.miss  = route_miss;
-    link_front.bad   = route_miss || route_level_err;
-    link_front.col   = chosen.port[ColW-1:0];
-    link_front.age   = link_age_q;
-  end
-
-  // Output port of a routable head, for the port wake. It leaves from a flop
-  // because the adaptive choice already fills the link stage.
-  sel_t sel_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sel_q <= '0;
-    end else begin
-      sel_q.valid <= link_valid_q && link_head_q && !link_front.bad;
-      sel_q.port  <= chosen.port;
-    end
-  end
-
-  assign sel_o = sel_q;
-
-  // --------------------------------------------------------------------------
   // Queues and read scheduling
   // --------------------------------------------------------------------------
-  logic [  NumVcs-1:0] row_ok        [     T];
-  logic [  NumVcs-1:0] dropping;
-  logic [  CountW-1:0] count         [NumVcs];
-  logic                read_valid;
-  logic [ VcWidth-1:0] read_vc;
-  logic                pop_first;
-  logic                pop_last;
-  logic                pop_miss;
-  logic [    ColW-1:0] pop_col;
-  logic [AgeWidth-1:0] pop_age;
-  logic                pop_discard;
-  logic [       T-1:0] column_wanted;
-  logic [    ColW-1:0] follow_col    [NumVcs];
-  logic [AgeWidth-1:0] follow_age    [NumVcs];
+  logic   [  NumVcs-1:0] row_ok        [     T];
+  logic   [  NumVcs-1:0] dropping;
+  logic   [  CountW-1:0] count         [NumVcs];
+  logic                  read_valid;
+  logic   [ VcWidth-1:0] read_vc;
+  logic                  pop_first;
+  logic                  pop_last;
+  logic                  pop_miss;
+  logic   [    ColW-1:0] pop_col;
+  logic   [AgeWidth-1:0] pop_age;
+  logic                  pop_discard;
+  logic   [       T-1:0] column_wanted;
+  logic   [    ColW-1:0] follow_col    [NumVcs];
+  logic   [AgeWidth-1:0] follow_age    [NumVcs];
   /* verilator lint_off UNUSEDSIGNAL */
   // Read only by the bank power slice, which a build without sleep leaves out.
-  logic [  NumVcs-1:0] blocked;
+  logic   [  NumVcs-1:0] blocked;
   /* verilator lint_on UNUSEDSIGNAL */
+  front_t                link_front;
 
   elh_in_queue #(
       .Cfg    (Cfg),
@@ -471,8 +359,8 @@ module elh_in_port #(
   ) u_queue (
       .clk            (clk),
       .rst_n          (rst_n),
-      .append_i       (link_valid_q),
-      .append_vc_i    (link_vc_q),
+      .append_i       (link_valid),
+      .append_vc_i    (link_vc),
       .append_ptr_i   (link_ptr_q),
       .append_front_i (link_front),
       .cut_i          (cut),
@@ -504,59 +392,68 @@ module elh_in_port #(
   assign pop_read = pop && !pop_discard;
 
   // --------------------------------------------------------------------------
-  // Cut-through
+  // Link stage
   // --------------------------------------------------------------------------
-  // The column of a head is known only after the adaptive choice, late in
-  // the link stage, so the row credit is checked and taken per column for the
-  // minimal route and both candidates, and the choice picks one result at
-  // the end.
-  logic                cut_ready;
-  logic                min_free;
-  logic [         1:0] cand_free;
-  logic                head_free;
-  logic                follow_free;
-  logic [       T-1:0] column_free;
-  logic [       T-1:0] min_take;
-  logic [       T-1:0] cand_take   [2];
-  logic [       T-1:0] follow_take;
-  logic [       T-1:0] cut_take;
-  logic [       T-1:0] pop_take;
-  logic [    ColW-1:0] cut_col;
-  logic [AgeWidth-1:0] cut_age;
+  logic   [   DataW-1:0] link_data_q;
+  logic                  link_poison_q;
+  route_t                link_route;
+  logic                  divert;
+  logic   [       T-1:0] cut_take;
+  logic   [    ColW-1:0] cut_col;
+  logic   [AgeWidth-1:0] cut_age;
 
-  assign cut_ready = link_valid_q && count[link_vc_q] == '0 && !dropping[link_vc_q] && !pop &&
-      !(link_head_q && link_front.bad);
-
-  always_comb begin
-    for (int unsigned c = 0; c < T; c++) begin
-      column_free[c]  = row_ok[c][link_vc_q] && !column_wanted[c];
-      min_take[c]     = column_free[c] && route_port[ColW-1:0] == ColW'(c);
-      cand_take[0][c] = column_free[c] && route_cand[0].port[ColW-1:0] == ColW'(c);
-      cand_take[1][c] = column_free[c] && route_cand[1].port[ColW-1:0] == ColW'(c);
-      follow_take[c]  = column_free[c] && follow_col[link_vc_q] == ColW'(c);
-      pop_take[c]     = pop_read && pop_col == ColW'(c);
-    end
-    if (!cut_ready) begin
-      cut_take = '0;
-    end else if (!link_head_q) begin
-      cut_take = follow_take;
-    end else if (divert) begin
-      cut_take = cand_take[pick];
-    end else begin
-      cut_take = min_take;
+  // Entry and data of the link-stage flit
+  always_ff @(posedge clk) begin
+    if (write_valid_q) begin
+      link_ptr_q    <= write_ptr_q;
+      link_data_q   <= write_word_q[DataW-1:0];
+      link_poison_q <= write_word_q[DataW];
     end
   end
 
-  // The decision itself picks one bit, not the column vector
-  assign min_free     = column_free[route_port[ColW-1:0]];
-  assign cand_free[0] = column_free[route_cand[0].port[ColW-1:0]];
-  assign cand_free[1] = column_free[route_cand[1].port[ColW-1:0]];
-  assign head_free    = divert ? cand_free[pick] : min_free;
-  assign follow_free  = column_free[follow_col[link_vc_q]];
-
-  assign cut          = cut_ready && (link_head_q ? head_free : follow_free);
-  assign cut_col      = link_head_q ? link_front.col : follow_col[link_vc_q];
-  assign cut_age      = link_head_q ? link_age_q : follow_age[link_vc_q];
+  elh_in_link #(
+      .Cfg    (Cfg),
+      .Port   (Port),
+      .route_t(route_t),
+      .front_t(front_t)
+  ) u_link (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .write_valid_i    (write_valid_q),
+      .write_vc_i       (write_vc_q),
+      .write_head_i     (write_head_q),
+      .write_tail_i     (write_tail_q),
+      .write_age_i      (write_age_q),
+      .write_hdr_i      (write_hdr_q),
+      .route_valid_i    (route_valid),
+      .route_port_i     (route_port),
+      .route_vc_i       (route_vc),
+      .route_miss_i     (route_miss),
+      .route_level_err_i(route_level_err),
+      .route_nonmin_i   (route_nonmin),
+      .route_cand_i     (route_cand),
+      .route_eligible_i (route_eligible),
+      .status_i         (status_i),
+      .adapt_cfg_i      (adapt_cfg_i),
+      .pop_i            (pop),
+      .count_i          (count),
+      .drop_i           (dropping),
+      .row_ok_i         (row_ok),
+      .column_wanted_i  (column_wanted),
+      .follow_col_i     (follow_col),
+      .follow_age_i     (follow_age),
+      .link_valid_o     (link_valid),
+      .link_vc_o        (link_vc),
+      .link_front_o     (link_front),
+      .link_route_o     (link_route),
+      .divert_o         (divert),
+      .restore_o        (restore_o),
+      .sel_o            (sel_o),
+      .cut_o            (cut),
+      .cut_take_o       (cut_take),
+      .cut_col_o        (cut_col),
+      .cut_age_o        (cut_age)
+  );
 
   // --------------------------------------------------------------------------
   // Banks
@@ -580,7 +477,7 @@ module elh_in_port #(
 
     assign bank_write[b] = write_valid_q && write_ptr_q.bank == BankW'(b);
     assign bank_read[b] = pop_read && pop_ptr.bank == BankW'(b);
-    assign route_bank_write[b] = link_valid_q && link_head_q && link_ptr_q.bank == BankW'(b);
+    assign route_bank_write[b] = link_valid && link_front.first && link_ptr_q.bank == BankW'(b);
     assign route_bank_read[b] = bank_read[b] && pop_first;
     assign bank_ready[b] = awake && route_awake;
     assign bank_usable[b] = bank_awake_o[b] && bank_ready[b];
@@ -619,7 +516,7 @@ module elh_in_port #(
         .req_i     (route_bank_write[b] || route_bank_read[b]),
         .we_i      (route_bank_write[b]),
         .addr_i    (RouteAddrW'(route_bank_write[b] ? link_ptr_q.addr : pop_ptr.addr)),
-        .wdata_i   (RouteWidth'(chosen)),
+        .wdata_i   (RouteWidth'(link_route)),
         .rdata_o   (route_word)
     );
 
@@ -678,14 +575,14 @@ module elh_in_port #(
       .pop_age_i        (pop_age),
       .pop_discard_i    (pop_discard),
       .cut_i            (cut),
-      .cut_vc_i         (link_vc_q),
-      .cut_first_i      (link_head_q),
-      .cut_last_i       (link_tail_q),
+      .cut_vc_i         (link_vc),
+      .cut_first_i      (link_front.first),
+      .cut_last_i       (link_front.last),
       .cut_col_i        (cut_col),
       .cut_age_i        (cut_age),
       .cut_data_i       (link_data_q),
       .cut_poison_i     (link_poison_q),
-      .cut_route_i      (chosen),
+      .cut_route_i      (link_route),
       .bank_rdata_i     (bank_rdata),
       .route_rdata_i    (route_rdata),
       .row_valid_o      (row_valid_o),
@@ -703,13 +600,21 @@ module elh_in_port #(
   // --------------------------------------------------------------------------
   // Row buffer credits
   // --------------------------------------------------------------------------
+  logic [T-1:0] pop_take;
+
+  always_comb begin
+    for (int unsigned c = 0; c < T; c++) begin
+      pop_take[c] = pop_read && pop_col == ColW'(c);
+    end
+  end
+
   elh_in_row_credit #(
       .Cfg(Cfg)
   ) u_row_credit (
       .clk          (clk),
       .rst_n        (rst_n),
       .take_i       (pop_take | cut_take),
-      .take_vc_i    (pop_read ? pop_vc : link_vc_q),
+      .take_vc_i    (pop_read ? pop_vc : link_vc),
       .restore_i    (squash),
       .restore_col_i(squash_col),
       .restore_vc_i (read_vc),
@@ -728,12 +633,12 @@ module elh_in_port #(
     end else begin
       event_q.flit_in         <= accept;
       event_q.packet_in       <= accept && in_flit_i.head;
-      event_q.nonmin          <= link_valid_q && link_head_q && !link_front.bad && divert;
-      event_q.route_bad       <= link_valid_q && link_head_q && link_front.bad;
+      event_q.nonmin          <= link_valid && link_front.first && !link_front.bad && divert;
+      event_q.route_bad       <= link_valid && link_front.first && link_front.bad;
       event_q.route_bad_level <= !route_miss;
-      event_q.bad_group       <= link_hdr_q.group;
-      event_q.bad_router      <= link_hdr_q.router;
-      event_q.bad_endpoint    <= link_hdr_q.endpoint;
+      event_q.bad_group       <= link_route.group;
+      event_q.bad_router      <= link_route.router;
+      event_q.bad_endpoint    <= link_route.endpoint;
       event_q.drop_malformed  <= drop_malformed;
       event_q.drop_headless   <= drop_headless;
       event_q.drop_overlong   <= drop_overlong;
@@ -775,7 +680,7 @@ module elh_in_port #(
     for (int unsigned v = 0; v < NumVcs; v++) begin
       listed += 32'(count[v]);
       in_flight[v] = 32'(count[v]) + 32'(write_valid_q && write_vc_q == VcWidth'(v)) +
-                     32'(link_valid_q && link_vc_q == VcWidth'(v));
+                     32'(link_valid && link_vc == VcWidth'(v));
     end
   end
 
@@ -798,12 +703,9 @@ module elh_in_port #(
   a_arrival_placed :
   assert property (@(posedge clk) disable iff (!rst_n)
       ingress_valid_q && link_ok[ingress_vc] && (store || drop_no_credit) |-> place_ok);
-  a_route_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      route_valid == (link_valid_q && link_head_q));
   a_list_total :
   assert property (@(posedge clk) disable iff (!rst_n)
-      listed + 32'(write_valid_q) + 32'(link_valid_q) == 32'(link_total));
+      listed + 32'(write_valid_q) + 32'(link_valid) == 32'(link_total));
   a_read_awake :
   assert property (@(posedge clk) disable iff (!rst_n) pop_read |-> bank_usable[pop_ptr.bank]);
   a_write_awake :
@@ -816,18 +718,6 @@ module elh_in_port #(
   assert property (@(posedge clk) disable iff (!rst_n)
       row_valid_o |-> row_flit_o.flit.vc[VcWidth-1] == row_flit_o.in_vc[VcWidth-1] &&
                       row_flit_o.flit.vc[LevelWidth-1:0] >= row_flit_o.in_vc[LevelWidth-1:0]);
-  a_divert_routed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      divert |-> route_valid && !route_miss && !route_level_err);
-  a_cut_routed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cut && link_head_q |-> !route_miss && !route_level_err);
-  a_cut_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) cut |-> row_ok[cut_col][link_vc_q]);
-  a_cut_column :
-  assert property (@(posedge clk) disable iff (!rst_n) cut |-> cut_take == T'(1) << cut_col);
-  a_cut_no_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) cut |-> !pop);
   a_row_port :
   assert property (@(posedge clk) disable iff (!rst_n)
       row_valid_o |-> 32'(row_flit_o.out_port) < P);

@@ -8,4 +8,5 @@ rtl/elh_in_queue.sv
 rtl/elh_in_read.sv
 rtl/elh_pwr_bank.sv
 rtl/elh_adapt.sv
+rtl/elh_in_link.sv
 rtl/elh_in_port.sv

@@ -132,10 +132,10 @@ for (genvar p = 0; p < P; p++) begin : g_loss_in
     assign tap_head_bank[p][v] = u_dut.g_port[p].u_in_port.u_queue.blocked_o[v];
   end
 
-  assign tap_append[p]      = u_dut.g_port[p].u_in_port.link_valid_q;
-  assign tap_append_head[p] = u_dut.g_port[p].u_in_port.link_head_q;
-  assign tap_append_vc[p]   = u_dut.g_port[p].u_in_port.link_vc_q;
-  assign tap_append_port[p] = int'(u_dut.g_port[p].u_in_port.chosen.port);
+  assign tap_append[p]      = u_dut.g_port[p].u_in_port.u_link.link_valid_q;
+  assign tap_append_head[p] = u_dut.g_port[p].u_in_port.u_link.link_head_q;
+  assign tap_append_vc[p]   = u_dut.g_port[p].u_in_port.u_link.link_vc_q;
+  assign tap_append_port[p] = int'(u_dut.g_port[p].u_in_port.u_link.chosen.port);
   assign tap_pop[p]         = u_dut.g_port[p].u_in_port.pop;
   assign tap_pop_vc[p]      = u_dut.g_port[p].u_in_port.pop_vc;
   assign tap_pop_first[p]   = u_dut.g_port[p].u_in_port.pop_first;

@@ -1024,7 +1024,7 @@ module tb_in_port;
     if (dut.u_read.squash && dut.u_read.check_cut_q) cut_squashed++;
     if (offset_vc < 0) return;
     granted = dut.pop && !dut.pop_discard && int'(dut.pop_vc) == offset_vc;
-    if (dut.link_valid_q && int'(dut.link_vc_q) == offset_vc) begin
+    if (dut.u_link.link_valid_q && int'(dut.u_link.link_vc_q) == offset_vc) begin
       offset = granted ? 0 : int'(cycle - grant_cycle);
       if (offset > 3) offset = 3;
       offset_seen[offset]++;

@@ -1,0 +1,257 @@
+// ============================================================================
+// elh_in_link.sv : input-port link stage and cut-through decision
+// ============================================================================
+
+module elh_in_link #(
+    parameter  elh_pkg::cfg_t Cfg       = elh_pkg::CfgDefault,
+    parameter  int unsigned   Port      = 0,
+    parameter  type           route_t   = logic,
+    parameter  type           front_t   = logic,
+    localparam int unsigned   P         = Cfg.num_ports,
+    localparam int unsigned   T         = Cfg.tiles_per_side,
+    localparam int unsigned   NumVcs    = elh_pkg::NumVcs,
+    localparam int unsigned   VcWidth   = elh_pkg::VcWidth,
+    localparam int unsigned   AgeWidth  = elh_pkg::AgeWidth,
+    localparam int unsigned   PortWidth = elh_pkg::PortWidth,
+    localparam int unsigned   ColW      = T > 1 ? $clog2(T) : 1,
+    localparam int unsigned   CountW    = $clog2(elh_pkg::in_buf_depth(Cfg.bank_depth) + 1)
+) (
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                write_valid_i,
+    input  logic                [  VcWidth-1:0] write_vc_i,
+    input  logic                                write_head_i,
+    input  logic                                write_tail_i,
+    input  logic                [ AgeWidth-1:0] write_age_i,
+    input  elh_pkg::hdr_t                       write_hdr_i,
+    input  logic                                route_valid_i,
+    input  logic                [PortWidth-1:0] route_port_i,
+    input  logic                [  VcWidth-1:0] route_vc_i,
+    input  logic                                route_miss_i,
+    input  logic                                route_level_err_i,
+    input  logic                                route_nonmin_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Read whole only by the adaptive choice, which a build without
+    // non-minimal routing leaves out.
+    input  elh_pkg::cand_t                      route_cand_i     [     2],
+    input  logic                                route_eligible_i,
+    input  elh_pkg::status_t                    status_i         [     P],
+    input  elh_pkg::adapt_cfg_t                 adapt_cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                pop_i,
+    input  logic                [   CountW-1:0] count_i          [NumVcs],
+    input  logic                [   NumVcs-1:0] drop_i,
+    input  logic                [   NumVcs-1:0] row_ok_i         [     T],
+    input  logic                [        T-1:0] column_wanted_i,
+    input  logic                [     ColW-1:0] follow_col_i     [NumVcs],
+    input  logic                [ AgeWidth-1:0] follow_age_i     [NumVcs],
+    output logic                                link_valid_o,
+    output logic                [  VcWidth-1:0] link_vc_o,
+    output front_t                              link_front_o,
+    output route_t                              link_route_o,
+    output logic                                divert_o,
+    output logic                                restore_o,
+    output elh_pkg::sel_t                       sel_o,
+    output logic                                cut_o,
+    output logic                [        T-1:0] cut_take_o,
+    output logic                [     ColW-1:0] cut_col_o,
+    output logic                [ AgeWidth-1:0] cut_age_o
+);
+
+  import elh_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Candidate choice stage
+  // --------------------------------------------------------------------------
+  logic                  link_valid_q;
+  logic   [ VcWidth-1:0] link_vc_q;
+  logic                  link_head_q;
+  logic                  link_tail_q;
+  logic   [AgeWidth-1:0] link_age_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Class and nonmin come from the route result, the reserved bit stays in the
+  // stored flit.
+  hdr_t                  link_hdr_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  route_t                chosen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_valid_q <= 1'b0;
+    end else begin
+      link_valid_q <= write_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_valid_i) begin
+      link_vc_q   <= write_vc_i;
+      link_head_q <= write_head_i;
+      link_tail_q <= write_tail_i;
+      link_age_q  <= write_age_i;
+      link_hdr_q  <= write_hdr_i;
+    end
+  end
+
+  logic divert;
+  logic pick;
+
+  if (Cfg.en_nonminimal) begin : g_adapt
+    elh_adapt #(
+        .Cfg (Cfg),
+        .Port(Port)
+    ) u_adapt (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .valid_i   (route_valid_i),
+        .ordered_i (link_hdr_q.ordered),
+        .eligible_i(route_eligible_i),
+        .min_port_i(route_port_i),
+        .min_bad_i (route_miss_i || route_level_err_i),
+        .cand_i    (route_cand_i),
+        .status_i  (status_i),
+        .cfg_i     (adapt_cfg_i),
+        .divert_o  (divert),
+        .pick_o    (pick),
+        .restore_o (restore_o)
+    );
+  end else begin : g_minimal
+    assign divert = 1'b0;
+    assign pick = 1'b0;
+    assign restore_o = 1'b0;
+  end
+
+  always_comb begin
+    chosen             = '0;
+    chosen.port        = route_port_i;
+    chosen.vc          = route_vc_i;
+    chosen.nonmin      = route_nonmin_i;
+    chosen.inter_group = link_hdr_q.inter_group;
+    chosen.ordered     = link_hdr_q.ordered;
+    chosen.group       = link_hdr_q.group;
+    chosen.router      = link_hdr_q.router;
+    chosen.endpoint    = link_hdr_q.endpoint;
+    if (divert) begin
+      chosen.port        = route_cand_i[pick].port;
+      chosen.vc          = route_cand_i[pick].vc;
+      chosen.nonmin      = 1'b1;
+      chosen.inter_group = route_cand_i[pick].inter_group;
+    end
+  end
+
+  front_t link_front;
+
+  always_comb begin
+    link_front.first = link_head_q;
+    link_front.last  = link_tail_q;
+    link_front.miss  = route_miss_i;
+    link_front.bad   = route_miss_i || route_level_err_i;
+    link_front.col   = chosen.port[ColW-1:0];
+    link_front.age   = link_age_q;
+  end
+
+  assign link_valid_o = link_valid_q;
+  assign link_vc_o    = link_vc_q;
+  assign link_front_o = link_front;
+  assign link_route_o = chosen;
+  assign divert_o     = divert;
+
+  // Output port of a routable head, for the port wake. It leaves from a flop
+  // because the adaptive choice already fills the link stage.
+  sel_t sel_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_q <= '0;
+    end else begin
+      sel_q.valid <= link_valid_q && link_head_q && !link_front.bad;
+      sel_q.port  <= chosen.port;
+    end
+  end
+
+  assign sel_o = sel_q;
+
+  // --------------------------------------------------------------------------
+  // Cut-through
+  // --------------------------------------------------------------------------
+  // The column of a head is known only after the adaptive choice, late in
+  // the link stage, so the row credit is checked and taken per column for the
+  // minimal route and both candidates, and the choice picks one result at
+  // the end.
+  logic                cut_ready;
+  logic                min_free;
+  logic [         1:0] cand_free;
+  logic                head_free;
+  logic                follow_free;
+  logic [       T-1:0] column_free;
+  logic [       T-1:0] min_take;
+  logic [       T-1:0] cand_take   [2];
+  logic [       T-1:0] follow_take;
+  logic                cut;
+  logic [       T-1:0] cut_take;
+  logic [    ColW-1:0] cut_col;
+  logic [AgeWidth-1:0] cut_age;
+
+  assign cut_ready = link_valid_q && count_i[link_vc_q] == '0 && !drop_i[link_vc_q] && !pop_i &&
+      !(link_head_q && link_front.bad);
+
+  always_comb begin
+    for (int unsigned c = 0; c < T; c++) begin
+      column_free[c]  = row_ok_i[c][link_vc_q] && !column_wanted_i[c];
+      min_take[c]     = column_free[c] && route_port_i[ColW-1:0] == ColW'(c);
+      cand_take[0][c] = column_free[c] && route_cand_i[0].port[ColW-1:0] == ColW'(c);
+      cand_take[1][c] = column_free[c] && route_cand_i[1].port[ColW-1:0] == ColW'(c);
+      follow_take[c]  = column_free[c] && follow_col_i[link_vc_q] == ColW'(c);
+    end
+    if (!cut_ready) begin
+      cut_take = '0;
+    end else if (!link_head_q) begin
+      cut_take = follow_take;
+    end else if (divert) begin
+      cut_take = cand_take[pick];
+    end else begin
+      cut_take = min_take;
+    end
+  end
+
+  // The decision itself picks one bit, not the column vector
+  assign min_free     = column_free[route_port_i[ColW-1:0]];
+  assign cand_free[0] = column_free[route_cand_i[0].port[ColW-1:0]];
+  assign cand_free[1] = column_free[route_cand_i[1].port[ColW-1:0]];
+  assign head_free    = divert ? cand_free[pick] : min_free;
+  assign follow_free  = column_free[follow_col_i[link_vc_q]];
+
+  assign cut          = cut_ready && (link_head_q ? head_free : follow_free);
+  assign cut_col      = link_head_q ? link_front.col : follow_col_i[link_vc_q];
+  assign cut_age      = link_head_q ? link_age_q : follow_age_i[link_vc_q];
+
+  assign cut_o        = cut;
+  assign cut_take_o   = cut_take;
+  assign cut_col_o    = cut_col;
+  assign cut_age_o    = cut_age;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The reset also disables the checks, which is not a synchronous use.
+  /* verilator lint_off SYNCASYNCNET */
+  a_route_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      route_valid_i == (link_valid_q && link_head_q));
+  a_divert_routed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      divert |-> route_valid_i && !route_miss_i && !route_level_err_i);
+  a_cut_routed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cut && link_head_q |-> !route_miss_i && !route_level_err_i);
+  a_cut_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) cut |-> row_ok_i[cut_col][link_vc_q]);
+  a_cut_column :
+  assert property (@(posedge clk) disable iff (!rst_n) cut |-> cut_take == T'(1) << cut_col);
+  a_cut_no_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) cut |-> !pop_i);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
