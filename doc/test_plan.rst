@@ -86,8 +86,8 @@ The testbenches below are run by ``make test``.
                                                    the largest sums, hold on a sleeping port, restore
                                                    requests, random choices against a model, candidates
    pwr          elh_pwr                            see Section 4
-   csr          elh_csr, elh_apb_bridge            reset values, access errors, waits on copy busy,
-                                                   table read, core reset in an access, APB reset in an
+   csr          elh_csr, elh_csr_table,            reset values, access errors, waits on copy busy,
+                elh_apb_bridge                     table read, core reset in an access, APB reset in an
                                                    access, abandoned write after an APB reset
    err          elh_err                            see Table 7
    top          elh_top                            see Table 2

@@ -48,9 +48,6 @@ module elh_csr #(
   localparam logic [AddrW-1:0] AddrBuild = 16'h0008;
   localparam logic [AddrW-1:0] AddrOwn = 16'h0010;
   localparam logic [AddrW-1:0] AddrStatus = 16'h0014;
-  localparam logic [AddrW-1:0] AddrSwap = 16'h0018;
-  localparam logic [AddrW-1:0] AddrTblIndex = 16'h0020;
-  localparam logic [AddrW-1:0] AddrTblData = 16'h0024;
   localparam logic [AddrW-1:0] AddrAdapt = 16'h0030;
   localparam logic [AddrW-1:0] AddrPortBase = 16'h0100;
   localparam logic [AddrW-1:0] AddrPortEnd = 16'h0300;
@@ -77,10 +74,6 @@ module elh_csr #(
 
   localparam logic [DataW-1:0] IdValue = 32'h454C_4801;
 
-  localparam int unsigned GroupEntries = Cfg.num_groups - 1;
-  localparam int unsigned RouterEntries = Cfg.routers_per_group;
-  localparam int unsigned EndpointEntries = Cfg.endpoints_per_router;
-
   typedef enum logic [2:0] {
     StIdle,
     StDecode,
@@ -90,10 +83,9 @@ module elh_csr #(
     StAck
   } state_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     OpNone,
-    OpSwap,
-    OpTableWrite,
+    OpTableUpdate,
     OpTableRead,
     OpCountRead
   } op_e;
@@ -147,17 +139,13 @@ module elh_csr #(
   // --------------------------------------------------------------------------
   // Port busy levels
   // --------------------------------------------------------------------------
-  logic any_copy_busy;
   logic any_sweep_busy;
-  logic copy_busy_q;
   logic sweep_busy_q;
   logic ready_q;
 
   always_comb begin
-    any_copy_busy  = 1'b0;
     any_sweep_busy = 1'b0;
     for (int unsigned p = 0; p < P; p++) begin
-      any_copy_busy |= copy_busy_i[p];
       any_sweep_busy |= sweep_busy_i[p];
     end
   end
@@ -168,12 +156,10 @@ module elh_csr #(
   // before the ports report their sweep.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      copy_busy_q  <= 1'b0;
       sweep_busy_q <= 1'b1;
       alive_q      <= 1'b0;
       ready_q      <= 1'b0;
     end else begin
-      copy_busy_q  <= any_copy_busy;
       sweep_busy_q <= any_sweep_busy;
       alive_q      <= 1'b1;
       ready_q      <= alive_q && !sweep_busy_q && !any_sweep_busy;
@@ -206,54 +192,55 @@ module elh_csr #(
   // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
-  own_cfg_t                       own_q;
-  role_e                          role_q            [P];
-  logic       [   AllowWidth-1:0] allowance_q       [P];
-  logic       [   GroupWidth-1:0] far_group_q       [P];
-  logic       [TableIdxWidth-1:0] tbl_index_q;
-  table_e                         tbl_select_q;
-  logic                           tbl_read_active_q;
-  logic       [        PortW-1:0] tbl_read_port_q;
-  logic                           active_copy_q;
-  adapt_cfg_t                     adapt_q;
-  pwr_cfg_t                       pwr_q;
-  logic                           clk_force_q;
-  logic       [ CounterWidth-1:0] count_snapshot;
-  logic                           count_done;
+  own_cfg_t                      own_q;
+  role_e                         role_q          [P];
+  logic       [  AllowWidth-1:0] allowance_q     [P];
+  logic       [  GroupWidth-1:0] far_group_q     [P];
+  adapt_cfg_t                    adapt_q;
+  pwr_cfg_t                      pwr_q;
+  logic                          clk_force_q;
+  logic       [CounterWidth-1:0] count_snapshot;
+  logic                          count_done;
 
   // --------------------------------------------------------------------------
   // Decode
   // --------------------------------------------------------------------------
-  logic                           port_range;
-  logic       [        PortW-1:0] port_index;
-  logic                           port_far;
-  logic                           port_valid;
-  logic       [         SelW-1:0] port_sel;
-  logic                           index_valid;
-  logic                           read_port_valid;
-  logic       [         SelW-1:0] read_port_sel;
-  logic                           dec_err;
-  logic       [        DataW-1:0] dec_rdata;
-  op_e                            dec_op;
-  logic                           wr_own;
-  logic                           wr_tbl_index;
-  logic                           wr_port_cfg;
-  logic                           wr_port_far;
-  logic                           wr_adapt;
-  logic                           wr_pwr_idle;
-  logic                           wr_pwr_window;
-  logic                           wr_pwr_shed;
-  logic                           wr_pwr_awake;
-  logic                           wr_pwr_clock;
-  logic                           err_hit;
-  logic                           err_reg_err;
-  logic       [        DataW-1:0] err_reg_rdata;
-  logic                           count_range;
-  logic       [        AddrW-1:0] count_offset;
-  logic       [        PortW-1:0] count_port;
-  logic       [     CounterW-1:0] count_index;
-  logic                           count_exists;
-  logic                           count_valid;
+  logic                          port_range;
+  logic       [       PortW-1:0] port_index;
+  logic                          port_far;
+  logic                          port_valid;
+  logic       [        SelW-1:0] port_sel;
+  logic                          dec_err;
+  logic       [       DataW-1:0] dec_rdata;
+  op_e                           dec_op;
+  logic                          wr_own;
+  logic                          wr_port_cfg;
+  logic                          wr_port_far;
+  logic                          wr_adapt;
+  logic                          wr_pwr_idle;
+  logic                          wr_pwr_window;
+  logic                          wr_pwr_shed;
+  logic                          wr_pwr_awake;
+  logic                          wr_pwr_clock;
+  logic                          err_hit;
+  logic                          err_reg_err;
+  logic       [       DataW-1:0] err_reg_rdata;
+  logic                          table_hit;
+  logic                          table_err;
+  logic       [       DataW-1:0] table_rdata;
+  logic                          table_update;
+  logic                          table_read;
+  logic                          copy_busy;
+  logic                          copy_idle;
+  logic                          active_copy;
+  logic                          table_read_done;
+  logic       [       DataW-1:0] table_read_data;
+  logic                          count_range;
+  logic       [       AddrW-1:0] count_offset;
+  logic       [       PortW-1:0] count_port;
+  logic       [    CounterW-1:0] count_index;
+  logic                          count_exists;
+  logic                          count_valid;
 
   assign port_range  = cap_addr_q >= AddrPortBase && cap_addr_q < AddrPortEnd;
   assign port_index  = PortW'((cap_addr_q - AddrPortBase) >> 3);
@@ -268,24 +255,11 @@ module elh_csr #(
   assign count_exists = 32'(count_port) < P && 32'(count_index) < NumCounters;
   assign count_valid  = Cfg.en_counters && !cap_write_q && count_exists;
 
-  assign read_port_valid = 32'(tbl_read_port_q) < P;
-  assign read_port_sel   = SelW'(tbl_read_port_q);
-
-  always_comb begin
-    unique case (tbl_select_q)
-      TableGroup:    index_valid = 32'(tbl_index_q) < GroupEntries;
-      TableRouter:   index_valid = 32'(tbl_index_q) < RouterEntries;
-      TableEndpoint: index_valid = 32'(tbl_index_q) < EndpointEntries;
-      default:       index_valid = 1'b0;
-    endcase
-  end
-
   always_comb begin
     dec_err       = 1'b0;
     dec_rdata     = '0;
     dec_op        = OpNone;
     wr_own        = 1'b0;
-    wr_tbl_index  = 1'b0;
     wr_port_cfg   = 1'b0;
     wr_port_far   = 1'b0;
     wr_adapt      = 1'b0;
@@ -319,6 +293,14 @@ module elh_csr #(
     end else if (err_hit) begin
       dec_err   = err_reg_err;
       dec_rdata = err_reg_rdata;
+    end else if (table_hit) begin
+      dec_err   = table_err;
+      dec_rdata = table_rdata;
+      if (table_update) begin
+        dec_op = OpTableUpdate;
+      end else if (table_read) begin
+        dec_op = OpTableRead;
+      end
     end else begin
       unique case (cap_addr_q)
         AddrId: begin
@@ -345,25 +327,8 @@ module elh_csr #(
         AddrStatus: begin
           dec_err      = cap_write_q;
           dec_rdata[0] = sweep_busy_q;
-          dec_rdata[1] = copy_busy_q;
-          dec_rdata[2] = active_copy_q;
-        end
-        AddrSwap: begin
-          dec_op = (cap_write_q && cap_wdata_q[0]) ? OpSwap : OpNone;
-        end
-        AddrTblIndex: begin
-          wr_tbl_index = cap_write_q;
-          dec_rdata[TableIdxWidth-1:0] = tbl_index_q;
-          dec_rdata[13:12] = tbl_select_q;
-          dec_rdata[16] = tbl_read_active_q;
-          dec_rdata[24+:PortW] = tbl_read_port_q;
-        end
-        AddrTblData: begin
-          if (!index_valid || (!cap_write_q && !read_port_valid)) begin
-            dec_err = 1'b1;
-          end else begin
-            dec_op = cap_write_q ? OpTableWrite : OpTableRead;
-          end
+          dec_rdata[1] = copy_busy;
+          dec_rdata[2] = active_copy;
         end
         AddrAdapt: begin
           wr_adapt = cap_write_q;
@@ -405,33 +370,13 @@ module elh_csr #(
   // The request level may fall while an access waits for the copy. The access
   // then still completes, because the table write or swap must not be cut in
   // half, and the acknowledge is skipped.
-  op_e                    op_q;
-  logic        [SelW-1:0] rd_port_q;
-  tbl_rd_rsp_t            rd_rsp;
-  logic                   rd_rsp_valid_q;
-  entry_t                 rd_rsp_entry_q;
-
-  assign rd_rsp = tbl_rd_rsp_i[rd_port_q];
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_rsp_valid_q <= 1'b0;
-      rd_rsp_entry_q <= '0;
-    end else begin
-      rd_rsp_valid_q <= state_q == StWaitRead && rd_rsp.valid;
-      rd_rsp_entry_q <= rd_rsp.entry;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q   <= StIdle;
-      op_q      <= OpNone;
-      rd_port_q <= '0;
-      busy_q    <= 1'b0;
-      ack_q     <= 1'b0;
-      rdata_q   <= '0;
-      err_q     <= 1'b0;
+      state_q <= StIdle;
+      busy_q  <= 1'b0;
+      ack_q   <= 1'b0;
+      rdata_q <= '0;
+      err_q   <= 1'b0;
     end else begin
       unique case (state_q)
         StIdle: begin
@@ -442,28 +387,26 @@ module elh_csr #(
         end
 
         StDecode: begin
-          rdata_q   <= dec_err ? '0 : dec_rdata;
-          err_q     <= dec_err;
-          op_q      <= dec_op;
-          rd_port_q <= read_port_sel;
+          rdata_q <= dec_err ? '0 : dec_rdata;
+          err_q   <= dec_err;
           unique case (dec_op)
-            OpSwap, OpTableWrite: state_q <= StWaitCopy;
-            OpTableRead:          state_q <= StWaitRead;
-            OpCountRead:          state_q <= StWaitCount;
-            default:              state_q <= StAck;
+            OpTableUpdate: state_q <= StWaitCopy;
+            OpTableRead:   state_q <= StWaitRead;
+            OpCountRead:   state_q <= StWaitCount;
+            default:       state_q <= StAck;
           endcase
         end
 
         StWaitCopy: begin
-          if (!copy_busy_q && !any_copy_busy) begin
+          if (copy_idle) begin
             state_q <= StAck;
           end
         end
 
         StWaitRead: begin
-          if (rd_rsp_valid_q) begin
+          if (table_read_done) begin
             state_q <= StAck;
-            rdata_q <= DataW'({rd_rsp_entry_q.valid, 1'b0, rd_rsp_entry_q.port});
+            rdata_q <= table_read_data;
           end
         end
 
@@ -492,29 +435,15 @@ module elh_csr #(
   // Register writes
   // --------------------------------------------------------------------------
   logic decode_now;
-  logic commit_copy_op;
 
-  assign decode_now     = state_q == StDecode;
-  assign commit_copy_op = state_q == StWaitCopy && !copy_busy_q && !any_copy_busy;
+  assign decode_now = state_q == StDecode;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      own_q             <= '0;
-      tbl_index_q       <= '0;
-      tbl_select_q      <= TableGroup;
-      tbl_read_active_q <= 1'b0;
-      tbl_read_port_q   <= '0;
-    end else if (decode_now && !dec_err) begin
-      if (wr_own) begin
-        own_q.own_group  <= cap_wdata_q[GroupWidth-1:0];
-        own_q.own_router <= cap_wdata_q[16+:RouterWidth];
-      end
-      if (wr_tbl_index) begin
-        tbl_index_q       <= cap_wdata_q[TableIdxWidth-1:0];
-        tbl_select_q      <= table_e'(cap_wdata_q[13:12]);
-        tbl_read_active_q <= cap_wdata_q[16];
-        tbl_read_port_q   <= cap_wdata_q[24+:PortW];
-      end
+      own_q <= '0;
+    end else if (decode_now && !dec_err && wr_own) begin
+      own_q.own_group  <= cap_wdata_q[GroupWidth-1:0];
+      own_q.own_router <= cap_wdata_q[16+:RouterWidth];
     end
   end
 
@@ -645,50 +574,36 @@ module elh_csr #(
   end
 
   // --------------------------------------------------------------------------
-  // Table commands
+  // Route tables
   // --------------------------------------------------------------------------
-  tbl_wr_t                tbl_wr_q;
-  logic                   tbl_swap_q;
-  tbl_rd_req_t            tbl_rd_req_q;
-  logic        [SelW-1:0] tbl_rd_port_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tbl_wr_q      <= '0;
-      tbl_swap_q    <= 1'b0;
-      tbl_rd_req_q  <= '0;
-      tbl_rd_port_q <= '0;
-      active_copy_q <= 1'b0;
-    end else begin
-      tbl_wr_q.valid          <= commit_copy_op && op_q == OpTableWrite;
-      tbl_wr_q.tbl            <= tbl_select_q;
-      tbl_wr_q.index          <= tbl_index_q;
-      tbl_wr_q.entry.valid    <= cap_wdata_q[7];
-      tbl_wr_q.entry.reserved <= 1'b0;
-      tbl_wr_q.entry.port     <= cap_wdata_q[PortW-1:0];
-
-      tbl_swap_q              <= commit_copy_op && op_q == OpSwap;
-      if (commit_copy_op && op_q == OpSwap) begin
-        active_copy_q <= !active_copy_q;
-      end
-
-      tbl_rd_req_q.valid  <= decode_now && dec_op == OpTableRead;
-      tbl_rd_req_q.active <= tbl_read_active_q;
-      tbl_rd_req_q.tbl    <= tbl_select_q;
-      tbl_rd_req_q.index  <= tbl_index_q;
-      tbl_rd_port_q       <= read_port_sel;
-    end
-  end
-
-  assign tbl_wr_o   = tbl_wr_q;
-  assign tbl_swap_o = tbl_swap_q;
-
-  for (genvar p = 0; p < P; p++) begin : g_port_rd
-    always_comb begin
-      tbl_rd_req_o[p]       = tbl_rd_req_q;
-      tbl_rd_req_o[p].valid = tbl_rd_req_q.valid && 32'(tbl_rd_port_q) == p;
-    end
-  end
+  elh_csr_table #(
+      .Cfg(Cfg)
+  ) u_table (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .addr_i       (cap_addr_q),
+      .write_i      (cap_write_q),
+      .wdata_i      (cap_wdata_q),
+      .decode_i     (decode_now),
+      .commit_i     (decode_now && !dec_err),
+      .wait_copy_i  (state_q == StWaitCopy),
+      .wait_read_i  (state_q == StWaitRead),
+      .hit_o        (table_hit),
+      .err_o        (table_err),
+      .rdata_o      (table_rdata),
+      .update_o     (table_update),
+      .read_o       (table_read),
+      .copy_busy_o  (copy_busy),
+      .copy_idle_o  (copy_idle),
+      .active_copy_o(active_copy),
+      .read_done_o  (table_read_done),
+      .read_data_o  (table_read_data),
+      .tbl_wr_o     (tbl_wr_o),
+      .tbl_swap_o   (tbl_swap_o),
+      .tbl_rd_req_o (tbl_rd_req_o),
+      .tbl_rd_rsp_i (tbl_rd_rsp_i),
+      .copy_busy_i  (copy_busy_i)
+  );
 
   // --------------------------------------------------------------------------
   // Unused inputs
@@ -696,7 +611,7 @@ module elh_csr #(
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the decoded fields of a write are stored.
   logic unused_bits;
-  assign unused_bits = ^{cap_wdata_q, cap_strb_q, rd_rsp_entry_q.reserved};
+  assign unused_bits = ^{cap_wdata_q, cap_strb_q};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // --------------------------------------------------------------------------
@@ -705,12 +620,6 @@ module elh_csr #(
 `ifndef SYNTHESIS
   // The reset also disables the checks, which is not a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
-  a_wr_not_copying :
-  assert property (@(posedge clk) disable iff (!rst_n) tbl_wr_o.valid |-> !copy_busy_q);
-  a_swap_not_copying :
-  assert property (@(posedge clk) disable iff (!rst_n) tbl_swap_o |-> !copy_busy_q);
-  a_wr_swap_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) !(tbl_wr_o.valid && tbl_swap_o));
   a_ack_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n) ack_q |-> busy_q);
   a_ack_holds_response :
@@ -719,8 +628,6 @@ module elh_csr #(
   ) |-> $stable(
       {rdata_q, err_q}
   ));
-  a_rd_rsp_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_rsp.valid |-> state_q == StWaitRead);
   a_settings_need_write :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(decode_now && !dec_err && cap_write_q) |=> $stable(
@@ -733,9 +640,6 @@ module elh_csr #(
   ));
   a_count_done_expected :
   assert property (@(posedge clk) disable iff (!rst_n) count_done |-> state_q == StWaitCount);
-  a_rd_req_waits :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    tbl_rd_req_q.valid |-> state_q == StWaitRead);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
