@@ -178,7 +178,8 @@ build_model() {
   verilator --cc --exe --main --assert --timing -j "$threads" --output-groups $((4 * threads)) -fno-gate \
     --x-assign unique --x-initial unique "${thread_args[@]}" "${coverage_args[@]}" \
     --Mdir "$out/obj" -o sim --top-module "$bench" \
-    "${model_define_args[@]}" syn/lint_waivers.vlt -f "$dir/tb.f" >"$out/build.log" 2>&1 || return 1
+    "${model_define_args[@]}" syn/lint_waivers.vlt dv/common/shared_code.vlt -f "$dir/tb.f" \
+    >"$out/build.log" 2>&1 || return 1
 
   # Per-file flags. The top level's tests run five times faster at -O1, but
   # the testbench's initial process becomes one function of several MB that

@@ -6,7 +6,6 @@ module elh_col #(
     parameter  elh_pkg::cfg_t Cfg     = elh_pkg::CfgDefault,
     parameter  type           flit_t  = elh_pkg::flit_default_t,
     parameter  type           iflit_t = elh_pkg::iflit_default_t,
-    parameter  int unsigned   Port    = 0,
     localparam int unsigned   T       = Cfg.tiles_per_side,
     localparam int unsigned   SrcW    = T > 1 ? $clog2(T) : 1
 ) (
@@ -463,8 +462,8 @@ module elh_col #(
   end
 
   initial begin
-    assert (T >= 1 && Port < Cfg.num_ports)
-    else $fatal(1, "elh_col: port %0d outside %0d ports", Port, Cfg.num_ports);
+    assert (T >= 1)
+    else $fatal(1, "%m: no tiles");
   end
 
   a_pick_head :

@@ -5,7 +5,6 @@
 module elh_out_port #(
     parameter  elh_pkg::cfg_t Cfg    = elh_pkg::CfgDefault,
     parameter  type           flit_t = elh_pkg::flit_default_t,
-    parameter  int unsigned   Port   = 0,
     localparam int unsigned   T      = Cfg.tiles_per_side,
     localparam int unsigned   SrcW   = T > 1 ? $clog2(T) : 1
 ) (
@@ -243,8 +242,8 @@ module elh_out_port #(
   // The reset also disables the checks, which is not a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
   initial begin
-    assert (FifoDepth >= 2 && Port < Cfg.num_ports)
-    else $fatal(1, "elh_out_port %0d: egress FIFO below two entries", Port);
+    assert (FifoDepth >= 2)
+    else $fatal(1, "%m: egress FIFO below two entries");
   end
 
   a_head_vc_free :

@@ -5,7 +5,6 @@
 module elh_row #(
     parameter  elh_pkg::cfg_t Cfg     = elh_pkg::CfgDefault,
     parameter  type           iflit_t = elh_pkg::iflit_default_t,
-    parameter  int unsigned   Row     = 0,
     localparam int unsigned   T       = Cfg.tiles_per_side
 ) (
     input  logic          clk,
@@ -130,8 +129,6 @@ module elh_row #(
   initial begin
     assert (T >= 1 && (1 << TileW) >= T && (T & (T - 1)) == 0)
     else $fatal(1, "elh_row: tiles per side must be a power of two");
-    assert (Row < T)
-    else $fatal(1, "elh_row: row index out of range");
   end
 
   for (genvar i = 0; i < T; i++) begin : g_assert_in

@@ -5,7 +5,6 @@
 module elh_sub #(
     parameter  elh_pkg::cfg_t Cfg     = elh_pkg::CfgDefault,
     parameter  type           iflit_t = elh_pkg::iflit_default_t,
-    parameter  int unsigned   Row     = 0,
     parameter  int unsigned   Col     = 0,
     localparam int unsigned   T       = Cfg.tiles_per_side
 ) (
@@ -157,7 +156,7 @@ module elh_sub #(
   // The reset also disables the checks, which is not a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
   initial begin
-    assert (Row < T && Col < T)
+    assert (Col < T)
     else $fatal(1, "elh_sub: tile index out of range");
   end
 

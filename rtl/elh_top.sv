@@ -318,8 +318,7 @@ module elh_top #(
     elh_col #(
         .Cfg    (Cfg),
         .flit_t (flit_t),
-        .iflit_t(iflit_t),
-        .Port   (p)
+        .iflit_t(iflit_t)
     ) u_col (
         .clk            (clk),
         .rst_n          (core_rst_n),
@@ -342,8 +341,7 @@ module elh_top #(
 
     elh_out_port #(
         .Cfg   (Cfg),
-        .flit_t(flit_t),
-        .Port  (p)
+        .flit_t(flit_t)
     ) u_out_port (
         .clk            (clk),
         .rst_n          (core_rst_n),
@@ -441,8 +439,7 @@ module elh_top #(
   for (genvar r = 0; r < T; r++) begin : g_row
     elh_row #(
         .Cfg    (Cfg),
-        .iflit_t(iflit_t),
-        .Row    (r)
+        .iflit_t(iflit_t)
     ) u_row (
         .clk         (clk),
         .rst_n       (core_rst_n),
@@ -461,7 +458,6 @@ module elh_top #(
       elh_sub #(
           .Cfg    (Cfg),
           .iflit_t(iflit_t),
-          .Row    (r),
           .Col    (c)
       ) u_sub (
           .clk            (clk),

@@ -146,7 +146,6 @@ module elh_formal_path #(
   elh_sub #(
       .Cfg    (Cfg),
       .iflit_t(iflit_t),
-      .Row    (0),
       .Col    (0)
   ) u_sub (
       .clk            (clk),
@@ -191,8 +190,7 @@ module elh_formal_path #(
   elh_col #(
       .Cfg    (Cfg),
       .flit_t (flit_t),
-      .iflit_t(iflit_t),
-      .Port   (0)
+      .iflit_t(iflit_t)
   ) u_col (
       .clk            (clk),
       .rst_n          (rst_n),

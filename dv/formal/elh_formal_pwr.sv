@@ -99,8 +99,7 @@ module elh_formal_pwr (
 
   elh_out_port #(
       .Cfg   (Cfg),
-      .flit_t(flit_small_t),
-      .Port  (0)
+      .flit_t(flit_small_t)
   ) u_out_port (
       .clk            (clk),
       .rst_n          (rst_n),

@@ -136,7 +136,7 @@ build_bench() {
       verilator --cc --exe --main --assert --timing -j 2 --output-groups 8 -fno-gate \
         --x-assign unique --x-initial unique \
         --Mdir obj.new -o sim --top-module "$bench" \
-        "$repo/syn/lint_waivers.vlt" -f "$dir/tb.f" || exit 1
+        "$repo/syn/lint_waivers.vlt" "$repo/dv/common/shared_code.vlt" -f "$dir/tb.f" || exit 1
     if [[ -n $reuse && -x $reuse/sim ]]; then
       cp -a "$reuse" obj || exit 1
       for file in obj.new/*; do

@@ -70,8 +70,7 @@ module tb_output;
   elh_col #(
       .Cfg    (Cfg),
       .flit_t (flit_t),
-      .iflit_t(iflit_t),
-      .Port   (Port)
+      .iflit_t(iflit_t)
   ) u_col (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -94,8 +93,7 @@ module tb_output;
 
   elh_out_port #(
       .Cfg   (Cfg),
-      .flit_t(flit_t),
-      .Port  (Port)
+      .flit_t(flit_t)
   ) u_out_port (
       .clk            (clk),
       .rst_n          (rst_n),

@@ -12,7 +12,6 @@ module tb_sub;
   localparam cfg_t Cfg = CfgDefault;
   localparam int unsigned T = Cfg.tiles_per_side;
   localparam int unsigned P = Cfg.num_ports;
-  localparam int unsigned Row = T - 1;
   localparam int unsigned RowDepth = Cfg.row_buf_depth;
   localparam int unsigned ColDepth = Cfg.col_buf_depth;
   localparam int unsigned AgeSize = 1 << AgeWidth;
@@ -51,8 +50,7 @@ module tb_sub;
 
   elh_row #(
       .Cfg    (Cfg),
-      .iflit_t(iflit_t),
-      .Row    (Row)
+      .iflit_t(iflit_t)
   ) u_row (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -73,7 +71,6 @@ module tb_sub;
     elh_sub #(
         .Cfg    (Cfg),
         .iflit_t(iflit_t),
-        .Row    (Row),
         .Col    (c)
     ) u_sub (
         .clk            (clk),
