@@ -4,8 +4,8 @@
 
 `verilator_config
 
-// Verilator inlines every module by default, so a model holds one copy of the
-// code of each instance. The modules below have many instances with the same
+// Every module is inlined by default, so a model holds one copy of the code
+// of each instance. The modules below have many instances with the same
 // parameters (128 row and column buffers on the mid preset), so they are kept
 // out of line and their code is compiled once. This cut the generated code of
 // the mid-preset top from 285 MB to 160 MB and its tests ran about 9 % slower.

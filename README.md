@@ -128,7 +128,12 @@ that model. Builds and tests share one pool of jobs, and the tests of a model
 start as soon as it is built. The top-level models are compiled at `-O1`,
 which runs their tests about five times faster than `-O0`, and without
 Verilator's gate optimization, which took nine tenths of their conversion
-time. On the full preset, Verilator lints the whole top (about 13
+time. Modules with many identical instances (the row and column buffers, the
+subswitches, the column units and the parts of the input port) are kept out of
+line by `dv/common/shared_code.vlt`, so their code is compiled once. On the
+mid-preset top this cut the C++ compile by a third and left the test speed
+unchanged, and the units of the switch take no instance index as a parameter
+for this reason. On the full preset, Verilator lints the whole top (about 13
 minutes and 10 GB) and every unit alone, slang reads and checks the whole top
 with its driver analysis, and Yosys elaborates each unit alone, because flat
 Yosys elaboration of the full top needs 17 GB.
