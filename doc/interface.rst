@@ -301,7 +301,8 @@ in cycle 3. The stages are listed below.
    check     1              ingress checks and drops (Table 9), entry allocation in a usable
                             bank, SECDED encode, route lookup of a head
    write     2              the flit and its check bits are written to its entry
-   link      3              route result and adaptive choice of a head, route result written
+   link      3              route result of a head and its adaptive choice on the cost
+                            broadcast of this cycle (Section 7.4), route result written
                             beside the entry, cut-through decision (Section 6.6). A flit
                             that does not cut through is appended to the queue of its VC.
                             A head that cuts through sets the column of its open packet
@@ -359,6 +360,13 @@ port. Otherwise it is appended to the queue of v.
 A flit of v in the write or check stage is younger than the flit in the link
 stage, and a flit of v in the decode or row stage has already left the
 queue in order, so neither enters the decision.
+
+For a head, conditions 5 and 6 are evaluated in cycle t for three columns at
+once, the column of the minimal port and the columns of both candidates.
+The adaptive choice of cycle t then selects one of the three results, and
+the row credit is taken only in the selected column. The outcome is that of
+a check of the chosen column alone, but the credit lookup never waits for
+the choice.
 
 6.6.1 Entry and credits
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -507,8 +515,10 @@ and 4 until a queue has formed.
 7.1 Status word
 ---------------
 
-Every output port keeps a status word, and the adaptive stage of every input
-port reads it two cycles later. Its fields are listed below.
+Every output port keeps a status word in a register that is loaded every
+cycle. The status network turns each word into the cost fields of Section
+7.3 and broadcasts them to every input port two cycles after the word is
+registered (Section 7.4). The fields of the status word are listed below.
 
 .. table:: Table 6a. Status word
 
@@ -558,14 +568,126 @@ The wake term converts the time a packet waits for a lane to wake into the
 queue that would hold it as long. At line rate a port sends one flit per 1.7
 cycles, so a wake time of W cycles is worth W / 1.7 flits, or W / 54.4
 backlog steps. Software sets wake_cost to that figure rounded up for the
-largest wake time of its link layer. An awake port's queue term is at most
+largest wake time of its link layer. The queue term is at most
 15 + 15 x 7 = 120, so the minimal cost is at most 375 and a candidate's at
-most 495. Every sum compared in Section 8.7 is at most 750 and is formed
-with 10 bits, so none wraps.
+most 495.
 
 The hint of a port whose lane sleeps is still its neighbour's, because hints
 cross the link whether or not the data lane sleeps (Section 10.1). A waking
 port, and an awake port that is shed, pay the full wake term.
+
+7.3 Cost broadcast
+------------------
+
+The status network costs every output port once for all input ports. In
+the cycle in which a port's status word is in its first stage, it forms the
+fields of Table 6f from that word and the value of ADAPT in the same cycle,
+and loads them into its second stage. In the table q is the queue term and
+w the wake term of Section 7.2. Every input port selects the fields of its
+minimal port and of its two candidates from the second stage and compares
+them. It reads neither the status word nor ADAPT.
+
+.. table:: Table 6f. Cost fields of one output port
+
+   ============  =====  ============================================================
+   Field         Bits   Value
+   ============  =====  ============================================================
+   cost          10     q + w, the cost m of the port as a minimal port
+   divert_limit  10     2 x q + w + divert_threshold, the cost c of the port as a
+                        candidate plus the divert threshold
+   hold_limit    10     q + divert_threshold when w is 0, and 1023 otherwise
+   hold_clear    1      set when q < return_threshold or w is not 0
+   restore       1      set when q + w > wake_cost + divert_threshold
+   awake         1      set when the sleep field is 0 and the shed bit is clear
+   ============  =====  ============================================================
+
+Every field is formed exactly, without saturation. With q at most 120 and
+every ADAPT field at most 255, cost is at most 375, divert_limit at most
+750 and the hold_limit of a port with w = 0 at most 375. All of them fit in
+10 bits, so none wraps. A hold_limit of 1023 is above every cost, so a port
+that is not awake never qualifies under the hold rule. The bound of the
+restore bit, wake_cost + divert_threshold, is at most 510 and is also formed
+with 10 bits.
+
+The rules of Section 8.7 reduce to compares between the cost field m of the
+minimal port and fields of the offered candidates, as listed below. Both
+forms give the same outcome in every case, because divert_threshold is added
+to both sides of every compare between the two candidates and no field
+wraps.
+
+.. table:: Table 6g. Adaptive rules as compares of cost fields
+
+   ==============================================  ==================================================
+   Rule of Section 8.7                             Test at the input port
+   ==============================================  ==================================================
+   m > c + divert_threshold, with c of the         m > divert_limit of at least one offered candidate
+   cheaper offered candidate
+   cheaper candidate, candidate 1 on a tie         candidate 2 when it alone is offered, or when both
+                                                   are offered and its divert_limit is below that of
+                                                   candidate 1
+   a candidate qualifies under the hold rule       the candidate is offered and m > its hold_limit
+   lower h of two qualifying candidates,           candidate 2 when it alone qualifies, or when both
+   candidate 1 on a tie                            qualify and its hold_limit is below that of
+                                                   candidate 1
+   minimal port awake, not shed and with a         hold_clear of the minimal port is clear
+   queue term of at least return_threshold
+   minimal port with a queue term below            hold_clear of the minimal port is set
+   return_threshold or a wake term that is not 0
+   m > wake_cost + divert_threshold, for the       restore of the minimal port is set
+   restore request
+   ==============================================  ==================================================
+
+Where Sections 8.3 and 11.3 require the status word of a port to show it
+awake and not shed for candidate 2, the awake bit is tested. The queue term reaches the input
+ports only through these fields. It can therefore be taken from another
+source by changing how the status network forms the fields, and their width
+if the bounds above change, with no other change at the input ports.
+
+A core reset sets the fields of every port to those of a status word of 0
+under the reset value of ADAPT: cost 0, divert_limit 1, hold_limit 1,
+hold_clear set, restore clear and awake set.
+
+7.4 Status timing
+-----------------
+
+The status network has two register stages and no other delay. A status
+word that its output port holds in cycle k is in the first stage in cycle
+k + 1, and the fields formed from it with the value of ADAPT in cycle k + 1
+are broadcast in cycle k + 2. An adaptive choice in cycle t therefore sees
+the status words of cycle t - 2, costed with ADAPT as it stood in cycle
+t - 1.
+
+The choice of a head taken at ingress in cycle 0 is made in its link stage
+in cycle 3 (Table 6b). It reads the broadcast of cycle 3, which holds the
+status words of cycle 1 costed with ADAPT of cycle 2. The fields of the
+minimal port and of both candidates come from this one broadcast, so the
+candidates are seen at the same age and with the same ADAPT value as the
+minimal port. The hold bit update and the restore request of the head use
+the same broadcast. Only the awake test of candidate 2 (Section 8.3) is
+earlier. It reads the awake bits of cycle 1, the lookup cycle, which reflect
+the status words of cycle -1. A port that stops being awake in between can
+still be offered as candidate 2 and is then costed with its wake term.
+
+Table 6h gives, for a change at output port o in cycle k, the first cycle
+in which an adaptive choice sees it. A choice in an earlier cycle sees the
+old value.
+
+.. table:: Table 6h. Status latency
+
+   ============================================================  ============
+   Change in cycle k                                             First choice
+   ============================================================  ============
+   ``out_hint`` of o sampled with a new value                    k + 3
+   ``port_sleep[o]`` or ``port_shed[o]`` shows a new value       k + 3
+   credit returned on ``out_crd_valid`` of o                     k + 4
+   flit granted by the output arbiter of o                       k + 4
+   head routed to o by the adaptive choice of any input port     k + 6
+   ADAPT holds a new value from cycle k                          k + 1
+   ============================================================  ============
+
+Every choice uses one value of ADAPT for all of its fields, so no choice
+mixes the old and new values of a write. The hold bits are kept across the
+write and are next updated under the new thresholds.
 
 8. Routing
 ==========
@@ -758,8 +880,9 @@ VCs, or from different input ports, may be interleaved in any order.
 For each packet the input port chooses between its minimal port and the
 cheaper of the offered candidates. Let m be the cost of the minimal port and
 c the cost of the cheaper candidate (candidate 1 when both cost the same),
-both as in Section 7.2 and with the status words seen in the choice cycle.
-The packet is diverted to that candidate when
+both as in Section 7.2 and taken from the cost broadcast read in the choice
+cycle (Section 7.4). The thresholds in the rules below are those with which
+that broadcast was formed. The packet is diverted to that candidate when
 
 * at least one candidate is offered,
 * the packet is not ordered,
@@ -824,8 +947,10 @@ header rewritten as in Section 8.5.
 8.8 Adaptive settings
 ---------------------
 
-The adaptive stage is set by the ADAPT register (0x0030, Section 12). Its
-fields and reset values are listed below.
+The adaptive stage is set by the ADAPT register (0x0030, Section 12). The
+status network applies its fields when it forms the cost fields (Section
+7.3), so a write reaches the choices of every input port at the time given
+in Section 7.4. The fields and their reset values are listed below.
 
 .. table:: Table 8b. ADAPT fields
 
