@@ -361,12 +361,12 @@ A flit of v in the write or check stage is younger than the flit in the link
 stage, and a flit of v in the decode or row stage has already left the
 queue in order, so neither enters the decision.
 
-For a head, conditions 5 and 6 are evaluated in cycle t for three columns at
-once, the column of the minimal port and the columns of both candidates.
-The adaptive choice of cycle t then selects one of the three results, and
-the row credit is taken only in the selected column. The outcome is that of
-a check of the chosen column alone, but the credit lookup never waits for
-the choice.
+For a head, conditions 5 and 6 are evaluated in cycle t for the column of
+the minimal port and the column of every offered candidate at once. The
+adaptive choice of cycle t then selects one of these results, and the row
+credit is taken only in the selected column. The column of a candidate that
+is not offered is never selected. The outcome is that of a check of the
+chosen column alone, but the credit lookup never waits for the choice.
 
 6.6.1 Entry and credits
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -533,19 +533,21 @@ registered (Section 7.4). The fields of the status word are listed below.
    =========  =====  ==========================================================
 
 C is the number of far-buffer credits in use and A the port's cable credit
-allowance (PORT_CFG). B is the queue ahead of the port's output arbiter. It
-is the larger of the flits held in the port's column buffers and four times
-the number of packets routed to the port whose head flit has not yet been
-granted there, limited to 255. A packet enters the count three cycles after
-its adaptive choice, so packets still held in the input buffers are seen
-long before they reach the column buffers. It leaves the count when its head
-is granted at the output arbiter, whether the head cut through the input
-buffer or was read from it. A packet whose later flits are
-squashed or dropped after a double-bit error has left with its head, and a
-packet discarded at the front of its input queue never enters the count,
-because its head raises no select. With A set to the flits in flight
-on the cable, one backlog step is 32 flits of real queue. One hint step is
-two backlog steps of the neighbour (Section 6.4).
+allowance (PORT_CFG). C rises in the cycle after the output arbiter grants a
+flit, so a flit held in the egress FIFO already counts, and the egress
+handshake does not change it. B is the queue ahead of the port's output
+arbiter. It is the larger of the flits held in the port's column buffers and
+four times the number of packets routed to the port whose head flit has not
+yet been granted there, limited to 255. A packet enters the count three
+cycles after its adaptive choice, so packets still held in the input buffers
+are seen long before they reach the column buffers. It leaves the count when
+its head is granted at the output arbiter, whether the head cut through the
+input buffer or was read from it. A packet whose later flits are squashed or
+dropped after a double-bit error has left with its head, and a packet
+discarded at the front of its input queue never enters the count, because
+its head raises no select. With A set to the flits in flight on the cable,
+one backlog step is 32 flits of real queue. One hint step is two backlog
+steps of the neighbour (Section 6.4).
 
 7.2 Port cost
 -------------
@@ -595,15 +597,20 @@ them. It reads neither the status word nor ADAPT.
    cost          10     q + w, the cost m of the port as a minimal port
    divert_limit  10     2 x q + w + divert_threshold, the cost c of the port as a
                         candidate plus the divert threshold
-   hold_limit    10     q + divert_threshold when w is 0, and 1023 otherwise
-   hold_clear    1      set when q < return_threshold or w is not 0
+   hold_limit    10     q + divert_threshold when the port is awake, and 1023
+                        otherwise
+   hold_clear    1      set when q < return_threshold or the port is not awake
    restore       1      set when q + w > wake_cost + divert_threshold
    awake         1      set when the sleep field is 0 and the shed bit is clear
    ============  =====  ============================================================
 
+A port is awake in the table when its awake field is set. The hold fields
+are keyed on this bit and not on w, because wake_cost can be written as 0
+and a port that must wake then has w = 0.
+
 Every field is formed exactly, without saturation. With q at most 120 and
 every ADAPT field at most 255, cost is at most 375, divert_limit at most
-750 and the hold_limit of a port with w = 0 at most 375. All of them fit in
+750 and the hold_limit of an awake port at most 375. All of them fit in
 10 bits, so none wraps. A hold_limit of 1023 is above every cost, so a port
 that is not awake never qualifies under the hold rule. The bound of the
 restore bit, wake_cost + divert_threshold, is at most 510 and is also formed
@@ -632,16 +639,21 @@ wraps.
    minimal port awake, not shed and with a         hold_clear of the minimal port is clear
    queue term of at least return_threshold
    minimal port with a queue term below            hold_clear of the minimal port is set
-   return_threshold or a wake term that is not 0
+   return_threshold, not awake or shed
    m > wake_cost + divert_threshold, for the       restore of the minimal port is set
    restore request
    ==============================================  ==================================================
 
-Where Sections 8.3 and 11.3 require the status word of a port to show it
-awake and not shed for candidate 2, the awake bit is tested. The queue term reaches the input
+The awake test of candidate 2 in Sections 8.3 and 11.3 reads the awake bit
+of the broadcast of the lookup cycle. The queue term reaches the input
 ports only through these fields. It can therefore be taken from another
 source by changing how the status network forms the fields, and their width
 if the bounds above change, with no other change at the input ports.
+
+The fields are not used for a head whose minimal route is a route miss or
+a level error. The minimal port of a route miss can be a port number at or
+above the number of ports, which has no fields. Such a head is never
+diverted, raises no restore request and leaves every hold bit unchanged.
 
 A core reset sets the fields of every port to those of a status word of 0
 under the reset value of ADAPT: cost 0, divert_limit 1, hold_limit 1,
@@ -663,9 +675,14 @@ status words of cycle 1 costed with ADAPT of cycle 2. The fields of the
 minimal port and of both candidates come from this one broadcast, so the
 candidates are seen at the same age and with the same ADAPT value as the
 minimal port. The hold bit update and the restore request of the head use
-the same broadcast. Only the awake test of candidate 2 (Section 8.3) is
-earlier. It reads the awake bits of cycle 1, the lookup cycle, which reflect
-the status words of cycle -1. A port that stops being awake in between can
+the same broadcast. The status words of cycle 1 hold the port state
+(``port_sleep``, ``port_shed``) of cycle 0, so the choice sees every port as
+it was in cycle t - 3. A port that stops being awake in cycle t - 2 or later
+is still seen awake by the choice.
+
+Only the awake test of candidate 2 (Section 8.3) is earlier. It reads the
+awake bits of the broadcast of cycle 1, the lookup cycle, which reflect the
+port state of cycle -2. A port that stops being awake in cycle -1 or 0 can
 still be offered as candidate 2 and is then costed with its wake term.
 
 Table 6h gives, for a change at output port o in cycle k, the first cycle
@@ -679,11 +696,20 @@ old value.
    ============================================================  ============
    ``out_hint`` of o sampled with a new value                    k + 3
    ``port_sleep[o]`` or ``port_shed[o]`` shows a new value       k + 3
+   the same, for the awake test of candidate 2 (lookup k + 3)    k + 5
+   PORT_CFG allowance A of o holds a new value from cycle k      k + 3
    credit returned on ``out_crd_valid`` of o                     k + 4
-   flit granted by the output arbiter of o                       k + 4
-   head routed to o by the adaptive choice of any input port     k + 6
+   flit granted by the output arbiter of o (C rises)             k + 4
+   flit written into a column buffer of o (B rises)              k + 4
+   head routed to o in the link stage of any input port          k + 6
    ADAPT holds a new value from cycle k                          k + 1
    ============================================================  ============
+
+Every head routed to o counts in the routed-packet row, whether or not it
+was eligible for a non-minimal route, unless its minimal route is a route
+miss or a level error. A port that becomes awake in cycle k is first offered
+as candidate 2 to a head looked up in cycle k + 3. A port that stops being
+awake in cycle k can be offered to heads looked up up to cycle k + 2.
 
 Every choice uses one value of ADAPT for all of its fields, so no choice
 mixes the old and new values of a write. The hold bits are kept across the
@@ -769,8 +795,9 @@ Candidate 2 is one of this router's global ports, with the far-end group of
 that port (PORT_FAR) as its intermediate group. In the cycle after the
 packet's lookup, every port is tested at once, and a port passes when
 
-* its role is global, its status word shows it awake and not shed, and
-  PORT_FAR is below the number of groups, all as seen in the lookup cycle,
+* its role is global and PORT_FAR is below the number of groups, as seen in
+  the lookup cycle, and the awake bit of the cost broadcast of the lookup
+  cycle is set (Sections 7.3 and 7.4),
 * PORT_FAR differs from the destination group, and
 * the onward offset class of PORT_FAR (below) is awake.
 
@@ -890,8 +917,8 @@ that broadcast was formed. The packet is diverted to that candidate when
 * m > c + divert_threshold, or the hold rule applies (below).
 
 The hold rule applies when the hold bit of the minimal port is set, that
-port is awake and not shed (its wake term is 0), its queue term is at least
-return_threshold, and an offered candidate that is awake and not shed has a
+port is awake and not shed, its queue term is at least return_threshold,
+and an offered candidate that is awake and not shed has a
 queue term h with m > h + divert_threshold. The packet then goes to that
 candidate, or to the one with the lower h when both qualify (candidate 1 on
 a tie), which need not be the cheaper candidate by c. When the first rule
@@ -901,13 +928,15 @@ Otherwise the packet takes its minimal port. Each input port keeps one hold
 bit per output port, cleared by a core reset. After every packet whose
 minimal route is neither a route miss nor a level error, the bit of its
 minimal port is set when the packet is diverted, and otherwise cleared when
-the port's queue term is below return_threshold or its wake term is not 0.
-Ordered packets and packets without a candidate clear the bit in the same
-way. An input port therefore keeps diverting away from a congested port
+the port's queue term is below return_threshold or the port is not awake or
+shed. Ordered packets and packets without a candidate clear the bit in the
+same way. An input port therefore keeps diverting away from a congested port
 until that port's queue falls below the return threshold, but only to an
 awake candidate whose first hop is shorter by more than the divert
 threshold. A port that is not awake is judged by the first rule alone, so a
-stale hold bit never keeps packets away from a sleeping minimal port.
+stale hold bit never keeps packets away from a minimal port that was asleep,
+waking, entering sleep or shed in cycle t - 3, where t is the choice cycle
+(Section 7.4).
 
 The hold rule compares with the first hop because the routed-packet term of
 B stops at 255 flits, or 7 backlog steps. In a burst toward one port, that
@@ -917,7 +946,9 @@ while candidates that already carry diverted packets show 4 steps and cost
 burst and its packets would block the input buffers behind them. The strict
 margin keeps two held ports of equal queue from sending their traffic to
 each other, and since a candidate's h is below m, its c is below 2m. The
-hold never moves a packet onto a port that must wake.
+hold never moves a packet onto a port that was not awake or was shed in
+cycle t - 3. A candidate that stops being awake later can still take the
+packet, which then waits for its wake like any packet routed to it.
 
 With the reset values of Section 8.8 the rule gives the three cases below.
 
@@ -978,9 +1009,10 @@ to 7 more, so a saturated port shows 12 or 13.
   model draws. A link layer with a longer wake needs a larger value.
 * A divert threshold of 1 diverts from a port that shows 2 backlog steps
   (64 flits, or 16 routed packets) against an idle awake candidate, and from
-  a port that shows 8 steps against an idle sleeping one. The packets routed
-  to a port are counted within three cycles, so the input ports stop sending
-  to it long before its column buffers fill.
+  a port that shows 8 steps against an idle sleeping one. A packet routed to
+  a port is seen by the adaptive choices six cycles after its own choice
+  (Table 6h), so the input ports stop sending to it long before its column
+  buffers fill.
 * A return threshold of 2 returns traffic to a port only when it shows at
   most one backlog step and its neighbour reports none. The up to 63 flits
   that remain keep a port draining at a quarter of line rate busy for about
@@ -1360,10 +1392,18 @@ last class shed in cycle r + 2, as a window restore does, when
 
 Other requests are dropped. The ports of the restored class see their
 sleep requests low from cycle r + 3, and the class is awake for candidate 1
-from that cycle. Its ports are offered as candidate 2 once their status
-words show them awake. Requests in a burst from many inputs therefore
-restore one class, and a further class comes back only when the one before
+from that cycle. Its ports are offered as candidate 2 to heads looked up
+once the awake bits of their cost broadcast are set (Section 8.3), three
+cycles after ``port_sleep`` shows them awake. Requests in a burst from many
+inputs therefore restore one class, and a further class comes back only when the one before
 it is awake and a packet still finds its minimal port congested.
+
+The test that no port of the last class is waking or asleep reads the port
+state of cycle r. A request that reaches the controller in cycles k to
+k + 5, where k is the first cycle in which every port of that class shows
+awake, can come from a head looked up before the awake bits reached the
+input ports, so it was not offered those ports. Such a request can restore
+one more class than needed, which costs power but loses no data.
 
 A window sheds nothing at its end when a request reached the controller
 during that window or the one before it, whether or not the request was
@@ -1630,6 +1670,12 @@ Where two requests meet on one resource, the outcome is as follows.
                                          starts is routed by the old copy. A header taken after the
                                          SWAP access completes is routed by the new copy. In between
                                          either copy may apply.
+   ADAPT write and adaptive choice       every choice uses one ADAPT value for all of its fields. A head
+                                         taken at ingress in cycle i is costed with ADAPT of cycle
+                                         i + 2 (Section 7.4). A head taken three or more core cycles
+                                         before the ADAPT access starts uses the old value, and a head
+                                         taken after the access completes uses the new one. In between
+                                         either value may apply. The hold bits are kept.
    table read and lookup                 the lookup goes first. The read waits for an idle cycle.
    sleep request and header              a header for the port withdraws the request (Section 10, rule
                                          2) and waits at most one wake time plus 64 cycles.
