@@ -329,6 +329,27 @@ package elh_pkg;
       wake_cost: 8'd6
   };
 
+  // Cost fields of one output port, formed once in the status network for
+  // every input port
+  typedef struct packed {
+    logic                    awake;
+    logic                    hold_clear;
+    logic                    restore;
+    logic [CostSumWidth-1:0] cost;
+    logic [CostSumWidth-1:0] divert_limit;
+    logic [CostSumWidth-1:0] hold_limit;
+  } port_cost_t;
+
+  // Fields of an all-zero status word under AdaptCfgReset
+  localparam port_cost_t PortCostReset = '{
+      awake: 1'b1,
+      hold_clear: AdaptCfgReset.return_threshold != '0,
+      restore: 1'b0,
+      cost: '0,
+      divert_limit: CostSumWidth'(AdaptCfgReset.divert_threshold),
+      hold_limit: CostSumWidth'(AdaptCfgReset.divert_threshold)
+  };
+
   // --------------------------------------------------------------------------
   // Power
   // --------------------------------------------------------------------------
