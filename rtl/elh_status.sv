@@ -7,16 +7,17 @@ module elh_status #(
     localparam int unsigned   P     = Cfg.num_ports,
     localparam int unsigned   HintW = elh_pkg::HintWidth
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  elh_pkg::port_cfg_t             port_cfg_i    [P],
-    input  elh_pkg::status_t               status_i      [P],
-    input  elh_pkg::sel_t                  sel_i         [P],
-    input  logic               [    P-1:0] head_granted_i,
-    input  logic               [      7:0] col_flits_i   [P],
-    output elh_pkg::status_t               status_o      [P],
-    output logic               [HintW-1:0] global_hint_o,
-    output logic               [      7:0] queue_flits_o [P]
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  elh_pkg::port_cfg_t              port_cfg_i    [P],
+    input  elh_pkg::adapt_cfg_t             adapt_cfg_i,
+    input  elh_pkg::status_t                status_i      [P],
+    input  elh_pkg::sel_t                   sel_i         [P],
+    input  logic                [    P-1:0] head_granted_i,
+    input  logic                [      7:0] col_flits_i   [P],
+    output elh_pkg::port_cost_t             cost_o        [P],
+    output logic                [HintW-1:0] global_hint_o,
+    output logic                [      7:0] queue_flits_o [P]
 );
 
   import elh_pkg::*;
@@ -35,12 +36,10 @@ module elh_status #(
     if (!rst_n) begin
       for (int unsigned p = 0; p < P; p++) begin
         status_stage1_q[p] <= '0;
-        status_o[p] <= '0;
       end
     end else begin
       for (int unsigned p = 0; p < P; p++) begin
         status_stage1_q[p] <= status_i[p];
-        status_o[p] <= status_stage1_q[p];
       end
     end
   end
@@ -70,6 +69,54 @@ module elh_status #(
       global_hint_o <= '0;
     end else begin
       global_hint_o <= global_hint;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Cost broadcast
+  // --------------------------------------------------------------------------
+  // Every field is a plain 10-bit sum. The queue term is at most 120 and each
+  // ADAPT field at most 255, so the largest, divert_limit, stays at 750.
+  typedef logic [CostSumWidth-1:0] sum_t;
+
+  localparam int unsigned ProductW = 4 + HintW;
+  localparam int unsigned QueueTermMax = (2 ** BacklogWidth - 1) + 15 * (2 ** HintW - 1);
+  localparam int unsigned CostMax = QueueTermMax + 2 ** CostWidth - 1;
+
+  sum_t                      restore_bound;
+  logic       [ProductW-1:0] hint_product  [P];
+  sum_t                      queue         [P];
+  sum_t                      wake          [P];
+  logic                      awake         [P];
+  port_cost_t                cost_next     [P];
+
+  assign restore_bound = sum_t'(adapt_cfg_i.wake_cost) + sum_t'(adapt_cfg_i.divert_threshold);
+
+  always_comb begin
+    for (int unsigned p = 0; p < P; p++) begin
+      awake[p] = status_stage1_q[p].sleep == SleepAwake && !status_stage1_q[p].shed;
+      hint_product[p] = ProductW'(adapt_cfg_i.hint_weight) * ProductW'(status_stage1_q[p].hint);
+      queue[p] = sum_t'(status_stage1_q[p].backlog) + sum_t'(hint_product[p]);
+      wake[p] = awake[p] ? '0 : sum_t'(adapt_cfg_i.wake_cost);
+
+      cost_next[p].awake = awake[p];
+      cost_next[p].cost = queue[p] + wake[p];
+      cost_next[p].divert_limit = (queue[p] << 1) + wake[p] + sum_t'(adapt_cfg_i.divert_threshold);
+      cost_next[p].hold_limit = awake[p] ? queue[p] + sum_t'(adapt_cfg_i.divert_threshold) : '1;
+      cost_next[p].hold_clear = queue[p] < sum_t'(adapt_cfg_i.return_threshold) || !awake[p];
+      cost_next[p].restore = queue[p] + wake[p] > restore_bound;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned p = 0; p < P; p++) begin
+        cost_o[p] <= PortCostReset;
+      end
+    end else begin
+      for (int unsigned p = 0; p < P; p++) begin
+        cost_o[p] <= cost_next[p];
+      end
     end
   end
 
@@ -139,6 +186,18 @@ module elh_status #(
     // count has taken it.
     a_routed_grant :
     assert property (@(posedge clk) disable iff (!rst_n) head_granted_i[o] |-> routed_q[o] != '0);
+
+    // No field wraps, and a port that is not awake never qualifies under the
+    // hold rule.
+    a_cost_no_wrap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cost_o[o].cost <= cost_o[o].divert_limit && 32'(cost_o[o].cost) <= CostMax);
+    a_asleep_fields :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !cost_o[o].awake |-> cost_o[o].hold_clear && cost_o[o].hold_limit == '1);
+    a_awake_hold_limit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cost_o[o].awake |-> 32'(cost_o[o].hold_limit) <= CostMax);
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif
