@@ -18,8 +18,11 @@ module elh_adapt #(
     input  logic                [elh_pkg::PortWidth-1:0] min_port_i,
     input  logic                                         min_bad_i,
     input  elh_pkg::cand_t                               cand_i    [2],
-    input  elh_pkg::status_t                             status_i  [P],
-    input  elh_pkg::adapt_cfg_t                          cfg_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The awake bit is read by the route stage, and each side reads only its
+    // own fields.
+    input  elh_pkg::port_cost_t                          cost_i    [P],
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                         divert_o,
     output logic                                         pick_o,
     output logic                                         restore_o
@@ -27,101 +30,64 @@ module elh_adapt #(
 
   import elh_pkg::*;
 
-  // --------------------------------------------------------------------------
-  // Sizes and cost terms
-  // --------------------------------------------------------------------------
   localparam int unsigned PortIdxW = P > 1 ? $clog2(P) : 1;
 
   typedef logic [CostSumWidth-1:0] sum_t;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Each term reads its own fields of the status word.
-  function automatic sum_t queue_term(status_t status, logic [3:0] weight);
-    return sum_t'(status.backlog) + sum_t'(weight) * sum_t'(status.hint);
-  endfunction
-
-  // A port that sleeps, wakes, enters sleep or is shed pays the wake term.
-  function automatic sum_t wake_term(status_t status, logic [CostWidth-1:0] wake);
-    if (status.sleep != SleepAwake || status.shed) begin
-      return sum_t'(wake);
-    end
-    return '0;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // --------------------------------------------------------------------------
   // Candidate side
   // --------------------------------------------------------------------------
-  // cand_i and status_i come straight from registers, so this side runs
-  // beside the group-table read that produces the minimal port.
-  status_t cand_status   [2];
-  sum_t    cand_queue    [2];
-  sum_t    cand_cost     [2];
-  logic    cand_any;
-  logic    cheap_pick;
-  sum_t    cheap_cost;
-  logic    hold_ok       [2];
-  logic    hold_any;
-  logic    hold_pick;
-  sum_t    divert_limit;
-  sum_t    restore_limit;
+  // cand_i comes from registers, so these selects run beside the group-table
+  // read that produces the minimal port.
+  sum_t cand_divert_limit[2];
+  sum_t cand_hold_limit  [2];
+  logic cand_any;
+  logic cheap_pick;
+  logic hold_pick;
 
   for (genvar k = 0; k < 2; k++) begin : g_cand
-    assign cand_status[k] = status_i[cand_i[k].port[PortIdxW-1:0]];
-    assign cand_queue[k]  = queue_term(cand_status[k], cfg_i.hint_weight);
-    assign cand_cost[k]   = (cand_queue[k] << 1) + wake_term(cand_status[k], cfg_i.wake_cost);
+    assign cand_divert_limit[k] = cost_i[cand_i[k].port[PortIdxW-1:0]].divert_limit;
+    assign cand_hold_limit[k]   = cost_i[cand_i[k].port[PortIdxW-1:0]].hold_limit;
   end
 
-  assign cand_any      = cand_i[0].valid || cand_i[1].valid;
-  assign cheap_pick    = cand_i[1].valid && (!cand_i[0].valid || cand_cost[1] < cand_cost[0]);
-  assign cheap_cost    = cheap_pick ? cand_cost[1] : cand_cost[0];
-  assign divert_limit  = cheap_cost + sum_t'(cfg_i.divert_threshold);
-  assign restore_limit = sum_t'(cfg_i.wake_cost) + sum_t'(cfg_i.divert_threshold);
+  assign cand_any = cand_i[0].valid || cand_i[1].valid;
+  assign cheap_pick = cand_i[1].valid &&
+      (!cand_i[0].valid || cand_divert_limit[1] < cand_divert_limit[0]);
 
   // --------------------------------------------------------------------------
   // Minimal side and choice
   // --------------------------------------------------------------------------
-  logic    [PortIdxW-1:0] min_idx;
-  status_t                min_status;
-  sum_t                   min_queue;
-  sum_t                   min_wake;
-  sum_t                   min_cost;
-  logic                   min_over;
-  logic                   min_below;
-  logic                   steer;
-  logic                   restore;
-  logic                   restore_q;
-  logic    [       P-1:0] hold_q;
+  logic [PortIdxW-1:0] min_idx;
+  sum_t                min_cost;
+  logic                min_hold_clear;
+  logic                min_restore;
+  logic [         1:0] over;
+  logic                min_over;
+  logic [         1:0] hold_ok;
+  logic                hold_any;
+  logic                steer;
+  logic                restore;
+  logic                restore_q;
+  logic [       P-1:0] hold_q;
 
-  assign min_idx    = min_port_i[PortIdxW-1:0];
-  assign min_status = status_i[min_idx];
-  assign min_queue  = queue_term(min_status, cfg_i.hint_weight);
-  assign min_wake   = wake_term(min_status, cfg_i.wake_cost);
-  assign min_cost   = min_queue + min_wake;
-  assign min_over   = min_cost > divert_limit;
-  // Held ports divert only onto an awake candidate whose first hop is
-  // shorter by more than the threshold
-  for (genvar k = 0; k < 2; k++) begin : g_hold
-    assign hold_ok[k] = cand_i[k].valid && wake_term(
-        cand_status[k], cfg_i.wake_cost
-    ) == '0 && min_cost > cand_queue[k] + sum_t'(cfg_i.divert_threshold);
+  assign min_idx        = min_port_i[PortIdxW-1:0];
+  assign min_cost       = cost_i[min_idx].cost;
+  assign min_hold_clear = cost_i[min_idx].hold_clear;
+  assign min_restore    = cost_i[min_idx].restore;
+
+  for (genvar k = 0; k < 2; k++) begin : g_compare
+    assign over[k]    = cand_i[k].valid && min_cost > cand_divert_limit[k];
+    assign hold_ok[k] = cand_i[k].valid && min_cost > cand_hold_limit[k];
   end
 
-  assign hold_any  = hold_ok[0] || hold_ok[1];
-  assign hold_pick = hold_ok[1] && (!hold_ok[0] || cand_queue[1] < cand_queue[0]);
-  assign steer     = valid_i && !ordered_i && !min_bad_i && cand_any;
+  assign min_over  = |over;
+  assign hold_any  = |hold_ok;
+  assign hold_pick = hold_ok[1] && (!hold_ok[0] || cand_hold_limit[1] < cand_hold_limit[0]);
+  assign steer     = valid_i && !ordered_i && !min_bad_i;
 
-  // A hold bit is let go, and is not obeyed, once the port's queue has
-  // drained or the port pays a wake term, so a stale bit never keeps packets
-  // off a sleeping minimal port.
-  assign min_below = min_queue < sum_t'(cfg_i.return_threshold) || min_wake != '0;
-
-  assign divert_o  = steer && (min_over || (hold_q[min_idx] && !min_below && hold_any));
+  assign divert_o  = steer && (min_over || (hold_q[min_idx] && !min_hold_clear && hold_any));
   assign pick_o    = min_over ? cheap_pick : hold_pick;
-
-  // A packet that stays on a port dear enough to justify waking a candidate
-  // asks the power controller to restore a shed class.
-  assign restore   = valid_i && eligible_i && !min_bad_i && !divert_o && min_cost > restore_limit;
+  assign restore   = valid_i && eligible_i && !min_bad_i && !divert_o && min_restore;
 
   // --------------------------------------------------------------------------
   // Hysteresis and restore request
@@ -132,7 +98,7 @@ module elh_adapt #(
     end else if (valid_i && !min_bad_i) begin
       if (divert_o) begin
         hold_q[min_idx] <= 1'b1;
-      end else if (min_below) begin
+      end else if (min_hold_clear) begin
         hold_q[min_idx] <= 1'b0;
       end
     end
@@ -166,9 +132,12 @@ module elh_adapt #(
   a_candidate_needs_eligible :
   assert property (@(posedge clk) disable iff (!rst_n)
       valid_i && cand_any && !ordered_i |-> eligible_i);
+  a_hold_onto_awake :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      divert_o && !min_over |-> cand_hold_limit[pick_o] != '1);
   a_restore_minimal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      restore |-> !ordered_i && !divert_o && min_cost > sum_t'(cfg_i.wake_cost));
+      restore |-> !ordered_i && !divert_o && min_restore && min_cost != '0);
   a_min_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       valid_i && !min_bad_i |-> 32'(min_port_i) < P);
