@@ -37,7 +37,7 @@ module elh_route #(
     output logic                                            min_nonmin_o,
     /* verilator lint_off UNUSEDSIGNAL */
     // Read only by the non-minimal candidates, which a build can leave out.
-    input  elh_pkg::status_t                                status_i       [P],
+    input  logic                 [                   P-1:0] awake_i,
     input  logic                 [elh_pkg::GlobalSlots-1:0] class_awake_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output elh_pkg::cand_t                                  cand_o         [2],
@@ -437,7 +437,7 @@ module elh_route #(
         .rst_n          (rst_n),
         .own_group_i    (own_i.own_group),
         .port_cfg_i     (port_cfg_i),
-        .status_i       (status_i),
+        .awake_i        (awake_i),
         .class_awake_i  (class_awake_i),
         .lookup_valid_i (lookup_valid_i),
         .lookup_hdr_i   (lookup_hdr_i),

@@ -13,7 +13,7 @@ module elh_route_cand #(
     input  logic                                          rst_n,
     input  logic               [ elh_pkg::GroupWidth-1:0] own_group_i,
     input  elh_pkg::port_cfg_t                            port_cfg_i     [P],
-    input  elh_pkg::status_t                              status_i       [P],
+    input  logic               [                   P-1:0] awake_i,
     input  logic               [elh_pkg::GlobalSlots-1:0] class_awake_i,
     input  logic                                          lookup_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -163,8 +163,8 @@ module elh_route_cand #(
       glob_ok_q <= '0;
     end else if (lookup_valid_i) begin
       for (int unsigned p = 0; p < P; p++) begin
-        glob_ok_q[p] <= port_cfg_i[p].role == RoleGlobal && status_i[p].sleep == SleepAwake &&
-                        !status_i[p].shed && 32'(port_cfg_i[p].far_group) < Groups &&
+        glob_ok_q[p] <= port_cfg_i[p].role == RoleGlobal && awake_i[p] &&
+                        32'(port_cfg_i[p].far_group) < Groups &&
                         port_cfg_i[p].far_group != lookup_hdr_i.group;
       end
     end
