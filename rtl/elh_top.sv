@@ -185,12 +185,12 @@ module elh_top #(
   // --------------------------------------------------------------------------
   // Status network
   // --------------------------------------------------------------------------
-  status_t             status         [P];
-  status_t             status_stage2_q[P];
-  logic    [HintW-1:0] global_hint_q;
-  logic    [    P-1:0] head_granted;
-  logic    [      7:0] col_flits      [P];
-  logic    [      7:0] queue_flits    [P];
+  status_t                status        [P];
+  port_cost_t             port_cost     [P];
+  logic       [HintW-1:0] global_hint_q;
+  logic       [    P-1:0] head_granted;
+  logic       [      7:0] col_flits     [P];
+  logic       [      7:0] queue_flits   [P];
 
   elh_status #(
       .Cfg(Cfg)
@@ -198,11 +198,12 @@ module elh_top #(
       .clk           (clk),
       .rst_n         (core_rst_n),
       .port_cfg_i    (port_cfg),
+      .adapt_cfg_i   (adapt_cfg),
       .status_i      (status),
       .sel_i         (sel),
       .head_granted_i(head_granted),
       .col_flits_i   (col_flits),
-      .status_o      (status_stage2_q),
+      .cost_o        (port_cost),
       .global_hint_o (global_hint_q),
       .queue_flits_o (queue_flits)
   );
@@ -293,8 +294,7 @@ module elh_top #(
         .tbl_rd_rsp_o (tbl_rd_rsp[p]),
         .copy_busy_o  (copy_busy[p]),
         .sweep_busy_o (sweep_busy[p]),
-        .status_i     (status_stage2_q),
-        .adapt_cfg_i  (adapt_cfg),
+        .cost_i       (port_cost),
         .pwr_cfg_i    (pwr_cfg),
         .class_awake_i(class_awake),
         .bank_awake_o (bank_awake[p]),
