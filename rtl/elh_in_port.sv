@@ -24,12 +24,11 @@ module elh_in_port #(
     output elh_pkg::tbl_rd_rsp_t                            tbl_rd_rsp_o,
     output logic                                            copy_busy_o,
     output logic                                            sweep_busy_o,
-    input  elh_pkg::status_t                                status_i     [P],
     /* verilator lint_off UNUSEDSIGNAL */
-    // Read only by the adaptive stage, which a build without non-minimal
-    // routing leaves out, and of the power settings only the bank margin is
-    // used here.
-    input  elh_pkg::adapt_cfg_t                             adapt_cfg_i,
+    // Read only by the adaptive stage and the candidates, which a build
+    // without non-minimal routing leaves out, and of the power settings only
+    // the bank margin is used here.
+    input  elh_pkg::port_cost_t                             cost_i       [P],
     input  elh_pkg::pwr_cfg_t                               pwr_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                 [elh_pkg::GlobalSlots-1:0] class_awake_i,
@@ -272,6 +271,13 @@ module elh_in_port #(
   cand_t                 route_cand      [2];
   logic                  route_eligible;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic  [        P-1:0] port_awake;
+
+  always_comb begin
+    for (int unsigned p = 0; p < P; p++) begin
+      port_awake[p] = cost_i[p].awake;
+    end
+  end
 
   elh_route #(
       .Cfg (Cfg),
@@ -296,7 +302,7 @@ module elh_in_port #(
       .min_miss_o     (route_miss),
       .min_level_err_o(route_level_err),
       .min_nonmin_o   (route_nonmin),
-      .status_i       (status_i),
+      .awake_i        (port_awake),
       .class_awake_i  (class_awake_i),
       .cand_o         (route_cand),
       .eligible_o     (route_eligible)
@@ -386,8 +392,7 @@ module elh_in_port #(
         .min_port_i(route_port),
         .min_bad_i (route_miss || route_level_err),
         .cand_i    (route_cand),
-        .status_i  (status_i),
-        .cfg_i     (adapt_cfg_i),
+        .cost_i    (cost_i),
         .divert_o  (divert),
         .pick_o    (pick),
         .restore_o (restore_o)
