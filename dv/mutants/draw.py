@@ -214,6 +214,8 @@ TESTS = [
     ("elh_vc_buf", "gate|early|clk_on", "dv/unit/vc_buf", "+test=gating +seed=6"),
     ("elh_vc_buf", "", "dv/unit/vc_buf", "+test=random +seed=1"),
     ("elh_adapt", "", "dv/unit/adapt", "+test=adapt_random +seed=1"),
+    ("elh_status", "routed|queue_flits|level_seen|global_hint", "dv/top", "+test=backlog_hint +seed=65"),
+    ("elh_status", "", "dv/unit/adapt", "+test=adapt_random +seed=1"),
     ("elh_pwr_bank", "starved|blocked", "dv/unit/in_port", "+test=bank_return +seed=21"),
     ("elh_pwr_bank", "", "dv/unit/in_port", "+test=bank_margin +seed=20"),
     ("elh_pwr", "demand|window_first|restoring|still_waking|shed_commit|shed_more_q", "dv/unit/pwr",
