@@ -65,6 +65,7 @@ module elh_adapt #(
   logic                min_over;
   logic [         1:0] hold_ok;
   logic                hold_any;
+  logic                hold_divert;
   logic                steer;
   logic                restore;
   logic                restore_q;
@@ -80,14 +81,15 @@ module elh_adapt #(
     assign hold_ok[k] = cand_i[k].valid && min_cost > cand_hold_limit[k];
   end
 
-  assign min_over  = |over;
-  assign hold_any  = |hold_ok;
-  assign hold_pick = hold_ok[1] && (!hold_ok[0] || cand_hold_limit[1] < cand_hold_limit[0]);
-  assign steer     = valid_i && !ordered_i && !min_bad_i;
+  assign min_over    = |over;
+  assign hold_any    = |hold_ok;
+  assign hold_pick   = hold_ok[1] && (!hold_ok[0] || cand_hold_limit[1] < cand_hold_limit[0]);
+  assign steer       = valid_i && !ordered_i && !min_bad_i;
 
-  assign divert_o  = steer && (min_over || (hold_q[min_idx] && !min_hold_clear && hold_any));
-  assign pick_o    = min_over ? cheap_pick : hold_pick;
-  assign restore   = valid_i && eligible_i && !min_bad_i && !divert_o && min_restore;
+  assign hold_divert = hold_q[min_idx] && !min_hold_clear && hold_any;
+  assign divert_o    = steer && cand_any && (min_over || hold_divert);
+  assign pick_o      = min_over ? cheap_pick : hold_pick;
+  assign restore     = valid_i && eligible_i && !min_bad_i && !divert_o && min_restore;
 
   // --------------------------------------------------------------------------
   // Hysteresis and restore request
