@@ -35,8 +35,7 @@ module elh_in_link #(
     // non-minimal routing leaves out.
     input  elh_pkg::cand_t                      route_cand_i     [     2],
     input  logic                                route_eligible_i,
-    input  elh_pkg::status_t                    status_i         [     P],
-    input  elh_pkg::adapt_cfg_t                 adapt_cfg_i,
+    input  elh_pkg::port_cost_t                 cost_i           [     P],
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                pop_i,
     input  logic                [   CountW-1:0] count_i          [NumVcs],
@@ -109,8 +108,7 @@ module elh_in_link #(
         .min_port_i(route_port_i),
         .min_bad_i (route_miss_i || route_level_err_i),
         .cand_i    (route_cand_i),
-        .status_i  (status_i),
-        .cfg_i     (adapt_cfg_i),
+        .cost_i    (cost_i),
         .divert_o  (divert),
         .pick_o    (pick),
         .restore_o (restore_o)

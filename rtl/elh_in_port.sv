@@ -24,8 +24,7 @@ module elh_in_port #(
     output elh_pkg::tbl_rd_rsp_t                            tbl_rd_rsp_o,
     output logic                                            copy_busy_o,
     output logic                                            sweep_busy_o,
-    input  elh_pkg::status_t                                status_i     [P],
-    input  elh_pkg::adapt_cfg_t                             adapt_cfg_i,
+    input  elh_pkg::port_cost_t                             cost_i       [P],
     /* verilator lint_off UNUSEDSIGNAL */
     // Of the power settings only the bank margin is used here.
     input  elh_pkg::pwr_cfg_t                               pwr_cfg_i,
@@ -267,6 +266,13 @@ module elh_in_port #(
   logic                  route_nonmin;
   cand_t                 route_cand      [2];
   logic                  route_eligible;
+  logic  [        P-1:0] port_awake;
+
+  always_comb begin
+    for (int unsigned p = 0; p < P; p++) begin
+      port_awake[p] = cost_i[p].awake;
+    end
+  end
 
   elh_route #(
       .Cfg (Cfg),
@@ -291,7 +297,7 @@ module elh_in_port #(
       .min_miss_o     (route_miss),
       .min_level_err_o(route_level_err),
       .min_nonmin_o   (route_nonmin),
-      .status_i       (status_i),
+      .awake_i        (port_awake),
       .class_awake_i  (class_awake_i),
       .cand_o         (route_cand),
       .eligible_o     (route_eligible)
@@ -433,8 +439,7 @@ module elh_in_port #(
       .route_nonmin_i   (route_nonmin),
       .route_cand_i     (route_cand),
       .route_eligible_i (route_eligible),
-      .status_i         (status_i),
-      .adapt_cfg_i      (adapt_cfg_i),
+      .cost_i           (cost_i),
       .pop_i            (pop),
       .count_i          (count),
       .drop_i           (dropping),
