@@ -10,12 +10,20 @@ module elh_status_gate_tb;
   localparam int unsigned PortCfgW = 21;
   localparam int unsigned StatusW = 10;
   localparam int unsigned SelW = 7;
+  localparam int unsigned CostW = 33;
   localparam int unsigned RunCycles = 20;
 
-  logic [Ports*StatusW-1:0] status;
-  logic [              2:0] global_hint;
-  logic [      Ports*8-1:0] col_flits;
-  logic [      Ports*8-1:0] queue_flits;
+  // Register reset value of ADAPT, as the register file drives it
+  localparam logic [27:0] AdaptReset = {4'd2, 8'd1, 8'd2, 8'd6};
+
+  // Fields of a status word of 0 under the reset ADAPT: awake, hold_clear,
+  // restore, cost 0, divert_limit 1, hold_limit 1
+  localparam logic [CostW-1:0] CostReset = {1'b1, 1'b1, 1'b0, 10'd0, 10'd1, 10'd1};
+
+  logic [Ports*CostW-1:0] cost;
+  logic [            2:0] global_hint;
+  logic [    Ports*8-1:0] col_flits;
+  logic [    Ports*8-1:0] queue_flits;
 
   `include "syn/gate_reset.svh"
 
@@ -28,20 +36,24 @@ module elh_status_gate_tb;
       .clk           (clk),
       .rst_n         (rst_n),
       .port_cfg_i    ({(Ports * PortCfgW) {1'b0}}),
+      .adapt_cfg_i   (AdaptReset),
       .status_i      ({(Ports * StatusW) {1'b0}}),
       .sel_i         ({(Ports * SelW) {1'b0}}),
       .head_granted_i(16'd0),
       .col_flits_i   (col_flits),
-      .status_o      (status),
+      .cost_o        (cost),
       .global_hint_o (global_hint),
       .queue_flits_o (queue_flits)
   );
 
-  // No packet is routed, so the status and the hint stay zero and each queue
-  // count equals its column count, which also needs the routed counts to
-  // leave reset as known zeros.
+  // No packet is routed, so the hint stays zero and each queue count equals
+  // its column count, which also needs the routed counts to leave reset as
+  // known zeros. Every status word is 0 under the reset ADAPT, so the cost
+  // fields keep their reset value in and after reset.
   task automatic check_outputs();
-    expect_bits("status_o", status, '0, '1);
+    for (int port = 0; port < Ports; port++) begin
+      expect_bits($sformatf("cost_o[%0d]", port), cost[port*CostW+:CostW], CostReset, '1);
+    end
     expect_bits("global_hint_o", global_hint, '0, '1);
     expect_bits("queue_flits_o", queue_flits, col_flits, '1);
   endtask

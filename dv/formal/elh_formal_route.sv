@@ -12,7 +12,7 @@ module elh_formal_route (
     input logic lookup_valid,
     input elh_pkg::hdr_t lookup_hdr,
     input logic [elh_pkg::VcWidth-1:0] lookup_vc,
-    input elh_pkg::status_t status[elh_pkg::CfgFormal.num_ports],
+    input logic [elh_pkg::CfgFormal.num_ports-1:0] awake,
     input logic [elh_pkg::GlobalSlots-1:0] class_awake
 );
 
@@ -68,7 +68,7 @@ module elh_formal_route (
       .min_miss_o     (min_miss),
       .min_level_err_o(min_level_err),
       .min_nonmin_o   (min_nonmin),
-      .status_i       (status),
+      .awake_i        (awake),
       .class_awake_i  (class_awake),
       .cand_o         (cand)
   );

@@ -31,16 +31,28 @@ module tb_adapt;
   logic                          adapt_eligible;
   logic        [  PortWidth-1:0] adapt_min_port;
   logic                          adapt_min_bad;
-  cand_t                         adapt_cand     [2];
-  status_t                       adapt_status   [P];
-  adapt_cfg_t                    adapt_cfg;
+  cand_t                         adapt_cand        [2];
   logic                          adapt_divert;
   logic                          adapt_pick;
   logic                          adapt_restore;
 
+  // elh_status in front of elh_adapt, and a second one in front of elh_route
+  status_t                       adapt_status      [P];
+  adapt_cfg_t                    adapt_cfg;
+  port_cost_t                    adapt_cost        [P];
+  status_t                       route_status      [P];
+  port_cost_t                    route_cost        [P];
+  logic        [          P-1:0] route_awake;
+  sel_t                          no_sel            [P];
+  logic        [            7:0] no_col_flits      [P];
+  logic        [  HintWidth-1:0] adapt_global_hint;
+  logic        [  HintWidth-1:0] route_global_hint;
+  logic        [            7:0] adapt_queue_flits [P];
+  logic        [            7:0] route_queue_flits [P];
+
   // elh_route
   own_cfg_t                      own;
-  port_cfg_t                     port_cfg       [P];
+  port_cfg_t                     port_cfg          [P];
   tbl_wr_t                       tbl_wr;
   logic                          tbl_swap;
   tbl_rd_req_t                   tbl_rd_req;
@@ -56,9 +68,8 @@ module tb_adapt;
   logic                          min_miss;
   logic                          min_level_err;
   logic                          min_nonmin;
-  status_t                       route_status   [P];
   logic        [GlobalSlots-1:0] class_awake;
-  cand_t                         cand           [2];
+  cand_t                         cand              [2];
   logic                          route_eligible;
 
   elh_adapt #(
@@ -73,8 +84,7 @@ module tb_adapt;
       .min_port_i(adapt_min_port),
       .min_bad_i (adapt_min_bad),
       .cand_i    (adapt_cand),
-      .status_i  (adapt_status),
-      .cfg_i     (adapt_cfg),
+      .cost_i    (adapt_cost),
       .divert_o  (adapt_divert),
       .pick_o    (adapt_pick),
       .restore_o (adapt_restore)
@@ -103,10 +113,52 @@ module tb_adapt;
       .min_miss_o     (min_miss),
       .min_level_err_o(min_level_err),
       .min_nonmin_o   (min_nonmin),
-      .status_i       (route_status),
+      .awake_i        (route_awake),
       .class_awake_i  (class_awake),
       .cand_o         (cand),
       .eligible_o     (route_eligible)
+  );
+
+  // No packet is routed through the status units, so their queue counts stay
+  // idle and only the status words reach the fields.
+  always_comb begin
+    for (int p = 0; p < P; p++) begin
+      no_sel[p]       = '0;
+      no_col_flits[p] = '0;
+      route_awake[p]  = route_cost[p].awake;
+    end
+  end
+
+  elh_status #(
+      .Cfg(Cfg)
+  ) u_adapt_status (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .port_cfg_i    (port_cfg),
+      .status_i      (adapt_status),
+      .sel_i         (no_sel),
+      .head_granted_i('0),
+      .col_flits_i   (no_col_flits),
+      .adapt_cfg_i   (adapt_cfg),
+      .cost_o        (adapt_cost),
+      .global_hint_o (adapt_global_hint),
+      .queue_flits_o (adapt_queue_flits)
+  );
+
+  elh_status #(
+      .Cfg(Cfg)
+  ) u_route_status (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .port_cfg_i    (port_cfg),
+      .status_i      (route_status),
+      .sel_i         (no_sel),
+      .head_granted_i('0),
+      .col_flits_i   (no_col_flits),
+      .adapt_cfg_i   (AdaptCfgReset),
+      .cost_o        (route_cost),
+      .global_hint_o (route_global_hint),
+      .queue_flits_o (route_queue_flits)
   );
 
   // --------------------------------------------------------------------------
@@ -136,14 +188,46 @@ module tb_adapt;
   // --------------------------------------------------------------------------
   // Model
   // --------------------------------------------------------------------------
-  bit adapt_hold                [P];
-  bit restore_expect = 1'b0;
-  int divert_count = 0;
-  int pick_count = 0;
-  int hold_divert_count = 0;
-  int clear_count = 0;
-  int restore_count = 0;
-  int offered_restore_count = 0;
+  // Cost fields of one port as integers, so that a wrap in the design shows
+  typedef struct {
+    int cost;
+    int divert_limit;
+    int hold_limit;
+    bit hold_clear;
+    bit restore;
+    bit awake;
+  } fields_t;
+
+  typedef struct {
+    bit divert;
+    bit pick;
+    bit over;
+    bit release_hold;
+    bit restore;
+  } choice_t;
+
+  // Status unit stages: the words in the first stage, and the words and
+  // ADAPT value that formed the broadcast fields. The first stage has no
+  // specified value after a reset, so the broadcast of the second cycle after
+  // a reset is not checked and carries no choice.
+  status_t    adapt_first               [P];
+  status_t    adapt_second              [P];
+  adapt_cfg_t adapt_second_cfg;
+  status_t    route_first               [P];
+  status_t    route_second              [P];
+  bit         first_known = 1'b0;
+  bit         second_known = 1'b1;
+
+  bit         adapt_hold                [P];
+  bit         restore_expect = 1'b0;
+  int         divert_count = 0;
+  int         pick_count = 0;
+  int         hold_divert_count = 0;
+  int         clear_count = 0;
+  int         restore_count = 0;
+  int         offered_restore_count = 0;
+  int         asleep_refused_count = 0;
+  int         field_checks = 0;
 
   // Queue and wake terms of a port, in backlog steps
   function automatic int queue_of(status_t status, adapt_cfg_t cfg);
@@ -155,96 +239,254 @@ module tb_adapt;
     return 0;
   endfunction
 
-  // Minimal port queue + wake, a candidate 2 x queue + wake
-  function automatic int cand_cost_of(status_t status, adapt_cfg_t cfg);
-    return 2 * queue_of(status, cfg) + wake_of(status, cfg);
+  function automatic bit awake_of(status_t status);
+    return status.sleep == SleepAwake && !status.shed;
   endfunction
 
+  function automatic fields_t fields_of(status_t status, adapt_cfg_t cfg);
+    fields_t fields;
+    int      queue;
+    int      wake;
+    queue               = queue_of(status, cfg);
+    wake                = wake_of(status, cfg);
+    fields.awake        = awake_of(status);
+    fields.cost         = queue + wake;
+    fields.divert_limit = 2 * queue + wake + int'(cfg.divert_threshold);
+    fields.hold_limit   = fields.awake ? queue + int'(cfg.divert_threshold) : 1023;
+    fields.hold_clear   = queue < int'(cfg.return_threshold) || !fields.awake;
+    fields.restore      = queue + wake > int'(cfg.wake_cost) + int'(cfg.divert_threshold);
+    return fields;
+  endfunction
 
-  // Checked at the clock edge, with the inputs of the ending cycle. The
-  // restore request leaves from a flop, so it is compared a cycle later.
+  function automatic void check_fields(string unit, int port, port_cost_t seen, fields_t expected);
+    bit same;
+    same = !$isunknown(seen);
+    same &= int'(seen.cost) == expected.cost;
+    same &= int'(seen.divert_limit) == expected.divert_limit;
+    same &= int'(seen.hold_limit) == expected.hold_limit;
+    same &= seen.hold_clear == expected.hold_clear;
+    same &= seen.restore == expected.restore;
+    same &= seen.awake == expected.awake;
+    if (!same) begin
+      fail($sformatf(
+           "%s port %0d: cost %0d divert_limit %0d hold_limit %0d hold_clear %b restore %b awake %b, expected %0d %0d %0d %b %b %b",
+           unit,
+           port,
+           seen.cost,
+           seen.divert_limit,
+           seen.hold_limit,
+           seen.hold_clear,
+           seen.restore,
+           seen.awake,
+           expected.cost,
+           expected.divert_limit,
+           expected.hold_limit,
+           expected.hold_clear,
+           expected.restore,
+           expected.awake
+           ));
+    end
+    field_checks++;
+  endfunction
+
+  function automatic void check_costs();
+    fields_t expected;
+    if (!second_known) return;
+    for (int p = 0; p < P; p++) begin
+      expected = fields_of(adapt_second[p], adapt_second_cfg);
+      check_fields("adapt status unit", p, adapt_cost[p], expected);
+      expected = fields_of(route_second[p], AdaptCfgReset);
+      check_fields("route status unit", p, route_cost[p], expected);
+    end
+  endfunction
+
+  // A reset clears the broadcast to the fields of a status word of 0 under
+  // the reset ADAPT value.
+  function automatic void reset_stages();
+    for (int p = 0; p < P; p++) begin
+      adapt_second[p] = '0;
+      route_second[p] = '0;
+    end
+    adapt_second_cfg = AdaptCfgReset;
+    first_known      = 1'b0;
+    second_known     = 1'b1;
+  endfunction
+
+  function automatic void advance_stages();
+    if (!rst_n) begin
+      reset_stages();
+      return;
+    end
+    second_known = first_known;
+    first_known  = 1'b1;
+    for (int p = 0; p < P; p++) begin
+      adapt_second[p] = adapt_first[p];
+      adapt_first[p]  = adapt_status[p];
+      route_second[p] = route_first[p];
+      route_first[p]  = route_status[p];
+    end
+    adapt_second_cfg = adapt_cfg;
+  endfunction
+
+  // The rules of the adaptive choice on the status words and ADAPT
+  function automatic choice_t rule_choice(status_t min_status, status_t cand_status[2],
+                                          bit offered[2], bit hold, bit ordered, bit eligible,
+                                          bit bad, adapt_cfg_t cfg);
+    choice_t choice;
+    int      min_queue;
+    int      min_cost;
+    int      queue      [2];
+    int      cost       [2];
+    bit      any;
+    bit      cheap_pick;
+    bit      hold_ok    [2];
+    bit      hold_pick;
+    bit      held;
+    min_queue = queue_of(min_status, cfg);
+    min_cost  = min_queue + wake_of(min_status, cfg);
+    for (int k = 0; k < 2; k++) begin
+      queue[k] = queue_of(cand_status[k], cfg);
+      cost[k]  = 2 * queue[k] + wake_of(cand_status[k], cfg);
+    end
+    any = offered[0] || offered[1];
+    cheap_pick = offered[1] && (!offered[0] || cost[1] < cost[0]);
+    choice.over = any && min_cost > (cheap_pick ? cost[1] : cost[0]) + int'(cfg.divert_threshold);
+
+    // Held ports go to an awake candidate with a shorter first hop
+    for (int k = 0; k < 2; k++) begin
+      hold_ok[k] = offered[k] && awake_of(cand_status[k]) &&
+          min_cost > queue[k] + int'(cfg.divert_threshold);
+    end
+    hold_pick = hold_ok[1] && (!hold_ok[0] || queue[1] < queue[0]);
+    held = hold && awake_of(min_status) && min_queue >= int'(cfg.return_threshold) &&
+        (hold_ok[0] || hold_ok[1]);
+
+    choice.divert = any && !ordered && !bad && (choice.over || held);
+    choice.pick = choice.over ? cheap_pick : hold_pick;
+    choice.release_hold = min_queue < int'(cfg.return_threshold) || !awake_of(min_status);
+    choice.restore = eligible && !bad && !choice.divert &&
+        min_cost > int'(cfg.wake_cost) + int'(cfg.divert_threshold);
+    return choice;
+  endfunction
+
+  // The same choice as compares of the broadcast fields
+  function automatic choice_t field_choice(fields_t min_fields, fields_t cand_fields[2],
+                                           bit offered[2], bit hold, bit ordered, bit eligible,
+                                           bit bad);
+    choice_t choice;
+    bit      first      [2];
+    bit      qualify    [2];
+    bit      any;
+    bit      cheap_pick;
+    bit      hold_pick;
+    bit      held;
+    for (int k = 0; k < 2; k++) begin
+      first[k]   = offered[k] && min_fields.cost > cand_fields[k].divert_limit;
+      qualify[k] = offered[k] && min_fields.cost > cand_fields[k].hold_limit;
+    end
+    any = offered[0] || offered[1];
+    choice.over = first[0] || first[1];
+    cheap_pick = offered[1] &&
+        (!offered[0] || cand_fields[1].divert_limit < cand_fields[0].divert_limit);
+    hold_pick = qualify[1] &&
+        (!qualify[0] || cand_fields[1].hold_limit < cand_fields[0].hold_limit);
+    held = hold && !min_fields.hold_clear && (qualify[0] || qualify[1]);
+    choice.divert = any && !ordered && !bad && (choice.over || held);
+    choice.pick = choice.over ? cheap_pick : hold_pick;
+    choice.release_hold = min_fields.hold_clear;
+    choice.restore = eligible && !bad && !choice.divert && min_fields.restore;
+    return choice;
+  endfunction
+
+  // Checked at the clock edge, with the inputs of the ending cycle and the
+  // broadcast formed from the status words two cycles back. The restore
+  // request leaves from a flop, so it is compared a cycle later.
   function automatic void check_adapt();
-    int cost   [2];
-    int min_queue;
-    int min_wake;
-    int min_cost;
-    int cheap;
-    bit hold_ok[2];
-    bit hold_pick;
-    int min_idx;
-    bit any;
-    bit pick;
-    bit over;
-    bit held;
-    bit release_hold;
-    bit divert;
-    bit restore;
+    int      min_idx;
+    bit      hold;
+    bit      offered    [2];
+    status_t min_status;
+    fields_t min_fields;
+    status_t cand_status[2];
+    fields_t cand_fields[2];
+    choice_t rule;
+    choice_t compare;
 
     if (adapt_restore !== restore_expect) begin
       fail($sformatf("restore request %b, expected %b", adapt_restore, restore_expect));
     end
     restore_expect = 1'b0;
     if (!adapt_valid) return;
+    if (!second_known) fail("testbench: choice on the broadcast right after a reset");
 
-    min_idx = int'(adapt_min_port);
-    any     = adapt_cand[0].valid || adapt_cand[1].valid;
+    min_idx    = int'(adapt_min_port);
+    hold       = min_idx < P && adapt_hold[min_idx];
+    min_status = min_idx < P ? adapt_second[min_idx] : '0;
+    min_fields = fields_of(min_status, adapt_second_cfg);
     for (int k = 0; k < 2; k++) begin
-      cost[k] = cand_cost_of(adapt_status[int'(adapt_cand[k].port)], adapt_cfg);
+      offered[k]     = adapt_cand[k].valid;
+      cand_status[k] = adapt_second[int'(adapt_cand[k].port)];
+      cand_fields[k] = fields_of(cand_status[k], adapt_second_cfg);
     end
-    pick = adapt_cand[1].valid && (!adapt_cand[0].valid || cost[1] < cost[0]);
-    cheap = pick ? cost[1] : cost[0];
-    min_queue = adapt_min_bad ? 0 : queue_of(adapt_status[min_idx], adapt_cfg);
-    min_wake = adapt_min_bad ? 0 : wake_of(adapt_status[min_idx], adapt_cfg);
-    min_cost = min_queue + min_wake;
-    over = min_cost > cheap + int'(adapt_cfg.divert_threshold);
-
-    // Held ports go to an awake candidate with a shorter first hop
-    for (int k = 0; k < 2; k++) begin
-      hold_ok[k] = adapt_cand[k].valid &&
-          wake_of(adapt_status[int'(adapt_cand[k].port)], adapt_cfg) == 0 && min_cost > queue_of(
-          adapt_status[int'(adapt_cand[k].port)], adapt_cfg) + int'(adapt_cfg.divert_threshold);
+    rule = rule_choice(
+        min_status,
+        cand_status,
+        offered,
+        hold,
+        adapt_ordered,
+        adapt_eligible,
+        adapt_min_bad,
+        adapt_second_cfg
+    );
+    compare = field_choice(min_fields, cand_fields, offered, hold, adapt_ordered, adapt_eligible,
+                           adapt_min_bad);
+    if (rule.divert != compare.divert || (rule.divert && rule.pick != compare.pick) ||
+        rule.restore != compare.restore ||
+        (!adapt_min_bad && rule.release_hold != compare.release_hold)) begin
+      fail("model: the adaptive rules and the compares of cost fields disagree");
     end
-    hold_pick = hold_ok[1] &&
-        (!hold_ok[0] || queue_of(adapt_status[int'(adapt_cand[1].port)], adapt_cfg) <
-         queue_of(adapt_status[int'(adapt_cand[0].port)], adapt_cfg));
-    if (!over) pick = hold_pick;
-    held = !adapt_min_bad && adapt_hold[min_idx] && min_wake == 0 &&
-        min_queue >= int'(adapt_cfg.return_threshold) && (hold_ok[0] || hold_ok[1]);
-    release_hold = min_queue < int'(adapt_cfg.return_threshold) || min_wake != 0;
-    divert = any && !adapt_ordered && !adapt_min_bad && (over || held);
-    restore = adapt_eligible && !adapt_min_bad && !divert &&
-        min_cost > int'(adapt_cfg.wake_cost) + int'(adapt_cfg.divert_threshold);
 
-    if (adapt_divert !== divert) begin
+    if (adapt_divert !== rule.divert) begin
       fail($sformatf(
-           "divert %b, expected %b (min port %0d queue %0d wake %0d, cheaper cost %0d, hold %b, ordered %b, bad %b)",
+           "divert %b, expected %b (min port %0d cost %0d, hold %b, ordered %b, bad %b)",
            adapt_divert,
-           divert,
+           rule.divert,
            min_idx,
-           min_queue,
-           min_wake,
-           cheap,
-           adapt_min_bad ? 1'b0 : adapt_hold[min_idx],
+           min_fields.cost,
+           hold,
            adapt_ordered,
            adapt_min_bad
            ));
     end
-    if (divert && adapt_pick !== pick) fail($sformatf("pick %b, expected %b", adapt_pick, pick));
+    if (rule.divert && adapt_pick !== rule.pick) begin
+      fail($sformatf("pick %b, expected %b", adapt_pick, rule.pick));
+    end
     checks++;
 
-    restore_expect = restore;
-    if (restore) begin
-      restore_count++;
-      if (any) offered_restore_count++;
+    // A held minimal port beside a candidate that pays no wake term but is
+    // not awake, as with a wake cost of 0
+    if (!adapt_min_bad && hold && !rule.release_hold) begin
+      for (int k = 0; k < 2; k++) begin
+        if (offered[k] && !cand_fields[k].awake && cand_fields[k].divert_limit == 2 * queue_of(
+                cand_status[k], adapt_second_cfg
+            ) + int'(adapt_second_cfg.divert_threshold))
+          asleep_refused_count++;
+      end
     end
-    if (divert) begin
+
+    restore_expect = rule.restore;
+    if (rule.restore) begin
+      restore_count++;
+      if (offered[0] || offered[1]) offered_restore_count++;
+    end
+    if (rule.divert) begin
       divert_count++;
-      if (pick) pick_count++;
-      if (!over) hold_divert_count++;
+      if (rule.pick) pick_count++;
+      if (!rule.over) hold_divert_count++;
     end
     if (!adapt_min_bad) begin
-      if (divert) adapt_hold[min_idx] = 1'b1;
-      else if (release_hold) begin
+      if (rule.divert) adapt_hold[min_idx] = 1'b1;
+      else if (rule.release_hold) begin
         if (adapt_hold[min_idx]) clear_count++;
         adapt_hold[min_idx] = 1'b0;
       end
@@ -283,12 +525,14 @@ module tb_adapt;
     return value;
   endfunction
 
-  // One route result with the expected outcome written out by hand. An
-  // ordered packet is never eligible. A restore request, when one is
-  // expected, is seen in the cycle after.
+  // One route result with the expected outcome written out by hand, made
+  // once the status words and ADAPT set before it have reached the
+  // broadcast. An ordered packet is never eligible. A restore request, when
+  // one is expected, is seen in the cycle after.
   task automatic adapt_case(string label, int min_idx, bit ordered, bit bad, bit valid0, bit valid1,
                             bit expect_divert, bit expect_pick, int expect_restore = -1,
                             bit eligible = 1'b1);
+    repeat (2) @(negedge clk);
     adapt_valid    = 1'b1;
     adapt_ordered  = ordered;
     adapt_eligible = eligible && !ordered;
@@ -606,6 +850,7 @@ module tb_adapt;
     // One request a packet, in back-to-back cycles
     adapt_cfg = AdaptCfgReset;
     adapt_status[0] = make_status(10, 0, SleepAwake, 1'b0);
+    repeat (2) @(negedge clk);
     adapt_valid    = 1'b1;
     adapt_eligible = 1'b1;
     adapt_min_port = '0;
@@ -623,12 +868,342 @@ module tb_adapt;
     if (adapt_restore !== 1'b0) fail("restore request without a packet");
   endtask
 
+  // Broadcast fields of one port, written out by hand
+  task automatic expect_fields(string label, int port, int cost, int divert_limit, int hold_limit,
+                               bit hold_clear, bit restore, bit awake);
+    fields_t expected;
+    expected.cost         = cost;
+    expected.divert_limit = divert_limit;
+    expected.hold_limit   = hold_limit;
+    expected.hold_clear   = hold_clear;
+    expected.restore      = restore;
+    expected.awake        = awake;
+    if (int'(adapt_cost[port].cost) != cost || int'(adapt_cost[port].divert_limit) != divert_limit ||
+        int'(adapt_cost[port].hold_limit) != hold_limit || adapt_cost[port].hold_clear != hold_clear
+        || adapt_cost[port].restore != restore || adapt_cost[port].awake != awake) begin
+      $display("case %s", label);
+    end
+    check_fields("adapt status unit", port, adapt_cost[port], expected);
+  endtask
+
+  // The rows of the compare table that pick a candidate: one offered, ties
+  // and the first rule against the hold rule. Reset settings: a candidate
+  // with queue term q has divert_limit 2q + 1 awake and 2q + 7 otherwise,
+  // and hold_limit q + 1 awake.
+  task automatic test_adapt_table();
+    adapt_cfg = AdaptCfgReset;
+
+    // Cheaper candidate under the first rule, m 10
+    adapt_status[1] = make_status(0, 0, SleepAwake, 1'b0);
+    adapt_status[2] = make_status(3, 0, SleepAwake, 1'b0);
+    adapt_status[3] = make_status(10, 0, SleepAwake, 1'b0);
+    adapt_case("candidate 2 alone, dearer than the unoffered 1", 3, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1,
+               1'b1);
+    adapt_status[1] = make_status(3, 0, SleepAwake, 1'b0);
+    adapt_status[2] = make_status(0, 0, SleepAwake, 1'b0);
+    adapt_status[4] = make_status(10, 0, SleepAwake, 1'b0);
+    adapt_case("candidate 1 alone, dearer than the unoffered 2", 4, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1,
+               1'b0);
+    adapt_status[1] = make_status(0, 0, SleepAsleep, 1'b0);
+    adapt_status[2] = make_status(3, 0, SleepAwake, 1'b0);
+    adapt_status[5] = make_status(10, 0, SleepAwake, 1'b0);
+    adapt_case("divert limits tie at 7", 5, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0);
+    adapt_status[2] = make_status(2, 0, SleepAwake, 1'b0);
+    adapt_status[6] = make_status(10, 0, SleepAwake, 1'b0);
+    adapt_case("divert limit 5 of candidate 2 below 7", 6, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1);
+    adapt_status[1] = make_status(2, 0, SleepAwake, 1'b0);
+    adapt_status[2] = make_status(0, 0, SleepWaking, 1'b0);
+    adapt_status[7] = make_status(10, 0, SleepAwake, 1'b0);
+    adapt_case("divert limit 7 of candidate 2 above 5", 7, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0);
+    adapt_status[8] = make_status(5, 0, SleepAwake, 1'b0);
+    adapt_case("m 5 at the divert limit 5", 8, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0);
+
+    // Hold rule on port 9, m 6, whose first divert sets its bit
+    adapt_status[1] = make_status(0, 0, SleepAwake, 1'b0);
+    adapt_status[9] = make_status(15, 0, SleepAwake, 1'b0);
+    adapt_case("hold set on port 9", 9, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0);
+    adapt_status[9] = make_status(6, 0, SleepAwake, 1'b0);
+    adapt_status[1] = make_status(0, 0, SleepAsleep, 1'b0);
+    adapt_status[2] = make_status(4, 0, SleepAwake, 1'b0);
+    adapt_case("held, only candidate 2 qualifies", 9, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1);
+    adapt_status[1] = make_status(4, 0, SleepAwake, 1'b0);
+    adapt_case("held, hold limits tie at 5", 9, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0);
+    adapt_status[2] = make_status(3, 0, SleepAwake, 1'b0);
+    adapt_case("held, hold limit 4 of candidate 2 below 5", 9, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1);
+    adapt_status[2] = make_status(0, 0, SleepAwake, 1'b1);
+    adapt_case("held, candidate 1 offered alone", 9, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0);
+    adapt_status[2] = make_status(4, 0, SleepAwake, 1'b0);
+    adapt_case("held, candidate 2 offered alone", 9, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1);
+    adapt_status[2] = make_status(5, 0, SleepAwake, 1'b0);
+    adapt_case("held, m 6 at the hold limit 6", 9, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0);
+
+    // The first rule takes its own candidate when both rules hold: m 8 is
+    // above 7 of the sleeping candidate 1, and the hold rule would pick 2.
+    adapt_status[1] = make_status(0, 0, SleepAsleep, 1'b0);
+    adapt_status[2] = make_status(4, 0, SleepAwake, 1'b0);
+    adapt_status[9] = make_status(8, 0, SleepAwake, 1'b0);
+    adapt_case("first rule before the hold rule", 9, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0);
+
+    // hold_clear of the minimal port
+    adapt_status[9] = make_status(1, 0, SleepAwake, 1'b0);
+    adapt_case("port 9 below the return threshold", 9, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0);
+    adapt_status[9] = make_status(6, 0, SleepAwake, 1'b0);
+    adapt_case("port 9 released", 9, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0);
+  endtask
+
+  // A wake cost of 0 (ADAPT 0x00020102): a port that is not awake pays no
+  // wake term but must never be held onto, and a held minimal port that is
+  // not awake clears its bit.
+  task automatic test_adapt_wake_zero();
+    adapt_cfg = '{
+        hint_weight: 4'd2,
+        divert_threshold: 8'd1,
+        return_threshold: 8'd2,
+        wake_cost: 8'd0
+    };
+    adapt_status[1] = make_status(0, 0, SleepAwake, 1'b0);
+    adapt_status[3] = make_status(15, 0, SleepAwake, 1'b0);
+    adapt_case("hold set on port 3", 3, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0);
+
+    // m 6 against a sleeping candidate of queue 3 and an awake one of 4
+    adapt_status[1] = make_status(3, 0, SleepAsleep, 1'b0);
+    adapt_status[2] = make_status(4, 0, SleepAwake, 1'b0);
+    adapt_status[3] = make_status(6, 0, SleepAwake, 1'b0);
+    adapt_case("sleeping candidate 1 not held onto", 3, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1);
+    adapt_case("sleeping candidate 1 alone", 3, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0);
+    adapt_status[1] = make_status(4, 0, SleepAwake, 1'b0);
+    adapt_status[2] = make_status(3, 0, SleepEntering, 1'b0);
+    adapt_case("entering candidate 2 not held onto", 3, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0);
+    adapt_status[2] = make_status(3, 0, SleepAwake, 1'b1);
+    adapt_case("shed candidate 2 alone", 3, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0);
+    adapt_status[1] = make_status(3, 0, SleepWaking, 1'b0);
+    adapt_case("waking candidate 1 alone", 3, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0);
+
+    // The held minimal port itself stops being awake
+    adapt_status[2] = make_status(4, 0, SleepAwake, 1'b0);
+    adapt_status[3] = make_status(6, 0, SleepAsleep, 1'b0);
+    adapt_case("sleeping port 3 not held", 3, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0);
+    adapt_status[3] = make_status(6, 0, SleepAwake, 1'b0);
+    adapt_case("hold bit of port 3 cleared", 3, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0);
+    adapt_status[1] = make_status(0, 0, SleepAwake, 1'b0);
+    adapt_status[4] = make_status(15, 0, SleepAwake, 1'b0);
+    adapt_case("hold set on port 4", 4, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0);
+    adapt_status[4] = make_status(6, 0, SleepAwake, 1'b1);
+    adapt_case("shed port 4 not held", 4, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0);
+    adapt_status[4] = make_status(6, 0, SleepAwake, 1'b0);
+    adapt_case("hold bit of port 4 cleared", 4, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0);
+
+    // The first rule still diverts onto a sleeping port: 6 > 2 x 2 + 0 + 1
+    adapt_status[1] = make_status(2, 0, SleepAsleep, 1'b0);
+    adapt_case("first rule onto a sleeping candidate", 4, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0);
+  endtask
+
+  // Every field at its largest value, and choices that a field one bit too
+  // narrow would reverse
+  task automatic test_adapt_fields_max();
+    adapt_cfg = '{
+        hint_weight: 4'd15,
+        divert_threshold: 8'd255,
+        return_threshold: 8'd255,
+        wake_cost: 8'd255
+    };
+    adapt_status[1] = make_status(15, 7, SleepAwake, 1'b0);
+    adapt_status[2] = make_status(15, 7, SleepAsleep, 1'b0);
+    adapt_status[3] = make_status(15, 7, SleepAwake, 1'b1);
+    adapt_status[4] = make_status(15, 7, SleepWaking, 1'b0);
+    adapt_status[5] = make_status(0, 0, SleepAwake, 1'b0);
+    repeat (2) @(negedge clk);
+    expect_fields("awake, q 120", 1, 120, 495, 375, 1'b1, 1'b0, 1'b1);
+    expect_fields("asleep, q 120", 2, 375, 750, 1023, 1'b1, 1'b0, 1'b0);
+    expect_fields("shed, q 120", 3, 375, 750, 1023, 1'b1, 1'b0, 1'b0);
+    expect_fields("waking, q 120", 4, 375, 750, 1023, 1'b1, 1'b0, 1'b0);
+    expect_fields("idle", 5, 0, 255, 255, 1'b1, 1'b0, 1'b1);
+
+    adapt_cfg.divert_threshold = 8'd0;
+    repeat (2) @(negedge clk);
+    expect_fields("awake, threshold 0", 1, 120, 240, 120, 1'b1, 1'b0, 1'b1);
+    expect_fields("asleep, threshold 0", 2, 375, 495, 1023, 1'b1, 1'b1, 1'b0);
+
+    adapt_cfg.divert_threshold = 8'd255;
+    adapt_cfg.return_threshold = 8'd0;
+    adapt_cfg.wake_cost = 8'd0;
+    repeat (2) @(negedge clk);
+    expect_fields("awake, wake cost 0", 1, 120, 495, 375, 1'b0, 1'b0, 1'b1);
+    expect_fields("asleep, wake cost 0", 2, 120, 495, 1023, 1'b1, 1'b0, 1'b0);
+
+    // m 375 above a divert limit of 255, and below one of 750
+    adapt_cfg = '{
+        hint_weight: 4'd15,
+        divert_threshold: 8'd255,
+        return_threshold: 8'd255,
+        wake_cost: 8'd255
+    };
+    adapt_status[1] = make_status(0, 0, SleepAwake, 1'b0);
+    adapt_status[6] = make_status(15, 7, SleepAsleep, 1'b0);
+    adapt_case("m 375 against 255", 6, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0, 0);
+    adapt_status[2] = make_status(15, 7, SleepAsleep, 1'b0);
+    adapt_status[7] = make_status(15, 7, SleepAsleep, 1'b0);
+    adapt_case("m 375 against 750", 7, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 0);
+
+    // Restore bound: 375 is below 510, above 255
+    adapt_case("m 375 below the restore bound 510", 7, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 0);
+    adapt_cfg.divert_threshold = 8'd0;
+    adapt_case("m 375 above the restore bound 255", 7, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1);
+  endtask
+
+  // Choices in every cycle from two cycles before a change to three after
+  // it, on candidate 1 (port 1) alone. The change is made in cycle s and is
+  // first seen by the choice in cycle s + lag.
+  task automatic timing_case(string label, int min_idx, int lag, bit old_divert, bit new_divert,
+                             status_t min_new, status_t cand_new, adapt_cfg_t cfg_new);
+    repeat (3) @(negedge clk);
+    adapt_valid    = 1'b1;
+    adapt_ordered  = 1'b0;
+    adapt_eligible = 1'b1;
+    adapt_min_bad  = 1'b0;
+    adapt_min_port = PortWidth'(min_idx);
+    adapt_cand[0]  = make_cand(1'b1, 1);
+    adapt_cand[1]  = make_cand(1'b0, 2);
+    for (int n = -2; n <= 3; n++) begin
+      bit expected;
+      if (n == 0) begin
+        adapt_status[min_idx] = min_new;
+        adapt_status[1]       = cand_new;
+        adapt_cfg             = cfg_new;
+      end
+      #1;
+      expected = n >= lag ? new_divert : old_divert;
+      if (adapt_divert !== expected) begin
+        fail($sformatf(
+             "case %s: divert %b in cycle s %s %0d, expected %b",
+             label,
+             adapt_divert,
+             n < 0 ? "-" : "+",
+             n < 0 ? -n : n,
+             expected
+             ));
+      end
+      @(negedge clk);
+    end
+    adapt_valid    = 1'b0;
+    adapt_eligible = 1'b0;
+  endtask
+
+  // Status word and ADAPT latency to the choice. A status word loaded in
+  // cycle s holds a pin change of cycle s - 1.
+  task automatic test_adapt_timing();
+    adapt_cfg_t slow;
+    status_t    idle;
+    status_t    busy;
+    status_t    target;
+    slow = '{
+        hint_weight: 4'd2,
+        divert_threshold: 8'd3,
+        return_threshold: 8'd8,
+        wake_cost: 8'd6
+    };
+    idle = make_status(0, 0, SleepAwake, 1'b0);
+    busy = make_status(5, 0, SleepAwake, 1'b0);
+    adapt_cfg = AdaptCfgReset;
+    adapt_status[1] = idle;
+
+    // Minimal port changes, m 0 against divert limit 1
+    target = make_status(0, 7, SleepAwake, 1'b0);
+    timing_case("hint of the minimal port", 3, 2, 1'b0, 1'b1, target, idle, AdaptCfgReset);
+    target = make_status(0, 0, SleepEntering, 1'b0);
+    timing_case("sleep of the minimal port", 4, 2, 1'b0, 1'b1, target, idle, AdaptCfgReset);
+    target = make_status(0, 0, SleepAwake, 1'b1);
+    timing_case("shed of the minimal port", 5, 2, 1'b0, 1'b1, target, idle, AdaptCfgReset);
+
+    // Candidate changes under m 5, which the hold rule cannot keep
+    adapt_status[6] = busy;
+    target = make_status(0, 0, SleepAsleep, 1'b0);
+    timing_case("sleep of the candidate", 6, 2, 1'b1, 1'b0, busy, target, AdaptCfgReset);
+    adapt_status[1] = idle;
+    adapt_status[7] = busy;
+    target = make_status(0, 2, SleepAwake, 1'b0);
+    timing_case("hint of the candidate", 7, 2, 1'b1, 1'b0, busy, target, AdaptCfgReset);
+
+    // ADAPT: m 5 against 2 x 1 + 1, then 2 x 1 + 3 with return threshold 8
+    target = make_status(1, 0, SleepAwake, 1'b0);
+    adapt_status[1] = target;
+    adapt_status[8] = busy;
+    timing_case("ADAPT write", 8, 1, 1'b1, 1'b0, busy, target, slow);
+    adapt_status[10] = busy;
+    timing_case("ADAPT write back", 10, 1, 1'b0, 1'b1, busy, target, AdaptCfgReset);
+
+    // Hold bits are kept across a write and then obey the new thresholds.
+    // Port 11 is held at m 5 against h 2: 5 > 2 + 1 but not 2 x 2 + 1.
+    adapt_status[1]  = make_status(2, 0, SleepAwake, 1'b0);
+    adapt_status[11] = make_status(12, 0, SleepAwake, 1'b0);
+    adapt_case("hold set on port 11", 11, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0);
+    adapt_status[11] = make_status(5, 0, SleepAwake, 1'b0);
+    adapt_case("port 11 held", 11, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0);
+    adapt_cfg.divert_threshold = 8'd2;
+    adapt_case("port 11 held across a write, 5 > 2 + 2", 11, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0);
+    adapt_cfg.return_threshold = 8'd15;
+    adapt_case("port 11 released by return threshold 15", 11, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0);
+    adapt_cfg = AdaptCfgReset;
+    adapt_case("port 11 stays released", 11, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0);
+  endtask
+
+  // ADAPT alternates between two values, then changes at random, with a
+  // choice in every cycle. Value A (hint weight 0, threshold 5) diverts
+  // m 10 against 9, value B (hint weight 3, threshold 7) keeps m 16 against
+  // 17. A choice that took m from one value and the limit from the other
+  // would get the opposite outcome.
+  task automatic test_adapt_mixing();
+    adapt_cfg_t values   [2];
+    int         previous;
+    int         current;
+    values[0] = '{
+        hint_weight: 4'd0,
+        divert_threshold: 8'd5,
+        return_threshold: 8'd255,
+        wake_cost: 8'd6
+    };
+    values[1] = '{
+        hint_weight: 4'd3,
+        divert_threshold: 8'd7,
+        return_threshold: 8'd255,
+        wake_cost: 8'd6
+    };
+    adapt_status[1] = make_status(2, 1, SleepAwake, 1'b0);
+    adapt_status[3] = make_status(10, 2, SleepAwake, 1'b0);
+    adapt_cfg = values[0];
+    previous = 0;
+    repeat (3) @(negedge clk);
+    adapt_valid    = 1'b1;
+    adapt_eligible = 1'b1;
+    adapt_min_port = PortWidth'(3);
+    adapt_cand[0]  = make_cand(1'b1, 1);
+    adapt_cand[1]  = make_cand(1'b0, 2);
+    for (int n = 0; n < 400; n++) begin
+      current   = n < 16 ? n % 2 : rand_below(2);
+      adapt_cfg = values[current];
+      #1;
+      if (adapt_divert !== (previous == 0)) begin
+        fail($sformatf(
+             "cycle %0d: divert %b with value %s written the cycle before",
+             n,
+             adapt_divert,
+             previous == 0 ? "A" : "B"
+             ));
+      end
+      previous = current;
+      @(negedge clk);
+    end
+    adapt_valid    = 1'b0;
+    adapt_eligible = 1'b0;
+  endtask
+
   function automatic adapt_cfg_t random_adapt_cfg();
     adapt_cfg_t cfg;
-    cfg.hint_weight      = 4'(rand_below(4));
+    cfg.hint_weight = 4'(rand_below(4));
     cfg.divert_threshold = 8'(rand_below(6));
     cfg.return_threshold = 8'(rand_below(5));
-    cfg.wake_cost        = 8'(rand_below(3) == 0 ? rand_below(10) : 10 + rand_below(40));
+    cfg.wake_cost =
+        8'(rand_below(3) == 0 ? (chance(30) ? 0 : rand_below(10)) : 10 + rand_below(40));
     if (chance(5)) cfg = '{4'hF, 8'hFF, 8'hFF, 8'hFF};
     if (chance(5)) cfg = '{4'h0, 8'h00, 8'h00, 8'h00};
     return cfg;
@@ -640,11 +1215,17 @@ module tb_adapt;
   endfunction
 
   // Minimal ports come from a few ports so that hold bits get reused.
+  // The last 200 cycles of every 1,000 write ADAPT in about every other
+  // cycle, and single status words change in any cycle, so that choices
+  // meet every age of a change.
   task automatic test_adapt_random(int cycles, bit with_reset);
+    bit after_reset = 1'b0;
     for (int n = 0; n < cycles; n++) begin
-      if (n % 1000 == 0) adapt_cfg = random_adapt_cfg();
+      if (n % 1000 == 0 || (n % 1000 >= 800 && chance(50))) adapt_cfg = random_adapt_cfg();
       if (n % 4 == 0) for (int p = 0; p < P; p++) adapt_status[p] = random_status();
-      adapt_valid = chance(70);
+      else if (chance(30)) adapt_status[rand_below(P)] = random_status();
+      adapt_valid = chance(70) && !after_reset;
+      after_reset = 1'b0;
       adapt_ordered = chance(10);
       adapt_min_bad = chance(8);
       adapt_min_port = PortWidth
@@ -657,12 +1238,12 @@ module tb_adapt;
         rst_n = 1'b1;
         for (int p = 0; p < P; p++) adapt_hold[p] = 1'b0;
         restore_expect = 1'b0;
+        reset_stages();
+        after_reset = 1'b1;
       end
       @(negedge clk);
     end
   endtask
-
-  always @(posedge clk) if (rst_n) check_adapt();
 
   // ==========================================================================
   // Non-minimal candidates
@@ -681,6 +1262,7 @@ module tb_adapt;
     bit    group_kind;
     int    version;
     bit    glob_any;
+    bit    [P-1:0] awake_seen;
   } lookup_t;
 
   entry_t  table_model        [   2] [Rows];
@@ -714,14 +1296,11 @@ module tb_adapt;
     return port < P ? port_role[port] : RoleUnused;
   endfunction
 
-  function automatic bit awake_unshed(status_t status);
-    return status.sleep == SleepAwake && !status.shed;
-  endfunction
-
-  // A global port that candidate 2 may offer toward dest
+  // A global port that candidate 2 may offer toward dest, with the awake bit
+  // of the broadcast in the lookup cycle
   function automatic bit glob_passes(int port, int dest);
-    return port_role[port] == RoleGlobal && awake_unshed(route_status[port]) && far_group[port] <
-        G && far_group[port] != dest && class_awake[offset_class(dest, far_group[port])];
+    return port_role[port] == RoleGlobal && awake_of(route_second[port]) && far_group[port] < G &&
+        far_group[port] != dest && class_awake[offset_class(dest, far_group[port])];
   endfunction
 
   function automatic bit glob_any(int dest);
@@ -780,7 +1359,7 @@ module tb_adapt;
         end
         group_bin[group_index(inter)*Bins/Rows]++;
       end else begin
-        if (out_role != RoleGlobal || !awake_unshed(route_status[port])) begin
+        if (out_role != RoleGlobal || !look.awake_seen[port]) begin
           fail($sformatf(
                "candidate 2 on port %0d, role %0d, not an awake global port", port, out_role));
         end
@@ -811,7 +1390,7 @@ module tb_adapt;
 
   // Lookups are recorded with the copy active in their cycle, before a swap
   // of the same edge takes effect.
-  always @(posedge clk) begin
+  function automatic void check_route();
     if (!rst_n) begin
       pending.delete();
     end else begin
@@ -837,6 +1416,8 @@ module tb_adapt;
         look.version = version;
         look.group_kind = look.dest != OwnGroup && !lookup_hdr.nonmin;
         look.glob_any = glob_any(look.dest);
+        if (!second_known) fail("testbench: lookup on the broadcast right after a reset");
+        for (int p = 0; p < P; p++) look.awake_seen[p] = awake_of(route_second[p]);
         look.eligible   = Cfg.en_nonminimal && look.level == 0 && !lookup_hdr.nonmin &&
             !lookup_hdr.ordered && look.dest != OwnGroup &&
             (look.arrival == RoleEndpoint || look.arrival == RoleLocal);
@@ -851,6 +1432,16 @@ module tb_adapt;
         table_model[1-active_copy] = table_model[active_copy];
       end
     end
+  endfunction
+
+  // The models read the stages of the ending cycle before they advance.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      check_costs();
+      check_adapt();
+    end
+    check_route();
+    advance_stages();
   end
 
   // --------------------------------------------------------------------------
@@ -1140,7 +1731,7 @@ module tb_adapt;
 
     // Offsets 8 to 15 have a shed minimal port, and offset 15 only one detour.
     shed_min = int'(table_model[active_copy][15].port);
-    if (role_of(shed_min) != RoleGlobal || awake_unshed(route_status[shed_min])) begin
+    if (role_of(shed_min) != RoleGlobal || awake_of(route_status[shed_min])) begin
       fail("test setup: minimal port of offset 15 is not a shed global port");
     end
     for (int offset = 8; offset < 16; offset++) begin
@@ -1164,6 +1755,40 @@ module tb_adapt;
     end
     default_roles();
     class_awake = '1;
+  endtask
+
+  // The awake test of candidate 2 reads the broadcast of the lookup cycle:
+  // a status word that shows port 13 awake from cycle s first lets it pass
+  // for a lookup in cycle s + 2, and one that shows it asleep from s stops
+  // it from the same lookup on.
+  task automatic test_route_awake();
+    load_table(0);
+    for (int turn = 0; turn < 2; turn++) begin
+      for (int lag = 0; lag < 5; lag++) begin
+        bit rise;
+        bit offer;
+        rise = turn == 1;
+        for (int p = 10; p < 15; p++) route_status[p] = make_status(0, 0, SleepAsleep, 1'b0);
+        route_status[13] = make_status(0, 0, rise ? SleepAsleep : SleepAwake, 1'b0);
+        repeat (4) @(negedge clk);
+        clear_stats();
+        route_status[13] = make_status(0, 0, rise ? SleepAwake : SleepAsleep, 1'b0);
+        repeat (lag) @(negedge clk);
+        send_head(1'b1, 0);
+        drain();
+        offer = rise ? lag >= 2 : lag < 2;
+        if (eligible_count != 1 || found[1] != int'(offer)) begin
+          fail($sformatf(
+               "port 13 %s in cycle s, lookup in s + %0d: candidate 2 offered %0d times, expected %0d",
+               rise ? "awake" : "asleep",
+               lag,
+               found[1],
+               offer
+               ));
+        end
+      end
+    end
+    default_roles();
   endtask
 
   // Candidate 2 only among awake, unshed global ports, uniformly
@@ -1271,15 +1896,26 @@ module tb_adapt;
     for (int c = 0; c < 2; c++) for (int i = 0; i < Rows; i++) table_model[c][i] = '0;
     for (int p = 0; p < P; p++) adapt_hold[p] = 1'b0;
 
+    if (PortCostReset.cost != '0 || PortCostReset.divert_limit != CostSumWidth'(1) ||
+        PortCostReset.hold_limit != CostSumWidth'(1) || !PortCostReset.hold_clear ||
+        PortCostReset.restore || !PortCostReset.awake) begin
+      fail("PortCostReset differs from the fields of a status word of 0");
+    end
+
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    @(negedge clk);
+    repeat (2) @(negedge clk);
 
     case (test_name)
       "adapt_directed":     test_adapt_directed();
       "adapt_cost":         test_adapt_cost();
       "adapt_hold_sleep":   test_adapt_hold_sleep();
       "adapt_request":      test_adapt_request();
+      "adapt_table":        test_adapt_table();
+      "adapt_wake_zero":    test_adapt_wake_zero();
+      "adapt_fields_max":   test_adapt_fields_max();
+      "adapt_timing":       test_adapt_timing();
+      "adapt_mixing":       test_adapt_mixing();
       "adapt_random":       test_adapt_random(40000, 1'b0);
       "adapt_reset":        test_adapt_random(20000, 1'b1);
       "route_eligible":     test_route_eligible();
@@ -1287,6 +1923,7 @@ module tb_adapt;
       "route_discard":      test_route_discard();
       "route_first_hop":    test_route_first_hop();
       "route_global":       test_route_global();
+      "route_awake":        test_route_awake();
       "route_consolidated": test_route_consolidated();
       "route_swap":         test_route_swap();
       "route_busy":         test_route_busy();
@@ -1297,20 +1934,22 @@ module tb_adapt;
     if (checks == 0) fail("nothing checked");
     if (test_name == "adapt_random" || test_name == "adapt_reset") begin
       if (divert_count == 0 || pick_count == 0 || hold_divert_count == 0 || clear_count == 0 ||
-          restore_count == 0 || offered_restore_count == 0) begin
+          restore_count == 0 || offered_restore_count == 0 || asleep_refused_count == 0) begin
         fail($sformatf(
-             "choice not exercised: %0d diverts, %0d to candidate 2, %0d held, %0d cleared, %0d restore requests, %0d with a candidate",
+             "choice not exercised: %0d diverts, %0d to candidate 2, %0d held, %0d cleared, %0d restore requests, %0d with a candidate, %0d held beside a port not awake",
              divert_count,
              pick_count,
              hold_divert_count,
              clear_count,
              restore_count,
-             offered_restore_count
+             offered_restore_count,
+             asleep_refused_count
              ));
       end
     end
-    $display("PASS %s (%0d checks, %0d diverts, %0d candidates 1, %0d candidates 2)", test_name,
-             checks, divert_count, found[0], found[1]);
+    $display(
+        "PASS %s (%0d checks, %0d field checks, %0d diverts, %0d held beside a port not awake, %0d candidates 1, %0d candidates 2)",
+        test_name, checks, field_checks, divert_count, asleep_refused_count, found[0], found[1]);
     $finish;
   end
 
