@@ -77,14 +77,16 @@ The testbenches below are run by ``make test``.
                                                    fill, single VC, clock gating
    in_port      elh_in_port, elh_route             random traffic, every error case, one bank awake,
                                                    buffer one entry from full, ECC, swap, sweep, reset,
-                                                   latency, cut-through (Table 1a)
+                                                   latency, cut-through (Table 1a), status timing of
+                                                   the choice (Table 1c)
    sub          elh_row, elh_sub                   random traffic, hot VC, stream, the four-packet
                                                    deadlock case, latency
    output       elh_col, elh_out_port              random traffic, stream, one VC, backpressure,
                                                    sleep gating, queued VCs, latency
-   adapt        elh_adapt, elh_route               cost and choice cases for the reset settings and
+   adapt        elh_status, elh_adapt, elh_route   cost and choice cases for the reset settings and
                                                    the largest sums, hold on a sleeping port, restore
-                                                   requests, random choices against a model, candidates
+                                                   requests, random choices against a model, candidates,
+                                                   cost fields and their timing (Table 1c)
    pwr          elh_pwr                            see Section 4
    csr          elh_csr, elh_apb_bridge            reset values, access errors, waits on copy busy,
                                                    table read, core reset in an access, APB reset in an
@@ -124,6 +126,68 @@ and the timing checks come from the cut-through rules of the specification.
    reset_train  core reset 0 to 7 cycles after a head of a line-rate train is taken, then
                 random traffic. No credit or flit from before the reset may appear
    ===========  ===========================================================================
+
+The adapt bench places a status unit in front of ``elh_adapt`` and another
+in front of the awake bits of ``elh_route``, and drives status words and
+ADAPT at their inputs. Its model forms the cost fields of every port from the
+status words of two cycles before and the ADAPT value of the cycle before,
+and compares every field of both units in every cycle. It makes each choice
+twice, by the rules on the status words and by the compares of the cost
+fields, and fails when the two forms differ or when the design differs from
+them. The first stage of a status unit has no specified value after a core
+reset, so the broadcast of the second cycle after a reset is not compared and
+carries no choice. The random tests write ADAPT in about every other cycle
+of the last 200 of every 1,000, change single status words in any cycle, and
+must see a held minimal port beside a candidate that pays no wake term but is
+not awake. The in_port bench forms the cost fields in the same way and drives
+them into the port. The cost broadcast cases of both benches are listed below.
+
+.. table:: Table 1c. Cost broadcast tests
+
+   ================  ===========================================================================
+   Test              Case and check
+   ================  ===========================================================================
+   adapt_table       the rows of the compare table that pick a candidate, with the reset
+                     settings: each candidate offered alone beside a cheaper one that is not
+                     offered, divert limits that tie, differ by 2 either way or equal m, and
+                     under the hold rule a single qualifying candidate, hold limits that tie or
+                     differ, each candidate offered alone, m at the hold limit, the first rule
+                     taking its own candidate where the hold rule would pick the other, and a
+                     hold bit cleared by hold_clear
+   adapt_wake_zero   ADAPT 0x00020102 (wake cost 0). A held minimal port with queue term 6
+                     beside a sleeping candidate of 3 and an awake one of 4 must go to the
+                     awake one, and stays minimal with the sleeping one alone. Entering,
+                     waking and shed candidates are never held onto, a held minimal port that
+                     sleeps or is shed clears its bit, and the first rule still diverts onto
+                     a sleeping candidate
+   adapt_fields_max  hint weight 15 and every other ADAPT field 255, backlog 15 and hint 7 in
+                     every sleep state and shed. The fields must read cost 375, divert_limit
+                     750 and hold_limit 1023 (120, 495 and 375 awake), and the same with a
+                     divert threshold or wake cost of 0. Choices of m 375 against limits of
+                     255 and 750 and restore bounds of 510 and 255, which a field one bit
+                     narrower would reverse
+   adapt_timing      a status word that changes in cycle s (a pin change in s - 1): the hint,
+                     sleep state and shed bit of the minimal port and the sleep state and hint
+                     of a candidate. Choices in every cycle from s - 2 must see the old word up
+                     to s + 1 and the new one from s + 2. An ADAPT write from cycle s is first
+                     seen by the choice in s + 1. A hold bit set before an ADAPT write is kept
+                     and then obeys the new divert and return thresholds
+   adapt_mixing      ADAPT alternates every cycle between two values for 16 cycles, then
+                     changes at random for 384, with a choice in every cycle. Each value
+                     diverts where the other does not, and a choice that took m from one value
+                     and a limit from the other would get the opposite outcome
+   route_awake       global port 13 wakes, or sleeps, in cycle s while the other global ports
+                     sleep, and one eligible head is looked up in a cycle from s to s + 4. Port
+                     13 must be offered as candidate 2 from the lookup in s + 2 after it wakes
+                     and up to the lookup in s + 1 after it sleeps
+   status_lag        in_port bench, 8 rounds of four trains of 12 eligible one-flit packets
+                     toward a local minimal port, with every group-table row but the probes'
+                     invalid. The minimal port's backlog rises from 0 to 15 and falls back, and
+                     then with backlog 6 every global port wakes and sleeps again, each change
+                     in a cycle s within a train. A head taken in cycle i must be diverted
+                     exactly when the status word of cycle i + 1 diverts it, and in the wake
+                     and sleep trains only when candidate 2 passed on the words of cycle i - 1
+   ================  ===========================================================================
 
 Every test of the unit lists (``dv/unit/<bench>/tests.txt``) is named in the
 table below with the seeds it runs. A test without a seed runs on the
@@ -183,6 +247,7 @@ those of Table 7 and the pwr tests are described in Section 4.
                 cut_refill (25), new_column      Table 1a
                 (26), dbe_cut (27),
                 reset_train (28), cut_held (29)
+                status_lag (30)                  Table 1c
    sub          latency                          zero-load latency from the row bus to the column channel
                 dr1 (1, 2)                       review case DR1, two inputs whose packets meet on one output
                                                  VC level
@@ -197,13 +262,17 @@ those of Table 7 and the pwr tests are described in Section 4.
    adapt        adapt_directed, adapt_cost,      the cost and choice cases of the reset settings and of the
                 adapt_hold_sleep, adapt_request  largest sums, the hold rule and its clearing on a port that
                                                  pays a wake term, and restore requests
-                adapt_random (1, 2, 3),          random choices and hold bits against a model, also with
-                adapt_reset (4)                  core resets
+                adapt_table, adapt_wake_zero,    Table 1c
+                adapt_fields_max, adapt_timing,
+                adapt_mixing (14)
+                adapt_random (1, 2, 3),          random choices, hold bits and cost fields against a model,
+                adapt_reset (4)                  also with core resets
                 route_eligible (5)               candidates only for eligible packets of every arrival role
                 route_draw (6, 16)               candidate 1 slot, discard of invalid entries, uniform draw
                 route_discard (7)                tables whose entries all break one rule, the class filter
                 route_first_hop (12)             candidate 1 through a shed first-hop class
                 route_global (8)                 candidate 2 only among awake unshed global ports, in turn
+                route_awake (15)                 Table 1c
                 route_consolidated (13, 23)      review case C1, classes 8 to 15 shed
                 route_swap (9, 19)               no packet routed by an entry of the other copy
                 route_busy (10)                  back-to-back heads, no lost result and no stale entry

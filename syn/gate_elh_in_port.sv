@@ -14,7 +14,7 @@ module elh_in_port_gate_tb;
   localparam int unsigned RowFlitW = 89;
   localparam int unsigned EventW = 41;
   localparam int unsigned PortCfgW = 21;
-  localparam int unsigned StatusW = 10;
+  localparam int unsigned CostW = 33;
   localparam int unsigned RunCycles = 64;
 
   // The table sweep runs for groups - 1 cycles from the release of reset
@@ -25,8 +25,12 @@ module elh_in_port_gate_tb;
   localparam logic [127:0] EventFlags = (128'h7ff << 30) | (128'h1 << 20);
 
   // Register reset values, as the register file drives them
-  localparam logic [27:0] AdaptReset = {4'd2, 8'd1, 8'd2, 8'd6};
   localparam logic [77:0] PwrReset = {16'd4000, 16'd1024, 16'd1536, 16'd2560, 6'd8, 8'd24};
+
+  // Cost fields of an idle awake port under the reset ADAPT, as the status
+  // network broadcasts them from reset: awake, hold_clear, restore, cost 0,
+  // divert_limit 1, hold_limit 1
+  localparam logic [CostW-1:0] CostReset = {1'b1, 1'b1, 1'b0, 10'd0, 10'd1, 10'd1};
 
   logic                in_ready;
   logic [         3:0] crd;
@@ -35,6 +39,7 @@ module elh_in_port_gate_tb;
   logic                sweep_busy;
   logic [   Banks-1:0] bank_awake;
   logic [         6:0] sel;
+  logic                restore;
   logic                row_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [RowFlitW-1:0] row_flit;
@@ -58,21 +63,22 @@ elh_in_port u_dut (
       .tbl_rd_rsp_o (tbl_rd_rsp),
       .copy_busy_o  (copy_busy),
       .sweep_busy_o (sweep_busy),
-      .status_i     ({(Ports * StatusW) {1'b0}}),
-      .adapt_cfg_i  (AdaptReset),
+      .cost_i       ({Ports{CostReset}}),
       .pwr_cfg_i    (PwrReset),
       .class_awake_i(16'hffff),
       .bank_awake_o (bank_awake),
       .sel_o        (sel),
+      .restore_o    (restore),
       .row_valid_o  (row_valid),
       .row_flit_o   (row_flit),
       .row_crd_i    (8'd0),
       .event_o      (event_out)
   );
 
-  // Valid, copy and event outputs are low in every cycle with idle inputs.
-  // Fields qualified by a valid bit or an event flag are left out, and so is
-  // the row flit payload, as it means nothing while row_valid_o is low.
+  // Valid, copy, restore and event outputs are low in every cycle with idle
+  // inputs. Fields qualified by a valid bit or an event flag are left out,
+  // and so is the row flit payload, as it means nothing while row_valid_o is
+  // low.
   //
   // The sweep starts with the first cycle after the release, and no clock
   // edge falls between the release and that cycle, so sweep_busy_o is
@@ -88,6 +94,7 @@ elh_in_port u_dut (
     expect_bits("tbl_rd_rsp_o valid", tbl_rd_rsp, '0, 128'h100);
     expect_bits("copy_busy_o", copy_busy, '0, '1);
     expect_bits("sel_o valid", sel, '0, 128'h40);
+    expect_bits("restore_o", restore, '0, '1);
     expect_bits("row_valid_o", row_valid, '0, '1);
     expect_bits("event_o flags", event_out, '0, EventFlags);
     expect_bits("sweep_busy_o", sweep_busy, sweeping, '1);

@@ -55,6 +55,8 @@ module tb_in_port;
   logic        [   NumBanks-1:0] bank_awake;
   status_t                       status      [P];
   adapt_cfg_t                    adapt_cfg;
+  status_t                       status_first[P];
+  port_cost_t                    cost        [P];
   pwr_cfg_t                      pwr_cfg;
   logic        [GlobalSlots-1:0] class_awake;
   sel_t                          sel;
@@ -87,8 +89,7 @@ module tb_in_port;
       .tbl_rd_rsp_o (tbl_rd_rsp),
       .copy_busy_o  (copy_busy),
       .sweep_busy_o (sweep_busy),
-      .status_i     (status),
-      .adapt_cfg_i  (adapt_cfg),
+      .cost_i       (cost),
       .pwr_cfg_i    (pwr_cfg),
       .class_awake_i(class_awake),
       .bank_awake_o (bank_awake),
@@ -123,6 +124,7 @@ module tb_in_port;
   // --------------------------------------------------------------------------
   role_e port_role [P];
   int    status_backlog[P];
+  bit    status_asleep[P];
   int    own_group;
   int    own_router;
 
@@ -135,6 +137,43 @@ module tb_in_port;
       port_cfg[p].allowance = '0;
       status[p]             = '0;
       status[p].backlog     = BacklogWidth'(status_backlog[p]);
+      status[p].sleep       = status_asleep[p] ? SleepAsleep : SleepAwake;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Cost broadcast
+  // --------------------------------------------------------------------------
+  // The status words pass the first stage of the status network, and the
+  // second costs them with ADAPT of its own cycle.
+  function automatic port_cost_t cost_of(status_t word, adapt_cfg_t settings);
+    port_cost_t fields;
+    int         queue;
+    int         wake;
+    int         margin;
+    queue               = int'(word.backlog) + int'(settings.hint_weight) * int'(word.hint);
+    margin              = int'(settings.divert_threshold);
+    fields.awake        = word.sleep == SleepAwake && !word.shed;
+    wake                = fields.awake ? 0 : int'(settings.wake_cost);
+    fields.cost         = CostSumWidth'(queue + wake);
+    fields.divert_limit = CostSumWidth'(2 * queue + wake + margin);
+    fields.hold_limit   = fields.awake ? CostSumWidth'(queue + margin) : '1;
+    fields.hold_clear   = queue < int'(settings.return_threshold) || !fields.awake;
+    fields.restore      = queue + wake > int'(settings.wake_cost) + margin;
+    return fields;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < P; p++) begin
+        status_first[p] <= '0;
+        cost[p]         <= PortCostReset;
+      end
+    end else begin
+      for (int p = 0; p < P; p++) begin
+        status_first[p] <= status[p];
+        cost[p]         <= cost_of(status_first[p], adapt_cfg);
+      end
     end
   end
 
@@ -312,6 +351,16 @@ module tb_in_port;
   int                         offset_seen        [       4];
   int                         offset_cut         [       4];
   int                         cut_squashed;
+
+  // Eligible heads seen on the row bus while choice_watch is set
+  typedef struct {
+    longint taken;
+    bit     diverted;
+  } choice_seen_t;
+  choice_seen_t choice_q         [$];
+  bit           choice_watch;
+  int           lag_diverted = 0;
+  int           lag_heads = 0;
 
   // --------------------------------------------------------------------------
   // Data and packet construction
@@ -672,6 +721,9 @@ module tb_in_port;
       diverted++;
     end
     if (item.eligible) eligible_seen++;
+    if (item.eligible && choice_watch) begin
+      choice_q.push_back('{taken: item.taken, diverted: divert_port.exists(item.pkt)});
+    end
     if (divert_port.exists(item.pkt)) begin
       port   = divert_port[item.pkt];
       out_vc = divert_vc[item.pkt];
@@ -1932,6 +1984,112 @@ module tb_in_port;
       fail($sformatf("%0d packets diverted without congestion", diverted - previous));
   endtask
 
+  // Choice timing: a train of eligible one-flit packets toward one local
+  // minimal port while a status word changes in cycle s. A head taken at
+  // ingress in cycle i is looked up in i + 1, which offers candidate 2 on
+  // the awake bits of the status words of i - 1, and makes its choice in
+  // i + 3 on the costs of the status words of i + 1. Every group-table row
+  // but those of the probe heads is invalid, so candidate 1 is a local port
+  // at most, and all local ports but the minimal one show backlog 15.
+  task automatic choice_train(string label, int column, int vc, int kind);
+    longint flip_cycle;
+    int     taken_before;
+    int     first;
+    int     diverted_in_train;
+    bit     expected;
+    choice_q.delete();
+    choice_watch = 1'b1;
+    for (int n = 0; n < 12; n++) begin
+      int    group;
+      data_t head;
+      group = (own_group + 1 + ProbeIndex + column) % int'(G);
+      head  = head_data(group, rand_below(int'(R)), rand_below(int'(E)), vc[2], 1'b0, 1'b0, 0);
+      queue_packet(vc, head, 1);
+    end
+
+    // The change falls on a negedge a few heads into the train.
+    taken_before = next_packet;
+    first = 3 + rand_below(4);
+    while (next_packet < taken_before + first) @(posedge clk);
+    repeat (rand_below(3)) @(posedge clk);
+    @(negedge clk);
+    flip_cycle = cycle + 1;
+    case (kind)
+      0: status_backlog[column] = 15;
+      1: status_backlog[column] = 0;
+      2: for (int p = 0; p < P; p++) if (port_role[p] == RoleGlobal) status_asleep[p] = 1'b0;
+      default: for (int p = 0; p < P; p++) if (port_role[p] == RoleGlobal) status_asleep[p] = 1'b1;
+    endcase
+    wait_sent();
+    drain();
+    choice_watch = 1'b0;
+    if (choice_q.size() != 12) begin
+      fail($sformatf("%s: %0d eligible heads seen", label, choice_q.size()));
+    end
+
+    // The status word of cycle i + 1 and the awake bits of cycle i - 1
+    diverted_in_train = 0;
+    foreach (choice_q[n]) begin
+      longint taken;
+      taken = choice_q[n].taken;
+      case (kind)
+        0: expected = taken + 1 >= flip_cycle;
+        1: expected = taken + 1 < flip_cycle;
+        2: expected = taken - 1 >= flip_cycle;
+        default: expected = taken + 1 < flip_cycle;
+      endcase
+      if (choice_q[n].diverted != expected) begin
+        fail($sformatf(
+             "%s: head taken in cycle %0d, status changed in cycle %0d: diverted %b, expected %b",
+             label,
+             taken,
+             flip_cycle,
+             choice_q[n].diverted,
+             expected
+             ));
+      end
+      diverted_in_train += int'(choice_q[n].diverted);
+    end
+    if (diverted_in_train == 0 || diverted_in_train == choice_q.size()) begin
+      fail($sformatf("%s: the change fell outside the train", label));
+    end
+    lag_diverted += diverted_in_train;
+    lag_heads += choice_q.size();
+  endtask
+
+  task automatic test_status_lag();
+    if (!Cfg.en_nonminimal) fail("non-minimal routing is not built");
+    for (int i = int'(T); i < GroupEntries; i++) begin
+      queue_op(OpWrite, TableGroup, i, make_entry(1'b0, random_usable_port()));
+    end
+    queue_op(OpSwap);
+    wait_ops();
+    for (int round = 0; round < 8; round++) begin
+      int column;
+      int vc;
+      column = rand_below(int'(T));
+      vc     = 4 * rand_below(2);
+      for (int p = 0; p < P; p++) begin
+        status_backlog[p] = (port_role[p] == RoleLocal && p != column) ? 15 : 0;
+        status_asleep[p]  = 1'b0;
+      end
+      wait_cycles(8);
+
+      // The minimal port's cost, m 0 against m 15
+      choice_train("minimal port congested", column, vc, 0);
+      choice_train("minimal port idle again", column, vc, 1);
+
+      // Candidate 2 wakes and sleeps under m 6, which diverts onto an awake
+      // global port (divert limit 1) but not onto a sleeping one (7)
+      status_backlog[column] = 6;
+      for (int p = 0; p < P; p++) if (port_role[p] == RoleGlobal) status_asleep[p] = 1'b1;
+      wait_cycles(8);
+      choice_train("global ports wake", column, vc, 2);
+      choice_train("global ports sleep", column, vc, 3);
+    end
+    $display("status_lag: %0d of %0d heads diverted", lag_diverted, lag_heads);
+  endtask
+
   task automatic test_edge();
     int shared;
     for (int c = 0; c < T; c++) row_hold[c] = 1'b1;
@@ -2379,6 +2537,7 @@ module tb_in_port;
     offset_vc          = -1;
     grant_cycle        = -1000;
     cut_squashed       = 0;
+    choice_watch       = 1'b0;
     offset_seen        = '{default: 0};
     offset_cut         = '{default: 0};
     random_paced       = 1'b0;
@@ -2404,6 +2563,7 @@ module tb_in_port;
     for (int p = 0; p < P; p++) begin
       port_role[p] = RoleLocal;
       status_backlog[p] = 0;
+      status_asleep[p] = 1'b0;
       port_flits[p] = 0;
     end
     clear_state();
@@ -2445,6 +2605,7 @@ module tb_in_port;
       "new_column":  test_new_column();
       "dbe_cut":     test_dbe_cut();
       "cut_held":    test_cut_held();
+      "status_lag":  test_status_lag();
       "reset_train": test_reset_train();
       default:       fail($sformatf("unknown test %s", test_name));
     endcase
