@@ -518,3 +518,85 @@ the specification is the one in the Fix column.
      - Sleeping and shed candidates never qualify for the hold. The reason
        is stated for the burst as measured.
      - adapt adapt_hold_sleep
+
+Cost broadcast and decision timing
+==================================
+
+The cost arithmetic of the adaptive choice was moved out of every input port
+into the status network, which now broadcasts registered cost fields, so that
+the input port meets its clock. The changed text of the specification was
+reviewed from the requirements alone, and the review found the cases in the
+following table. The specification holds the fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 9 35 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - C1
+     - With ADAPT 0x00020102 (wake cost 0) a sleeping candidate has a wake
+       term of 0, so its hold limit is its queue term. A held minimal port
+       with m = 6 then diverts onto the sleeping candidate (h = 3) instead
+       of the awake one (h = 4), which the hold rule forbids.
+     - Serious
+     - The hold limit and the hold clear bit are keyed on the awake bit,
+       not on the wake term. A port that is not awake has a hold limit of
+       1023 and its hold bit clears.
+     - adapt adapt_wake_zero, adapt_random
+   * - C2
+     - Two sections timed the awake test of candidate 2 differently, so a
+       port that had just woken could be offered by one reading and not by
+       the other.
+     - Minor
+     - The candidate search and the restore of shed classes read the awake
+       bit of the broadcast of the lookup cycle. The table of status
+       latencies gives both edges.
+     - adapt route_awake
+   * - C3
+     - A candidate that requests sleep one cycle after the status word the
+       choice sees can still take a held packet, so the statement that the
+       hold never moves a packet onto a port that must wake was not exact.
+     - Minor
+     - The statements are made against port state up to three cycles
+       before the choice. The wait stays within the wake bound.
+     - in_port status_lag
+   * - C4
+     - The settings section said routed packets are counted within three
+       cycles, while a routed head reaches the choice of another packet
+       after six.
+     - Minor
+     - The text says six cycles.
+     - None, text only. The congestion test measures the effect.
+   * - C5
+     - A restore on demand can fire while the class restored before it is
+       awake but not yet visible to the choices, so one more class wakes
+       than needed.
+     - Minor
+     - No change. The window is stated. It costs power, never data.
+     - None, by reasoning. pwr demand_random covers the restore pacing.
+   * - C6
+     - The latency table left out a flit taken at egress, a flit written
+       into a column buffer and a write of the cable allowance, and did not
+       say whether heads without a candidate enter the routed count.
+     - Minor
+     - Rows and a sentence were added.
+     - adapt adapt_timing
+   * - C7
+     - An ADAPT write during traffic had no stated outcome for the heads
+       near the access.
+     - Minor
+     - A row of the concurrent-request table gives the heads that use the
+       old value, the new value, or either. A choice never mixes two values.
+     - adapt adapt_mixing
+   * - C8
+     - The cut-through text named three columns, but a candidate that is
+       not offered has no column, and the minimal port of a route miss can
+       be outside the port range.
+     - Minor
+     - The text names the columns of the offered candidates and states that
+       the fields are not read for a route miss.
+     - adapt adapt_table; in_port cut_refill

@@ -657,7 +657,9 @@ diverted, raises no restore request and leaves every hold bit unchanged.
 
 A core reset sets the fields of every port to those of a status word of 0
 under the reset value of ADAPT: cost 0, divert_limit 1, hold_limit 1,
-hold_clear set, restore clear and awake set.
+hold_clear set, restore clear and awake set. It also clears the first stage
+to a status word of 0, so the broadcast of the first cycle after the reset
+holds the fields of a status word of 0 as well.
 
 7.4 Status timing
 -----------------
