@@ -261,7 +261,6 @@ with four threads on a loaded machine, so a throughput test takes about
 Each line names a missing part, a missed target or a known weakness, with its
 reason. Failing tests are also listed in `dv/known_issues.txt`.
 
-- `elh_in_port` misses 333 MHz at the full and mid presets since the hold change of `elh_adapt`: -200.7 ps with 3,053 failing endpoints at the full preset (`make synth UNIT=elh_in_port PRESET=full`, Section 6.3) and -125.1 ps with 1,659 at the mid preset (`make synth UNIT=elh_in_port PRESET=mid`). Every failing path starts at `status_i`, runs through the cost compare of `elh_adapt` and the cut-through decision, and ends in the free list of the banks, the row-credit mirrors or the credit and link counters. The formal-preset layout meets timing (+67.4 ps at WC, Section 6.4). The miss was found after the layouts of this release had started and is not fixed. Taking the status compare out of this cycle changes the cycle in which the adaptive decision samples the status network, which the specification (section 8.7) must then state, and the input port must be laid out again.
 - Use case 2 misses: the congestion test accepts 60.12 % of offered on the mid preset against 80 % and a bound of 83.58 % from the port roles, and 53.43 % from a cold start (`make test`, top congestion). Traffic starts with every port asleep. In the first 1,000 cycles, while the candidates wake and before the slow port's far buffer fills past its cable allowance, the routed-packet term of the backlog stops at 7 steps and hot packets are routed minimal to the slow port. At a quarter of line rate they take longer than the window to drain, and they block the input buffers behind them. Once the traffic runs, every hot packet that may divert does. The first cost rule of this release gave 32.58 %, and the hold rule now compares with the candidate's first hop (specification, section 8.7). The full preset accepts 26.01 % (bound 86.46 %, `make measure`, congestion seed 28, Section 4.2).
 - Use case 1 is met on the full preset by one seed each (96.95 % and 92.44 %, Section 4.2), and the 170-cycle cable runs were not made on this RTL. On earlier RTL, before the cut-through, the full preset missed with 93.96 % and 91.93 %, and 94.59 % with 4-flit packets on 170-cycle cables. On the mid preset and this RTL the means meet both targets (95.15 % and 92.24 %), but seeds 71 and 72 miss with 4-flit packets (94.84 % and 93.93 %) and seed 62 with 9-flit packets (91.34 %), and those runs fail their test (Section 4.1). They lose 3.71 % to 6.07 % of the offered output slots with 4-flit packets and 6.70 % to 8.66 % with 9-flit packets (loss lines of the test plan, section 3.2). Most slots are lost while the next flits of the idle output are already near it. Its column buffers are empty while a flit crosses the column channel (1.58 to 2.76 points), or every buffered head waits for an output VC held by a packet whose next flit is still upstream (0.61 to 2.13 points). Row-buffer heads and flits behind them account for 1.14 to 1.51 points, flits on the row bus for at most 0.17, and the input ports for 0.38 to 2.30. Input heads that wait for row credit take 0.34 to 0.58 points with 4-flit packets and 1.38 to 2.13 points with 9-flit packets, against at most 0.32 for row credit and bank conflicts together before the cut-through. Two changes to the output arbitration were tried before the cut-through and are not built. Preferring body flits and heads of whole packets, and then also heads with four flits buffered, lowered the mid-preset mean over the same seeds from 95.77 % to 94.23 % with 4-flit packets and from 92.05 % to 90.33 % and 90.34 % with 9-flit packets. One or two seeds cannot rank two builds whose figures differ by a point or two.
 - `.ci/run` needs about 80 minutes on a 2-core machine (Section 6.5), within the 120 minutes after which CI stops a run but well above the 30 minutes aimed at on 8 cores. Coverage instrumentation makes the top-level models about a third slower to compile.
@@ -273,7 +272,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - The routed-packet term of the backlog counts four flits for every packet, because the header carries no length, so a queue of 9-flit packets is under-counted by 4 in 9 until it reaches the column buffers (specification, section 8.8). An assertion catches the count going below zero, but not a count that drifts upward.
 - The shed count of consolidation is not recomputed when PORT_CFG, PORT_FAR or OWN change, so a change of the wiring can leave fewer global ports unshed than the minimum until a busy window restores a class (specification, section 11.3). A boot that writes the port roles while shedding is allowed can do this.
 - A router with one congested port at a load below `shed_below` can shed and restore the same class on demand, at most once every three windows (specification, section 11.3).
-- The formal proofs close only on models smaller than the formal preset for the VC buffer lists and the link credit mirror (test plan, section 7). `vc_buf_vcs` takes about 12 minutes under the load of CI.
+- The formal proofs close only on models smaller than the formal preset for the VC buffer lists and the link credit mirror (test plan, section 7).
 - Exactly-once delivery is proved per buffer by induction, and end to end only from the row buffers of one subswitch to the column output of one port, bounded at ten cycles after reset (`make formal`, task `path`). Ten cycles cover the first deliveries, which leave at cycle 8, but never fill a buffer. The input buffer, the row bus and the egress FIFO are in no end-to-end proof, and the column part of the path has no simulation counterpart of the proof (test plan, section 7).
 - Coverage counts Verilator's coverage points, not source lines, and the missed branch of `elh_adapt` (the wake term of the cost function) is taken in the tests but not counted by Verilator (test plan, section 8).
 - CI leaves out the Verilator lint of the whole full-preset top (`make lint-full-top`, part of `make lint`), because beside the top-level test models it ran out of memory and after them it took CI past 30 minutes. It passed on this release's RTL before the last change to `elh_adapt`, whose enclosing unit `elh_in_port` CI lints at the full preset. CI lints every unit of the full preset with Verilator and the whole full-preset top with slang.
@@ -352,14 +351,15 @@ its netlist at the slow corner in OpenSTA. `make synth UNIT=elh_sub` runs one
 unit and `PRESET=mid` the mid preset. The results, the timing report and every
 failing path (unit, start, end and slack) are written to `build/synth/full/`.
 The figures below were measured by `make synth PRESET=full`, unit by unit.
-The `elh_in_port`, `elh_sub`, `elh_csr` and `elh_pwr` rows come from this
-release's RTL. The other rows come from earlier RTL, and their units have
-changed since only in assertions that synthesis leaves out. The totals count
-every instance of a unit in the full top and leave out the top's own logic.
+The `elh_in_port`, `elh_status`, `elh_sub`, `elh_csr` and `elh_pwr` rows come
+from this release's RTL. The other rows come from earlier RTL, and their units
+have changed since only in assertions and parameters that synthesis leaves
+out, or in the split of a file into two modules. The totals count every
+instance of a unit in the full top and leave out the top's own logic.
 
 | Unit           | Cells   | Macros | Area (um2) | Setup WNS (ps) | Failing ends | Instances | Total cells |
 |----------------|--------:|-------:|-----------:|---------------:|-------------:|----------:|------------:|
-| `elh_in_port`  | 113,754 | 26     | 24,430.5   | -200.7         | 3,053        | 64        | 7,280,256   |
+| `elh_in_port`  | 114,516 | 26     | 24,525.5   | +246.6         | 0            | 64        | 7,329,024   |
 | `elh_sub`      | 336,567 | 0      | 42,356.6   | +369.4         | 0            | 64        | 21,540,288  |
 | `elh_col`      | 268,932 | 0      | 36,435.6   | +573.7         | 0            | 64        | 17,211,648  |
 | `elh_out_port` | 5,866   | 0      | 859.2      | +1108.8        | 0            | 64        | 375,424     |
@@ -367,8 +367,8 @@ every instance of a unit in the full top and leave out the top's own logic.
 | `elh_csr`      | 72,210  | 8      | 12,961.7   | +1003.8        | 0            | 1         | 72,210      |
 | `elh_pwr`      | 51,996  | 0      | 6,771.6    | +841.0         | 0            | 1         | 51,996      |
 | `elh_err`      | 35,042  | 0      | 5,115.0    | +1567.8        | 0            | 1         | 35,042      |
-| `elh_status`   | 38,059  | 0      | 4,952.8    | +774.6         | 0            | 1         | 38,059      |
-| Total          |         | 1,672  | 6,787,611  |                |              |           | 47,164,859  |
+| `elh_status`   | 56,153  | 0      | 7,296.1    | +775.4         | 0            | 1         | 56,153      |
+| Total          |         | 1,672  | 6,796,034  |                |              |           | 47,231,721  |
 
 A unit's cells include its macros. The `elh_col` row was measured again by
 `make synth UNIT=elh_col PRESET=full` after its output arbitration was
@@ -404,20 +404,17 @@ cannot be read with its units as black boxes, because its units take
 box with a type parameter, and reading it with the units elaborated needs the
 17 GB noted above.
 
-Every unit except `elh_in_port` meets 333 MHz. The `elh_in_port` row was
-measured again by `make synth UNIT=elh_in_port PRESET=full` after the hold
-rule of `elh_adapt` was changed to compare with the candidate's first hop. It
-fails setup at 3,053 endpoints, every one reached from `status_i[485]` through
-the cut-through decision, with a worst slack of -200.7 ps. The same path had
-+34.7 ps before the hold change, at 113,029 cells and 24,310.3 um2. The
-failing endpoints are grouped below by the block that holds them.
-
-| Endpoints                             | Count | Worst slack (ps) |
-|---------------------------------------|------:|-----------------:|
-| Free list of the banks (`u_free`)     | 2,706 | -200.7           |
-| Row-credit mirrors (`u_row_credit`)   | 263   | -133.4           |
-| Credit return (`u_credit_return`)     | 48    | -118.0           |
-| Link credit (`u_link_credit`)         | 36    | -103.3           |
+Every unit meets 333 MHz. The adaptive choice of the input port selects
+registered cost fields that `elh_status` forms once for every output port
+(specification, section 7.3), so no arithmetic follows the select in the
+choice cycle. Before that change the input port failed setup at 3,053
+endpoints with -200.7 ps, every path running from `status_i` through the cost
+compare into the cut-through decision. Its worst path now lies inside the
+queue fronts of `u_queue` (+246.6 ps), and the path from `cost_i` into the
+row-credit mirrors has +397.1 ps. `make synth UNIT=elh_in_port PRESET=mid`
+gives 100,100 cells, 22,761.8 um2 and +365.7 ps. The cost fields add 1,472
+flops to `elh_status`, whose worst path runs from `col_flits_i` to
+`queue_flits_o`, and `adapt_cfg_i` reaches the cost registers with +945.6 ps.
 
 The cut-through of the input buffer added 555 flops a port (the flit data in
 the link stage and beside the decode stage, and the route of a head that cuts
