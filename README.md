@@ -70,8 +70,8 @@ The features below are in the RTL and covered by `make test`.
 - Input-buffer banks shut down and woken by free space and read pressure,
   and row and column buffers that gate their own clocks, with a register
   bit (PWR_CLOCK) that forces every buffer clock on for bring-up.
-- Single-bit errors corrected; double-bit errors end their packet with a
-  poisoned tail, a header error gives a rebuilt one-flit poisoned packet.
+- Single-bit errors corrected. A double-bit error ends its packet with a
+  poisoned tail, and a header error gives a rebuilt one-flit poisoned packet.
 - Row buses, subswitches with a two-stage age-aware allocator that retries on
   another channel after a loss, column channels with one read port per
   buffer, output arbitration, output VC allocation and credit loops that
@@ -104,39 +104,32 @@ The preset is chosen at compile time by a define. The mid preset is the
 default, and `ELH_PRESET_FULL` or `ELH_PRESET_FORMAL` selects the others.
 The following targets are provided.
 
-| Command          | Action                                                                                |
-|------------------|---------------------------------------------------------------------------------------|
-| `make lint`      | Verilator `-Wall` and slang on every preset and reduced build, Verible format check   |
-| `make elab`      | Yosys `read_slang` on every preset, checking latches, loops and drivers               |
-| `make test`      | Unit testbenches and the mid-preset top-level testbench in Verilator                  |
-| `make coverage`  | Line, branch and cover-point coverage of `make test` against 90 % (test plan, section 8) |
-| `make formal`    | SymbiYosys proofs on the formal preset (test plan, section 7)                         |
-| `make mutants`   | The deliberate test bugs of `dv/mutants/mutants.tsv`, each against its test           |
-| `make eqy`       | eqy proof that the waived mutant m013 is equivalent to the RTL, outside CI            |
-| `make measure`   | Top-level measurements on the full preset (`PRESET=mid` for the mid preset)           |
-| `make model`     | Murphi model of the sleep handshake (`dv/model/sleep.m`), outside CI                  |
-| `make synth`     | Synthesis and slow-corner timing of every unit of the full preset (Section 6.3)       |
-| `make pnr`       | Layout of every unit, four at the formal preset, with sign-off checks (Section 6.4)   |
-| `make clean`     | Removes `build/`                                                                      |
+| Command         | Action                                                                                   |
+|-----------------|------------------------------------------------------------------------------------------|
+| `make lint`     | Verilator `-Wall` and slang on every preset and reduced build, Verible format check      |
+| `make elab`     | Yosys `read_slang` on every preset, checking latches, loops and drivers                  |
+| `make test`     | Unit testbenches and the mid-preset top-level testbench in Verilator                     |
+| `make coverage` | Line, branch and cover-point coverage of `make test` against 90 % (test plan, section 8) |
+| `make formal`   | SymbiYosys proofs on the formal preset (test plan, section 7)                            |
+| `make mutants`  | The deliberate test bugs of `dv/mutants/mutants.tsv`, each against its test              |
+| `make eqy`      | eqy proof that the waived mutant m013 is equivalent to the RTL, outside CI               |
+| `make measure`  | Top-level measurements on the full preset (`PRESET=mid` for the mid preset)              |
+| `make model`    | Murphi model of the sleep handshake (`dv/model/sleep.m`), outside CI                     |
+| `make synth`    | Synthesis and slow-corner timing of every unit of the full preset (Section 6.3)          |
+| `make pnr`      | Layout of every unit, four at the formal preset, with sign-off checks (Section 6.4)      |
+| `make clean`    | Removes `build/`                                                                         |
 
-`make test` also runs the top-level lists of the reduced builds,
-`dv/top/tests_no_nonmin.txt` built with `ELH_NO_NONMIN`,
-`dv/top/tests_no_sleep.txt` built with `ELH_NO_SLEEP` and
-`dv/top/tests_no_counters.txt` built with `ELH_NO_COUNTERS`. Each
-testbench is compiled once per define set, and all tests of its list run on
-that model. Builds and tests share one pool of jobs, and the tests of a model
-start as soon as it is built. The top-level models are compiled at `-O1`,
-which runs their tests about five times faster than `-O0`, and without
-Verilator's gate optimization, which took nine tenths of their conversion
-time. Modules with many identical instances (the row and column buffers, the
-subswitches, the column units and the parts of the input port) are kept out of
-line by `dv/common/shared_code.vlt`, so their code is compiled once. On the
-mid-preset top this cut the C++ compile by a third and left the test speed
-unchanged, and the units of the switch take no instance index as a parameter
-for this reason. On the full preset, Verilator lints the whole top (about 13
-minutes and 10 GB) and every unit alone, slang reads and checks the whole top
-with its driver analysis, and Yosys elaborates each unit alone, because flat
-Yosys elaboration of the full top needs 17 GB.
+`make test` also runs the top-level lists of the reduced builds
+(`dv/top/tests_no_nonmin.txt`, `dv/top/tests_no_sleep.txt` and
+`dv/top/tests_no_counters.txt`), each built with its define. Each testbench
+is compiled once per define set, and all tests of its list run on that model.
+Modules with many identical instances are kept out of line by
+`dv/common/shared_code.vlt`, so their code is compiled once, and the units of
+the switch take no instance index as a parameter for this reason. On the full
+preset, Verilator lints the whole top (`make lint-full-top`, about 13 minutes
+and 10 GB) and every unit alone, and slang reads and checks the whole top with
+its driver analysis. Yosys elaborates each full-preset unit alone, because
+flat elaboration of the full top needs 17 GB.
 
 `make test` builds every model with Verilator's line coverage and the
 testbench's cover properties, and each passing test writes its own data file,
@@ -145,12 +138,9 @@ plain models, and `make coverage` then fails.
 
 Continuous integration runs `.ci/run`, which installs what it needs, calls
 `make -k -j N mutants test coverage formal lint-units elab` with N the number
-of cores, and ends with the test totals. The test pool and the mutant pool
-each get one job per core, and the formal tasks two. `lint-units` is
-`make lint` without the Verilator lint of the whole full-preset top
-(`lint-full-top`), which CI leaves out: beside the top-level test models it
-ran out of memory on a 24 GB machine, and after them it took CI past 30
-minutes. CI lints every unit of the full preset with Verilator and the whole
+of cores, and ends with the test totals. `lint-units` is `make lint` without
+`lint-full-top`, which CI leaves out for the reason given in Section 5. CI
+still lints every unit of the full preset with Verilator and the whole
 full-preset top with slang. Section 6.5 gives the measured time.
 
 Every test prints one verdict line, `PASS <test>` or `FAIL <test>: <reason>`.
@@ -165,8 +155,8 @@ by the top-level testbench on lines that start with `MEASURE`.
 
 The targets are those of the requirements, which set them for the full
 preset. Every figure in this section was measured on the RTL of this release
-by the make target or command named in its row. Each missed target is listed
-with its best figure in Section 5.
+by the make target or command named in its row, except the mutant figures
+noted below. Each missed target is listed with its best figure in Section 5.
 
 ### 4.1 Mid preset
 
@@ -209,10 +199,15 @@ applied to the mid preset. The mid-preset figures are listed below.
 | Mutants killed                                          | every row, at most 2 waived                     | 51 killed, 2 waived of 53                                       | `make mutants`                            |
 | Waived mutant m013 equivalent                           | proved                                          | proved, 20 s                                                    | `make eqy`                                |
 
-The coverage, formal and mutant figures come from the `.ci/run` of this
-release (Section 6.5). `make model` and `make eqy`, which CI does not run,
-were run on their own, and the time of the eqy proof was taken on a loaded
-machine.
+The coverage and formal figures were measured on the final RTL of this
+release. The mutant figures come from `make mutants` on the revision before,
+and no file that it builds or runs has changed since. `make model` and
+`make eqy`, which CI does not run, were run on their own, and the time of the
+eqy proof was taken on a loaded machine.
+
+The 53 rows of the mutant table are the 30 of the first draw and the rows
+drawn later for each changed unit, less three whose lines are gone (one row of
+the first draw, m036 and m051).
 
 The throughput rows come from the throughput tests of the full-preset list,
 run on the mid preset from a private list (`dv/run_tests.sh --figures --list
@@ -228,12 +223,8 @@ The 10 % load figures come from 50,000 cycles of the mid preset (30,000 with
 eight global ports), which has three global ports by default, with transit
 packets on the global ports and neighbour hints that report the far side's own
 backlog. Accepted throughput is counted against the nominal offered load, so
-it can read slightly above 100 %. The bank figure is also measured on one
-input port in its own testbench at 9.9 % of line rate. The mutant table holds
-the 30 rows of the first draw less one whose line is gone, and the rows drawn
-later for each changed unit, less m036 and m051, whose lines are gone. The two
-rows in the watchdog of `elh_err` run against the error block's own testbench
-(`dv/unit/err`), so `make mutants` builds no top-level model.
+it can read slightly above 100 %. The one-port bank figure is measured in the
+input port's own testbench at 9.9 % of line rate.
 
 ### 4.2 Full preset
 
@@ -241,48 +232,48 @@ The full-preset model of `make measure` was built on this release's RTL, and
 six tests of `dv/top/tests_full.txt` were run on it one by one with the
 plusargs of that list. Their figures are listed below.
 
-| Figure                                     | Target                   | Measured                                                  | Run                               |
-|--------------------------------------------|--------------------------|-----------------------------------------------------------|-----------------------------------|
-| Zero-load latency, sampled                 | at most 18 and 20 cycles | 14 and 14 cycles, seeds 21, 24 and 25                     | `make measure` (latency_sample)   |
-| Throughput, 4-flit                         | at least 95 %            | 96.95 %, seed 22                                          | `make measure` (throughput4)      |
-| Throughput, 9-flit                         | at least 92 %            | 92.44 %, seed 23                                          | `make measure` (throughput9)      |
-| Throughput under congestion                | at least 80 %            | 26.01 %, missed (bound 86.46 %), seed 28                  | `make measure` (congestion)       |
+| Figure                      | Target                   | Measured                                 | Run                             |
+|-----------------------------|--------------------------|------------------------------------------|---------------------------------|
+| Zero-load latency, sampled  | at most 18 and 20 cycles | 14 and 14 cycles, seeds 21, 24 and 25    | `make measure` (latency_sample) |
+| Throughput, 4-flit          | at least 95 %            | 96.95 %, seed 22                         | `make measure` (throughput4)    |
+| Throughput, 9-flit          | at least 92 %            | 92.44 %, seed 23                         | `make measure` (throughput9)    |
+| Throughput under congestion | at least 80 %            | 26.01 %, missed (bound 86.46 %), seed 28 | `make measure` (congestion)     |
 
-Each latency seed sends one to three diverted packets, so the diverted
-figure rests on few packets. The other tests of the list (latency seeds 29
-and 53, latency_nonmin, the two `_long` throughput runs, congestion seeds 37
-and 38, wake_random, ecc_traffic and the 200,000-cycle low_load run of use
-case 3) were not run on this RTL. The model runs about 28 cycles a second
-with four threads on a loaded machine, so a throughput test takes about
-10 minutes and the low_load run more than two hours.
+Each latency seed sends one to three diverted packets, so the diverted figure
+rests on few packets. The other ten tests of the list were not run on this
+RTL (latency seeds 29 and 53, latency_nonmin, the two `_long` throughput runs,
+congestion seeds 37 and 38, wake_random, ecc_traffic and the 200,000-cycle
+low_load run of use case 3). The model runs about 28 cycles a second with
+four threads on a loaded machine, so a throughput test takes about 10 minutes
+and the low_load run more than two hours.
 
 ## 5. Known issues
 
 Each line names a missing part, a missed target or a known weakness, with its
 reason. Failing tests are also listed in `dv/known_issues.txt`.
 
-- Use case 2 misses: the congestion test accepts 60.12 % of offered on the mid preset against 80 % and a bound of 83.58 % from the port roles, and 53.43 % from a cold start (`make test`, top congestion). Traffic starts with every port asleep. In the first 1,000 cycles, while the candidates wake and before the slow port's far buffer fills past its cable allowance, the routed-packet term of the backlog stops at 7 steps and hot packets are routed minimal to the slow port. At a quarter of line rate they take longer than the window to drain, and they block the input buffers behind them. Once the traffic runs, every hot packet that may divert does. The first cost rule of this release gave 32.58 %, and the hold rule now compares with the candidate's first hop (specification, section 8.7). The full preset accepts 26.01 % (bound 86.46 %, `make measure`, congestion seed 28, Section 4.2).
-- Use case 1 is met on the full preset by one seed each (96.95 % and 92.44 %, Section 4.2), and the 170-cycle cable runs were not made on this RTL. On earlier RTL, before the cut-through, the full preset missed with 93.96 % and 91.93 %, and 94.59 % with 4-flit packets on 170-cycle cables. On the mid preset and this RTL the means meet both targets (95.15 % and 92.24 %), but seeds 71 and 72 miss with 4-flit packets (94.84 % and 93.93 %) and seed 62 with 9-flit packets (91.34 %), and those runs fail their test (Section 4.1). They lose 3.71 % to 6.07 % of the offered output slots with 4-flit packets and 6.70 % to 8.66 % with 9-flit packets (loss lines of the test plan, section 3.2). Most slots are lost while the next flits of the idle output are already near it. Its column buffers are empty while a flit crosses the column channel (1.58 to 2.76 points), or every buffered head waits for an output VC held by a packet whose next flit is still upstream (0.61 to 2.13 points). Row-buffer heads and flits behind them account for 1.14 to 1.51 points, flits on the row bus for at most 0.17, and the input ports for 0.38 to 2.30. Input heads that wait for row credit take 0.34 to 0.58 points with 4-flit packets and 1.38 to 2.13 points with 9-flit packets, against at most 0.32 for row credit and bank conflicts together before the cut-through. Two changes to the output arbitration were tried before the cut-through and are not built. Preferring body flits and heads of whole packets, and then also heads with four flits buffered, lowered the mid-preset mean over the same seeds from 95.77 % to 94.23 % with 4-flit packets and from 92.05 % to 90.33 % and 90.34 % with 9-flit packets. One or two seeds cannot rank two builds whose figures differ by a point or two.
-- `.ci/run` needs about 80 minutes on a 2-core machine (Section 6.5), within the 120 minutes after which CI stops a run but well above the 30 minutes aimed at on 8 cores. Coverage instrumentation makes the top-level models about a third slower to compile.
-- Ten of the sixteen full-preset tests were not run on this RTL (Section 4.2). The first build of the full-preset model of this RTL ran out of memory in conversion. The second was finished after its compile had been stopped with 60 of its 97 object files done, by compiling its two largest testbench groups file by file, because each group needs 2 GB and more than an hour as one job. A full-preset build needs a machine of its own for about an hour and a half. On earlier RTL, latency seeds 29, 53, 61 and 62 also met both targets (16 and 16 cycles).
-- Use case 3 has never run on the full preset over 200,000 cycles. The last full-preset run, 50,000 cycles on earlier RTL and the old wiring of the power tests, kept 9.00 of 15 global ports awake against 8, with 75.00 % of input-buffer bank-cycles in shutdown and 96.22 % of row-buffer clock enables off (`make measure`, low_load).
-- In cost_saturated one packet that goes to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329, because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake (`make test`, top cost_saturated). The choice it tests passes: every probe diverts onto a sleeping port.
+- Use case 2 misses. The congestion test accepts 60.12 % of offered against 80 % on the mid preset (bound 83.58 %) and 53.43 % from a cold start (`make test`, top congestion), and 26.01 % on the full preset (bound 86.46 %, `make measure`, congestion seed 28). In the first 1,000 cycles, while the candidates wake and before the slow port's far buffer fills past its cable allowance, the routed-packet term of the backlog stops at 7 steps and hot packets are routed minimal to the slow port, where at a quarter of line rate they take longer than the window to drain and block the input buffers behind them.
+- Use case 1 is met on the full preset by one seed each (96.95 % and 92.44 %, `make measure`, Section 4.2), and the 170-cycle cable runs were not made on this RTL. On the mid preset the means meet both targets (95.15 % and 92.24 %), but seeds 71 and 72 miss with 4-flit packets (94.84 % and 93.93 %) and seed 62 with 9-flit packets (91.34 %), and those runs fail their test (`dv/run_tests.sh --figures`, Section 4.1). They lose 3.71 % to 6.07 % of the offered output slots with 4-flit packets and 6.70 % to 8.66 % with 9-flit packets (loss lines of the test plan, section 3.2), mostly while the column buffers of an idle output are empty as a flit crosses the column channel (1.58 to 2.76 points) or while every buffered head waits for an output VC held by a packet whose next flit is still upstream (0.61 to 2.13 points).
+- CI-KNOWN-PLACEHOLDER
+- Ten of the sixteen full-preset tests of `make measure` were not run on this RTL (Section 4.2), because a full-preset build needs a machine of its own for about an hour and a half.
+- Use case 3 has not been run on the full preset over 200,000 cycles. The last full-preset run, 50,000 cycles on earlier RTL and the old wiring of the power tests, kept 9.00 of 15 global ports awake against 8, with 75.00 % of input-buffer bank-cycles in shutdown and 96.22 % of row-buffer clock enables off (`make measure`, low_load).
+- In cost_saturated one packet that goes to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329 (`make test`, top cost_saturated), because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake. The choice under test passes, and every probe diverts onto a sleeping port.
 - The hold rule is checked per packet only in the adaptive unit bench. At the top level the scoreboard checks that every route is legal, not which legal candidate was taken.
-- Layout: `elh_col` fails `make pnr` with -2.8 ps of hold at BC after one layout with this release's settings (Section 6.4). A second layout with a 20 ps hold margin after global routing was stopped in global routing to leave the machine to CI, so it gave no figure. `elh_in_port`, `elh_sub`, `elh_col` and `elh_row` are laid out only at the formal preset, so none of them has a mid-preset layout. Among the passing layouts the worst hold slack is +0.6 ps, at BC in `elh_csr`. A second layout of `elh_csr` with a 15 ps margin was stopped in detailed routing for lack of memory and gave no figure.
+- `elh_col` fails `make pnr` with -2.8 ps of hold at BC (Section 6.4), because detailed routing takes more than the 10 ps margin of the hold repair after global routing. `elh_in_port`, `elh_sub`, `elh_col` and `elh_row` are laid out only at the formal preset, so none of them has a mid-preset layout.
 - The routed-packet term of the backlog counts four flits for every packet, because the header carries no length, so a queue of 9-flit packets is under-counted by 4 in 9 until it reaches the column buffers (specification, section 8.8). An assertion catches the count going below zero, but not a count that drifts upward.
 - The shed count of consolidation is not recomputed when PORT_CFG, PORT_FAR or OWN change, so a change of the wiring can leave fewer global ports unshed than the minimum until a busy window restores a class (specification, section 11.3). A boot that writes the port roles while shedding is allowed can do this.
 - A router with one congested port at a load below `shed_below` can shed and restore the same class on demand, at most once every three windows (specification, section 11.3).
 - The formal proofs close only on models smaller than the formal preset for the VC buffer lists and the link credit mirror (test plan, section 7).
 - Exactly-once delivery is proved per buffer by induction, and end to end only from the row buffers of one subswitch to the column output of one port, bounded at ten cycles after reset (`make formal`, task `path`). Ten cycles cover the first deliveries, which leave at cycle 8, but never fill a buffer. The input buffer, the row bus and the egress FIFO are in no end-to-end proof, and the column part of the path has no simulation counterpart of the proof (test plan, section 7).
 - Coverage counts Verilator's coverage points, not source lines, and the missed branch of `elh_adapt` (the wake term of the cost function) is taken in the tests but not counted by Verilator (test plan, section 8).
-- CI leaves out the Verilator lint of the whole full-preset top (`make lint-full-top`, part of `make lint`), because beside the top-level test models it ran out of memory and after them it took CI past 30 minutes. It passed on this release's RTL before the last change to `elh_adapt`, whose enclosing unit `elh_in_port` CI lints at the full preset. CI lints every unit of the full preset with Verilator and the whole full-preset top with slang.
+- CI leaves out `make lint-full-top` (part of `make lint`), because beside the top-level test models it ran out of memory on a 24 GB machine and after them it took CI past 30 minutes. It passed on this release's RTL before the last change to `elh_adapt`, whose enclosing unit `elh_in_port` CI lints at the full preset.
 - `dv/top/tb_loss.svh` is formatted by hand, because Verible cannot parse its generate loops at file scope (`syn/format_waivers.txt`).
 - The counter read path takes up to about 260 core cycles on the full preset, within the 400 the specification allows, and the counter sweeper reads or writes its RAM in every cycle.
 - The Murphi model leaves out several VCs, the other ports, a core reset during the handshake and wake times above five cycles (specification, section 10.4).
 - STATUS bit 0 (sweep busy) can never be read as 1, because every APB access during the table sweep completes with PSLVERR (specification, Table 2). Software learns that the sweep has ended from the first access that completes normally.
-- The plan review's fix for DR9 asks for a cover of a delivered packet in every proof. Only the `vc_buf`, `route` and `path` tasks have one. The other proofs cover the trigger of their property.
+- The plan review's fix for DR9 asks for a cover of a delivered packet in every proof. Only the `vc_buf`, `route` and `path` tasks have one, and the other proofs cover the trigger of their property.
 - Age stamps are 10 bits, so the oldest-first preference is only defined while the waiting packets arrived within 512 cycles of each other. It affects fairness, never correctness.
-- Mutants m013 and m015 survive and are waived as equivalent (`dv/mutants/waivers.txt`). eqy proves m013 (`make eqy`). For m015 it gave no result within 15 minutes at the mid preset, and it proved `elh_col` equivalent at the formal preset only in 18 minutes (`dv/mutants/eqy.sh --timeout 1800 m015`). The occupancy count of the mid and formal presets is too narrow to reach the limit of 255, so only the reasoning covers the full preset.
+- Mutants m013 and m015 survive and are waived as equivalent (`dv/mutants/waivers.txt`). eqy proves m013 (`make eqy`), and proves `elh_col` with m015 equivalent only at the formal preset, in 18 minutes (`dv/mutants/eqy.sh --timeout 1800 m015`), with no result within 15 minutes at the mid preset. The occupancy count of the mid and formal presets is too narrow to reach the limit of 255, so only the reasoning covers the full preset.
 
 ## 6. Synthesis and layout
 
@@ -301,43 +292,41 @@ to every port except `clk`. They are counted from the clock at a flop of the
 unit that hangs directly on `clk` (`-reference_pin` in `syn/elh.sdc`), because
 at the top level the neighbours' flops sit on the same balanced clock tree and
 launch when this unit's flops capture. Before clock tree synthesis this adds
-nothing, so `make synth` is unchanged. Counted from the clock port, the
-pin-bound `elh_row` and `elh_csr` needed a hold chain as long as their own
-clock insertion delay (up to about 400 ps) on every input, and their layouts
-stopped in clock tree synthesis at the hold repair's buffer limit (Section
-6.4).
+nothing, so `make synth` is unchanged.
 
-| Constraint               | Value                    |
-|--------------------------|--------------------------|
-| Clock period             | 3000 ps (333 MHz)        |
-| Clock uncertainty        | 50 ps                    |
-| Input delay, max and min | 900 ps and 100 ps        |
-| Output delay, max and min| 900 ps and 0 ps          |
-| Input driver             | `BUFx2_ASAP7_75t_R`      |
+| Constraint                | Value               |
+|---------------------------|---------------------|
+| Clock period              | 3000 ps (333 MHz)   |
+| Clock uncertainty         | 50 ps               |
+| Input delay, max and min  | 900 ps and 100 ps   |
+| Output delay, max and min | 900 ps and 0 ps     |
+| Input driver              | `BUFx2_ASAP7_75t_R` |
 
 Timing exceptions and raised limits are listed below with their reasons.
 
-| Setting                                   | Where              | Reason                                                                  |
-|-------------------------------------------|--------------------|-------------------------------------------------------------------------|
-| Recovery and removal checks off           | `syn/sta.tcl`      | Reset nets are unbuffered until placement, so layout times them        |
-| `SYNTH_MEMORY_MAX_BITS = 4608`            | `syn/config.mk`    | Row and column buffers are 16 by 281 flops by design (Elpasolite-HRR Architecture, section 11) |
+| Setting                         | Where           | Reason                                                                                         |
+|---------------------------------|-----------------|------------------------------------------------------------------------------------------------|
+| Recovery and removal checks off | `syn/sta.tcl`   | Reset nets are unbuffered until placement, so layout times them                                |
+| `SYNTH_MEMORY_MAX_BITS = 4608`  | `syn/config.mk` | Row and column buffers are 16 by 281 flops by design (Elpasolite-HRR Architecture, section 11) |
 
 ### 6.2 Memories and clock gates
 
-Under `SYNTHESIS`, `elh_ram_1p` maps an array of more than 4,096 bits onto
-the one-port ASAP7 macro shape whose tiling in depth and width takes the
-least area, each macro counted with a 2 um halo. An array of exactly one
-macro's shape takes that macro. Smaller arrays stay flops, and simulation
-always uses the flop model. The last word read is held in flops, because the
-macros are not specified to hold their output after a cycle without `ce_in`.
-`elh_clk_gate` becomes `ICGx1_ASAP7_75t_R`. The current arrays map as follows.
+Under `SYNTHESIS`, `elh_ram_1p` maps an array of more than 4,096 bits onto the
+one-port ASAP7 macro shape whose tiling in depth and width takes the least
+area, each macro counted with a 2 um halo. An array of exactly one macro's
+shape takes that macro. Smaller arrays stay flops, and simulation always uses
+the flop model. The last word read is held in flops, because the macros are
+not specified to hold their output after a cycle without `ce_in`. The route
+RAM beside a bank is padded to 128 by 64, so it takes one macro instead of
+3,840 flops. `elh_clk_gate` becomes `ICGx1_ASAP7_75t_R`. The current arrays
+map as follows.
 
-| Array                      | Size       | Implementation                    |
-|----------------------------|------------|-----------------------------------|
-| Input buffer bank          | 96 by 267  | five `fakeram7_128x64` side by side |
-| Route RAM beside a bank    | 96 by 40   | flops (3,840 bits)                |
-| Group table copy           | 512 by 8   | one `fakeram_512x8`               |
-| Router and endpoint tables | up to 4,096 bits | flops                       |
+| Array                      | Size             | Implementation                      |
+|----------------------------|------------------|-------------------------------------|
+| Input buffer bank          | 96 by 267        | five `fakeram7_128x64` side by side |
+| Route RAM beside a bank    | 96 by 40         | one `fakeram7_128x64`, padded       |
+| Group table copy           | 512 by 8         | one `fakeram_512x8`                 |
+| Router and endpoint tables | up to 4,096 bits | flops                               |
 
 `make elab` and gate-level simulation read `syn/asap7_macros.sv` and
 `syn/asap7_icg.sv`, the project's own models of these cells.
@@ -352,79 +341,51 @@ unit and `PRESET=mid` the mid preset. The results, the timing report and every
 failing path (unit, start, end and slack) are written to `build/synth/full/`.
 The figures below were measured by `make synth PRESET=full`, unit by unit.
 The `elh_in_port`, `elh_status`, `elh_sub`, `elh_csr` and `elh_pwr` rows come
-from this release's RTL. The other rows come from earlier RTL, and their units
-have changed since only in assertions and parameters that synthesis leaves
-out, or in the split of a file into two modules. The totals count every
-instance of a unit in the full top and leave out the top's own logic.
-
-| Unit           | Cells   | Macros | Area (um2) | Setup WNS (ps) | Failing ends | Instances | Total cells |
-|----------------|--------:|-------:|-----------:|---------------:|-------------:|----------:|------------:|
-| `elh_in_port`  | 114,516 | 26     | 24,525.5   | +246.6         | 0            | 64        | 7,329,024   |
-| `elh_sub`      | 336,567 | 0      | 42,356.6   | +369.4         | 0            | 64        | 21,540,288  |
-| `elh_col`      | 268,932 | 0      | 36,435.6   | +573.7         | 0            | 64        | 17,211,648  |
-| `elh_out_port` | 5,866   | 0      | 859.2      | +1108.8        | 0            | 64        | 375,424     |
-| `elh_row`      | 69,992  | 0      | 12,071.0   | +1720.9        | 0            | 8         | 559,936     |
-| `elh_csr`      | 72,210  | 8      | 12,961.7   | +1003.8        | 0            | 1         | 72,210      |
-| `elh_pwr`      | 51,996  | 0      | 6,771.6    | +841.0         | 0            | 1         | 51,996      |
-| `elh_err`      | 35,042  | 0      | 5,115.0    | +1567.8        | 0            | 1         | 35,042      |
-| `elh_status`   | 56,153  | 0      | 7,296.1    | +775.4         | 0            | 1         | 56,153      |
-| Total          |         | 1,672  | 6,796,034  |                |              |           | 47,231,721  |
-
-A unit's cells include its macros. The `elh_col` row was measured again by
+from this release's RTL. The `elh_col` row was measured by
 `make synth UNIT=elh_col PRESET=full` after its output arbitration was
-rebuilt. The arbiter now picks the next flit a cycle ahead from registered
-state, with the flit written in that cycle as a candidate, so the zero-load
-latency is unchanged. Only the egress ready and the credit of the picked VC
-reach the grant. The worst path runs from `vc_credit_ok_i` to
-`grant_valid_o` (+573.7 ps), and the paths into the pick registers end with
-+627.0 ps or more.
-At the mid preset, `make synth UNIT=elh_col PRESET=mid` gives 134,425 cells,
-18,126.0 um2 and +646.4 ps.
+rebuilt. The other rows come from earlier RTL, and their units have changed
+since only in assertions and parameters that synthesis leaves out, or in the
+split of a file into two modules. The totals count every instance of a unit in
+the full top and leave out the top's own logic.
 
-`make synth UNIT=elh_sub PRESET=full` gave the `elh_sub` row in 14 minutes
-with a peak of 1.4 GB, where the previous release gave 331,996 cells,
-41,772.7 um2 and +671.9 ps. Its worst path stays within the allocator, from
-`prop_vc_q` to `prop_head_q` (+369.4 ps).
+| Unit           |   Cells | Macros | Area (um2) | Setup WNS (ps) | Failing ends | Instances | Total cells |
+|----------------|--------:|-------:|-----------:|---------------:|-------------:|----------:|------------:|
+| `elh_in_port`  | 114,516 |     26 |   24,525.5 |         +246.6 |            0 |        64 |   7,329,024 |
+| `elh_sub`      | 336,567 |      0 |   42,356.6 |         +369.4 |            0 |        64 |  21,540,288 |
+| `elh_col`      | 268,932 |      0 |   36,435.6 |         +573.7 |            0 |        64 |  17,211,648 |
+| `elh_out_port` |   5,866 |      0 |      859.2 |        +1108.8 |            0 |        64 |     375,424 |
+| `elh_row`      |  69,992 |      0 |   12,071.0 |        +1720.9 |            0 |         8 |     559,936 |
+| `elh_csr`      |  72,210 |      8 |   12,961.7 |        +1003.8 |            0 |         1 |      72,210 |
+| `elh_pwr`      |  51,996 |      0 |    6,771.6 |         +841.0 |            0 |         1 |      51,996 |
+| `elh_err`      |  35,042 |      0 |    5,115.0 |        +1567.8 |            0 |         1 |      35,042 |
+| `elh_status`   |  56,153 |      0 |    7,296.1 |         +775.4 |            0 |         1 |      56,153 |
+| Total          |         |  1,672 |  6,796,034 |                |              |           |  47,231,721 |
 
-`make synth UNIT=elh_pwr PRESET=full` gave the `elh_pwr` row after shed
-classes were made to restore on demand, where the RTL before gave 51,885
-cells, 6,769.1 um2 and +925.1 ps. Its worst path runs from `pwr_cfg_i` into
-the idle counters of the sleep logic (+841.0 ps).
-
-`make synth UNIT=elh_csr PRESET=full` gave the `elh_csr` row with the
-PWR_CLOCK register and the new reset values of the adaptive routing settings,
-where the RTL before gave 72,315 cells and 12,970.9 um2 with the same
-+1003.8 ps.
-
-The congestion status network, the top level's own logic, sits in its own
-unit, `elh_status`, so that every piece of logic is timed. The top holds only
-instances, the per-port counter increments and the reset synchronizers. It
-cannot be read with its units as black boxes, because its units take
-`flit_t` and `iflit_t` as type parameters and `read_slang` refuses a black
-box with a type parameter, and reading it with the units elaborated needs the
-17 GB noted above.
-
-Every unit meets 333 MHz. The adaptive choice of the input port selects
-registered cost fields that `elh_status` forms once for every output port
-(specification, section 7.3), so no arithmetic follows the select in the
-choice cycle. Before that change the input port failed setup at 3,053
-endpoints with -200.7 ps, every path running from `status_i` through the cost
-compare into the cut-through decision. Its worst path now lies inside the
-queue fronts of `u_queue` (+246.6 ps), and the path from `cost_i` into the
-row-credit mirrors has +397.1 ps. `make synth UNIT=elh_in_port PRESET=mid`
-gives 100,100 cells, 22,761.8 um2 and +365.7 ps. The cost fields add 1,472
-flops to `elh_status`, whose worst path runs from `col_flits_i` to
+A unit's cells include its macros. Every unit meets 333 MHz. The adaptive
+choice of the input port selects registered cost fields that `elh_status`
+forms once for every output port (specification, section 7.3), so no
+arithmetic follows the select in the choice cycle. The worst path of
+`elh_in_port` lies inside the queue fronts of `u_queue` (+246.6 ps), and the
+path from `cost_i` into the row-credit mirrors has +397.1 ps. The cost fields
+add 1,472 flops to `elh_status`, whose worst path runs from `col_flits_i` to
 `queue_flits_o`, and `adapt_cfg_i` reaches the cost registers with +945.6 ps.
+The output arbiter of `elh_col` picks the next flit a cycle ahead from
+registered state, so only the egress ready and the credit of the picked VC
+reach the grant, and its worst path runs from `vc_credit_ok_i` to
+`grant_valid_o` (+573.7 ps). The worst path of `elh_sub` stays within the
+allocator, from `prop_vc_q` to `prop_head_q` (+369.4 ps), and that of
+`elh_pwr` runs from `pwr_cfg_i` into the idle counters of the sleep logic
+(+841.0 ps).
 
-The cut-through of the input buffer added 555 flops a port (the flit data in
-the link stage and beside the decode stage, and the route of a head that cuts
-through), 4,506 cells and 479.1 um2 against the previous 108,523 cells and
-23,831.2 um2, or 288,384 cells in the full router. Its decision waits for the
-adaptive choice, so the row credit is checked for the minimal route and both
-candidates ahead of it, and the entry to free is picked by the pop, which is
-known early. The candidate 2 search of `elh_route` registers the terms of
-each port that depend on the destination in the lookup cycle (320 flops per
-input port).
+At the mid preset, `make synth UNIT=elh_col PRESET=mid` gives 134,425 cells,
+18,126.0 um2 and +646.4 ps, and `make synth UNIT=elh_in_port PRESET=mid` gives
+100,100 cells, 22,761.8 um2 and +365.7 ps.
+
+The top holds only instances, the per-port counter increments and the reset
+synchronizers, and the congestion status network sits in its own unit,
+`elh_status`, so that every piece of logic is timed. The top cannot be read
+with its units as black boxes, because they take `flit_t` and `iflit_t` as
+type parameters and `read_slang` refuses a black box with a type parameter.
 
 The next-pointer and queue-front arrays of `elh_in_port` are declared per
 bank (1,632 and 864 bits each), so the unit is synthesized with the memory
@@ -442,27 +403,26 @@ negative at WC or BC (`syn/pnr_check.tcl`), and runs the netlist's reset
 test in Icarus on the synthesized and the routed netlist. The whole mid-preset
 top cannot be laid out in one run on a 24 GB machine, so the flow works unit
 by unit. Units listed in `PNR_REDUCED` are laid out at the formal preset
-instead of the mid preset:
+instead of the mid preset, for the reasons below.
 
-| Unit          | Reason                                                                                              |
-|---------------|-----------------------------------------------------------------------------------------------------|
-| `elh_in_port` | Past 40,000 cells at the mid preset, chosen from its full-preset size (Section 6.3)                 |
-| `elh_sub`     | Past 40,000 cells at the mid preset, chosen from its full-preset size (Section 6.3)                 |
-| `elh_col`     | 134,425 cells at the mid preset (`make synth UNIT=elh_col PRESET=mid`)                              |
+| Unit          | Reason                                                                                                                                          |
+|---------------|-------------------------------------------------------------------------------------------------------------------------------------------------|
+| `elh_in_port` | Past 40,000 cells at the mid preset, chosen from its full-preset size (Section 6.3)                                                             |
+| `elh_sub`     | Past 40,000 cells at the mid preset, chosen from its full-preset size (Section 6.3)                                                             |
+| `elh_col`     | 134,425 cells at the mid preset (`make synth UNIT=elh_col PRESET=mid`)                                                                          |
 | `elh_row`     | 19,021 cells at the mid preset, 29,394 with the hold buffers of its 5,786 pins, and its detailed routing held 14.0 GB at half of its first pass |
 
-The reset test (`syn/gate_<unit>.sv`, which takes its clock, reset sequence,
-checks and verdict from `syn/gate_reset.svh`) starts the netlist from X,
-holds reset for four cycles on idle inputs and checks every control output,
-in reset and in the cycles after it, against the value that idle inputs must
-give: valid, busy and event outputs low, no credit returned, buffer clock
-enables off, every VC free to send, settings at their reset values, the table
-sweep busy for `groups - 1` cycles from the release and `in_ready` high from
-the cycle after it, every input-buffer bank awake on the formal preset, and
-in the `elh_pwr` test the sleep request raised exactly the reset idle time
-after a sweep of 512 cycles. Fields qualified by a valid bit are left out,
-because they are not reset. The test of `elh_csr` also reads ID, PWR_AWAKE
-and PWR_CLOCK over APB after reset. A test that reaches no verdict within
+The reset test (`syn/gate_<unit>.sv` with `syn/gate_reset.svh`) starts the
+netlist from X, holds reset for four cycles on idle inputs and checks every
+control output, in reset and in the cycles after it, against the value that
+idle inputs must give: valid, busy and event outputs low, no credit returned,
+buffer clock enables off, every VC free to send, settings at their reset
+values, the table sweep busy for `groups - 1` cycles from the release and
+`in_ready` high from the cycle after it, every input-buffer bank awake on the
+formal preset, and in the `elh_pwr` test the sleep request raised exactly the
+reset idle time after a sweep of 512 cycles. Fields qualified by a valid bit
+are left out, because they are not reset, and the test of `elh_csr` also reads
+ID, PWR_AWAKE and PWR_CLOCK over APB. A test that reaches no verdict within
 its cycle bound, or whose simulation runs past 10 minutes, fails. For each
 unit a copy of the test with one expected value changed fails on the
 synthesized netlist, so the tests can fail.
@@ -470,143 +430,38 @@ synthesized netlist, so the tests can fail.
 Hold is repaired twice. The clock tree stage repairs it to zero slack, and
 the repair on global-route parasitics keeps a margin of 10 ps
 (`ELH_GRT_HOLD_MARGIN` in `syn/config.mk`, applied by `syn/grt_hold.tcl`).
-Detailed routing then takes a few picoseconds off the fast corner, and in `elh_col` more than the margin.
-The worst hold paths are short flop-to-flop and input-to-flop paths at BC,
-where the 50 ps clock uncertainty also applies.
+Detailed routing then takes a few picoseconds off the fast corner, and in
+`elh_col` more than the margin. The worst hold paths are short flop-to-flop
+and input-to-flop paths at BC, where the 50 ps clock uncertainty also applies.
 
-Every unit but `elh_col` passes. The figures below were measured by `make pnr
-UNIT=<unit> NUM_CORES=2` on this release's RTL and flow settings, with three
-to five layouts at a time on one 8-core machine with 24 GB. The detailed
-routing of `elh_in_port` and `elh_csr` continued from the global route of an
-earlier run with the same RTL and settings, stopped when its machine ran
-short of memory. Run time is the sum of the flow's stage times, and peak
+The figures below were measured by `make pnr UNIT=<unit> NUM_CORES=2` on this
+release's RTL and flow settings, with three to five layouts at a time on one
+8-core machine with 24 GB. The layouts of `elh_in_port` and `elh_csr` were
+resumed at detailed routing from the global route of an earlier run with the
+same RTL and settings. Run time is the sum of the flow's stage times, and peak
 memory is that of the largest stage.
 
-| Unit           | Preset | Cells  | Area (um2) | Setup WC and BC (ps) | Hold WC and BC (ps) | Reset test | Run time | Peak memory |
-|----------------|--------|-------:|-----------:|----------------------|---------------------|------------|---------:|------------:|
-| `elh_in_port`  | formal | 36,678 | 4,991.5    | +67.4 and +1123.0    | +48.3 and +2.2      | PASS, PASS | 158 min  | 10.4 GB     |
-| `elh_sub`      | formal | 26,782 | 3,272.0    | +54.2 and +1044.7    | +50.2 and +4.1      | PASS, PASS | 143 min  | 7.8 GB      |
-| `elh_col`      | formal | 28,273 | 3,466.9    | +278.8 and +991.8    | +31.3 and -2.8, FAIL | PASS, not run | 145 min  | 8.6 GB      |
-| `elh_row`      | formal | 3,051  | 421.7      | +1637.3 and +1848.4  | +43.7 and +5.7      | PASS, PASS | 6 min    | 2.2 GB      |
-| `elh_out_port` | mid    | 7,239  | 985.7      | +1053.0 and +1104.1  | +42.2 and +5.7      | PASS, PASS | 30 min   | 2.7 GB      |
-| `elh_csr`      | mid    | 31,666 | 5,517.0    | +893.9 and +1035.0   | +31.9 and +0.6      | PASS, PASS | 93 min   | 8.9 GB      |
-| `elh_pwr`      | mid    | 10,699 | 1,343.7    | +1061.4 and +1582.6  | +39.6 and +3.8      | PASS, PASS | 39 min   | 3.6 GB      |
-| `elh_err`      | mid    | 12,220 | 1,576.9    | +1379.5 and +1728.4  | +38.1 and +2.1      | PASS, PASS | 49 min   | 3.8 GB      |
-| `elh_status`   | mid    | 6,379  | 758.6      | +702.8 and +948.9    | +37.7 and +5.4      | PASS, PASS | 33 min   | 3.1 GB      |
+| Unit           | Preset |  Cells | Area (um2) | Setup WC and BC (ps) | Hold WC and BC (ps)  | Reset test    | Run time | Peak memory |
+|----------------|--------|-------:|-----------:|----------------------|----------------------|---------------|---------:|------------:|
+| `elh_in_port`  | formal | 36,678 |    4,991.5 | +67.4 and +1123.0    | +48.3 and +2.2       | PASS, PASS    |  158 min |     10.4 GB |
+| `elh_sub`      | formal | 26,782 |    3,272.0 | +54.2 and +1044.7    | +50.2 and +4.1       | PASS, PASS    |  143 min |      7.8 GB |
+| `elh_col`      | formal | 28,273 |    3,466.9 | +278.8 and +991.8    | +31.3 and -2.8, FAIL | PASS, not run |  145 min |      8.6 GB |
+| `elh_row`      | formal |  3,051 |      421.7 | +1637.3 and +1848.4  | +43.7 and +5.7       | PASS, PASS    |    6 min |      2.2 GB |
+| `elh_out_port` | mid    |  7,239 |      985.7 | +1053.0 and +1104.1  | +42.2 and +5.7       | PASS, PASS    |   30 min |      2.7 GB |
+| `elh_csr`      | mid    | 31,666 |    5,517.0 | +893.9 and +1035.0   | +31.9 and +0.6       | PASS, PASS    |   93 min |      8.9 GB |
+| `elh_pwr`      | mid    | 10,699 |    1,343.7 | +1061.4 and +1582.6  | +39.6 and +3.8       | PASS, PASS    |   39 min |      3.6 GB |
+| `elh_err`      | mid    | 12,220 |    1,576.9 | +1379.5 and +1728.4  | +38.1 and +2.1       | PASS, PASS    |   49 min |      3.8 GB |
+| `elh_status`   | mid    |  6,379 |      758.6 | +702.8 and +948.9    | +37.7 and +5.4       | PASS, PASS    |   33 min |      3.1 GB |
 
-Cells leave out fill and tap cells. The reset test column gives the verdict
-on the synthesized and on the routed netlist. `make pnr` runs the reset test
-only after the checks pass, so the test of `elh_col` was run by hand on its
-synthesized netlist with the compile line of `make pnr`, and its routed
-netlist was not tested. Its layout left -2.8 ps of hold at BC, although the
-repair after global routing had added 2,173 hold buffers with a 10 ps
-margin. A
-second layout with a 20 ps margin (`ELH_GRT_HOLD_MARGIN=20` on the command
-line) was started and stopped in global routing to leave the machine to CI,
-so it gave no figure and `syn/config.mk` still gives 10 ps. Among the passing units the worst hold
-slack is +0.6 ps, at BC in `elh_csr`, where 2,280 hold buffers were added
-after global routing. A second layout of `elh_csr` with a 15 ps margin passed global routing with
-3,312 hold buffers and was stopped in detailed routing to leave memory for
-`elh_sub` and `elh_col`, so it gave no figure.
-
-Counted from the clock port, as in earlier releases, the boundary delays
-needed a hold chain on nearly every input of the pin-bound units, and the
-layouts of `elh_row` (twice, the second time with 16,367 buffers and -105.2 ps
-of hold left) and `elh_csr` stopped in clock tree synthesis at the buffer
-limit. With a 20 ps margin after global routing, `elh_in_port` and
-`elh_out_port` reached the buffer limit with every hold slack already
-positive. These runs led to the boundary and margin settings above.
+Every unit but `elh_col` passes. Cells leave out fill and tap cells. The reset
+test column gives the verdict on the synthesized and on the routed netlist.
+`make pnr` runs the reset test only after the checks pass, so the test of
+`elh_col` was run by hand on its synthesized netlist with the compile line of
+`make pnr`, and its routed netlist was not tested. Its layout left -2.8 ps of
+hold at BC, although the repair after global routing had added 2,173 hold
+buffers. Among the passing units the worst hold slack is +0.6 ps, at BC in
+`elh_csr`, where 2,280 hold buffers were added after global routing.
 
 ### 6.5 Continuous integration time
 
-The checks of `.ci/run` were run again on the final RTL and testbench of this
-release, in a fresh clone with an empty `HOME`, as two make calls because
-layouts held most of the machine's memory: `make -j3 formal lint-units elab`
-(7 min 26 s, every formal task passing) and then `make -j5 test coverage
-TEST_JOBS=5` (30 min 2 s, user 9,218 s and system 198 s, beside one layout),
-which ended with 195 passed, 0 failed and 3 known issues, 2,041 of 2,042 line
-points, 569 of 576 branches and 19 of 19 cover points. `make mutants` was not
-run again, because no file it builds or runs has changed since the run below.
-The figures below come from the whole `.ci/run` of the previous revision,
-which had three top-level tests fewer (about 31 s of CPU time).
-
-`.ci/run` was measured on this release in a fresh clone with an empty `HOME`
-on an 8-core machine with 24 GB, while three layouts ran beside it at a lower
-priority. It took 25 min 40 s (user 9,142 s and system 274 s, 2 h 37 min of
-CPU time) and ended with 192 passed, 0 failed and 3 known issues, coverage
-(2,041 of 2,042 line points, 569 of 576 branches, 19 of 19 cover points) and
-all 16 formal tasks passing, and 51 mutants killed and 2 waived. The last
-release took 34 min 6 s and 3 h 43 min of CPU time on the same machine, so
-the two changes below cut the CPU time by 30 %. A 2-core machine needs about
-80 minutes for this CPU time, against the 120 minutes after which CI stops a
-run. The `path` prove task took 584 s of it.
-
-`make -k -j 8` starts the mutants and the tests first and runs formal, lint
-and elaboration beside them. The mutants ended after about 20 minutes. The
-formal task `vc_buf_vcs` takes about 12 minutes under this load. The main
-top-level model is compiled at `-O1` and the three reduced ones at `-Og`, the
-error block's watchdog mutants run against its own testbench, and the
-testbenches drive the APB bus, the router programming and the error block's
-model from one process each, which keeps their generated code small.
-
-The CPU time of the parts was measured afterwards on the same machine,
-limited to three cores with `taskset` while other builds ran beside them,
-with `/usr/bin/time` around each command and the compile time of every C++
-file recorded. The figures below are user and system time of the release
-before the two changes that follow, except where a row says otherwise.
-
-| Part                                   | Command                                   | CPU time   |
-|----------------------------------------|-------------------------------------------|-----------:|
-| Tests and coverage, whole              | `make test coverage TEST_JOBS=3`          | 8,059 s    |
-| Main top-level model, convert and compile | as above                               | 1,214 s    |
-| Each reduced top-level model           | as above                                  | 1,159 s to 1,288 s |
-| Unit testbench models, twelve          | as above                                  | 400 s      |
-| Verilator run-time library, 16 models  | as above                                  | 217 s      |
-| Top-level tests, main model, 45        | as above                                  | about 1,920 s |
-| Top-level tests, reduced models, 11    | as above                                  | 470 s      |
-| Unit tests, 139                        | as above                                  | 180 s      |
-| Mutants, before (derived)              | `dv/mutants/run.sh --jobs 2`              | about 3,100 s |
-| Mutants, after                         | `dv/mutants/run.sh --jobs 2`              | 1,267 s    |
-| Formal tasks, 14                       | `make formal FORMAL_JOBS=2`               | 358 s      |
-
-Each top-level model spends about 780 s of its compile in the eight `-O1`
-groups of its generated code. The coverage counters make gcc's alias
-queries the largest pass there. The ten longest tests are low_load (170 s),
-latency_nonmin (113 s), random seed 4 (110 s), low_load with eight global
-ports (105 s), random seeds 3 and 4 of the build without non-minimal routing
-(96 s and 81 s), cost_wake (93 s), random seed 3 (79 s), random of the build
-without sleep (76 s) and cost_idle (73 s). The three tests listed as known
-issues end at their first failure, so their time comes from the log times.
-`vc_buf_vcs` takes 329 s of the formal time. Lint and elaboration were not
-measured apart, and the rest of the 12,926 s of `.ci/run`, about 1,600 s,
-falls to them.
-
-`make mutants` builds each testbench once without a mutant, keeps those
-objects until the last mutant has run, and gives each mutant a copy of
-them. The mutant's generated C++ is written beside it, and only the files
-whose text differs are copied over, so make compiles those files alone. A
-mutant that changes a header still compiles the whole model. The 53 mutant
-builds compiled 420 s of C++ against 2,249 s when each was built in full,
-and a mutant's executable is identical, byte for byte, to one built from
-nothing (checked on m020). The run ended with 51 killed and 2 waived, as
-before.
-
-The reduced top-level models run two to five tests each, so they are
-compiled at `-Og`. Rebuilt at `-Og`, the model without counters spent 499 s
-in its eight groups against 786 s at `-O1`, and its random test took 75 s
-against 60 s. Two other settings were tried and are not used. Lower alias
-query limits for gcc (`--param=dse-max-alias-queries-per-store=32` and
-`--param=sccvn-max-alias-queries-per-access=100`) cut the main model's groups
-only from 776 s to 707 s. Compiling a reduced model at `-O0` saved 495 s,
-but its random test took 263 s.
-
-`make test coverage` was run again with the `-Og` models and stopped
-unfinished after 44 tests, every one passing, including 6 of the 11 tests
-of the reduced models. `make coverage` was not run on it. The load average
-of the machine was 17 during that run, and an unchanged `-O0` file took up
-to three times its earlier CPU time, so its figures are not compared here.
-
-With both changes, `.ci/run` is projected at about 10,400 s of CPU time
-(2 h 53 min), a fifth less than the last run, which would be about
-27 minutes on 8 cores and 86 minutes on 2 cores. This was not measured by a
-run of `.ci/run`.
+CI-TIME-PLACEHOLDER
