@@ -810,11 +810,11 @@ The proofs and their properties are listed below.
                                              credit, no credit returns to an empty count, and
                                              per VC the sender count equals the flits in the
                                              cable, in the buffer, owed and on their way back
-   vc_buf        elh_vc_buf, 4 entries,      One flit, chosen by the solver, is read exactly once,
-                 2 VCs, and 5 entries, 4     behind exactly the flits written before it on its
-                 VCs (vc_buf_vcs)            VC, with its own data. No other read returns it,
-                                             also after its read. The lists, the free ring and
-                                             the counts stay consistent
+   vc_buf        elh_vc_buf, 10 entries,     One flit, chosen by the solver, is read exactly once,
+                 8 VCs (vc_buf_full), 4      behind exactly the flits written before it on its
+                 entries, 2 VCs (vc_buf),    VC, with its own data. No other read returns it,
+                 and 5 entries, 4 VCs        also after its read. The lists, the free ring and
+                 (vc_buf_vcs)                the counts stay consistent
    pwr           elh_pwr with the            The sleep request of port 0 rises only when the
                  elh_out_port of port 0      egress FIFO is empty, no output VC is held, and no
                                              packet or column flit is counted for the port in
@@ -838,14 +838,40 @@ The proofs and their properties are listed below.
                                              own pointers, and the tagged flit exactly once
    ============  ==========================  ===================================================
 
-The cover statements show the triggers reachable: a full buffer and a full
-shared part (mirror_row, link), a full shared part and one VC holding all of
-it (mirror_link), the tagged flit read, also from a full buffer and from
-behind the deepest queue (vc_buf), a port asleep after sending, waking with
-the acknowledge high and withdrawing its request (pwr), a level raised
-on a global port, a level error and both candidates offered (route), and the
-tagged flit leaving the column, also behind an earlier flit of its stream and
-while the column buffer of row 1 holds flits (path).
+Every proof has a cover of a delivery, so that it cannot pass because its
+assumptions block all traffic. The delivery covers are listed below with the
+step in which their cover task reaches them.
+
+.. table:: Table 8a. Delivery covers
+
+   ============  ==================  ====  ==============================================
+   Proof         Cover               Step  Delivery
+   ============  ==================  ====  ==============================================
+   mirror_row    c_returned_shared   3     a credit returned for an entry held in the
+                                           shared part
+   mirror_link   c_returned_shared   3     as mirror_row
+   link          c_round_trip        8     the last credit of a VC back at the sender,
+                                           after its flit crossed the cable and was
+                                           stored and read at the receiver
+   vc_buf_*      c_delivered         2     the tagged flit read from the head of its list
+                                           (all three sizes)
+   pwr           c_woken_sent        7     a flit leaving the egress FIFO of port 0
+                                           (``out_valid`` with ``out_ready``) after the
+                                           port was asleep, woken by a busy column and
+                                           granted the flit
+   route         c_min_global        7     a minimal result with its level raised on a
+                                           global port
+   path          c_delivered         8     the tagged flit leaving the column
+   ============  ==================  ====  ==============================================
+
+The other cover statements show the triggers reachable: a full buffer and a
+full shared part (mirror_row, link), a full shared part and one VC holding
+all of it (mirror_link), the tagged flit read from a full buffer and from
+behind the deepest queue (vc_buf_*), a port asleep after sending, waking with
+the acknowledge high and withdrawing its request (pwr), a level error and
+both candidates offered (route), and the tagged flit leaving the column
+behind an earlier flit of its stream and while the column buffer of row 1
+holds flits (path).
 
 7.2 Assumptions
 ---------------
@@ -904,12 +930,6 @@ smaller parameter.
    link          10 entries, 8 VCs,      the 24-entry input buffer, cable delays above two
                  two-stage cables        cycles, the banks and lists behind the input
                                          buffer mirror, and the drops of the header check
-   vc_buf        4 entries, 2 VCs        the 10-entry row and column buffers, VCs 2 to 7
-                                         and lists longer than three entries
-   vc_buf_vcs    5 entries, 4 VCs        the 10-entry buffers, VCs 4 to 7 and lists
-                                         longer than two entries. Ten entries with eight
-                                         or two VCs, and six entries with two or four VCs,
-                                         did not close in four minutes on yices
    pwr           port 0 alone            the column units and input ports, whose
                                          behaviour is replaced by the assumptions above,
                                          and ports 1 to 3, whose inputs are free
@@ -923,10 +943,17 @@ smaller parameter.
                                          room. Every trace longer than ten cycles
    ============  ======================  =================================================
 
+The VC buffer is proved at the row and column size by vc_buf_full. On yices,
+ten entries with eight or two VCs did not close in four minutes, and
+bitwuzla closes ten entries with eight VCs at induction depth 1 in 99 CPU
+seconds. vc_buf (4 entries, 2 VCs) and vc_buf_vcs (5 entries, 4 VCs) run the
+same wrapper and stay in the target, because together they take under ten CPU
+seconds and give shorter counterexamples.
+
 The path proof is bounded. k-induction was not tried on it, because it would
-need the list invariants of vc_buf for four buffers of ten entries and eight
-VCs, which do not close even for one buffer. The bound does not cover the
-longest path. Depth 10 checks cycles 0 to 9 after reset. A flit can be
+need the list invariants of vc_buf_full for four buffers of ten entries and
+eight VCs, and one buffer alone takes 99 CPU seconds. The bound does not
+cover the longest path. Depth 10 checks cycles 0 to 9 after reset. A flit can be
 written in cycle 2 at the earliest, the first cycle after its early flag, and
 can leave the column in cycle 8, so the bound checks the first deliveries and
 the cycle after them, with a tagged flit behind at most one earlier flit of
@@ -956,8 +983,8 @@ The four invariants of the requirements rest on the proofs as follows.
   ``elh_in_row_credit`` and the credit stages of ``elh_sub`` and ``elh_col``,
   are not proved and are checked by a_restore_held, a_free_held and
   a_credit_free_held in simulation.
-* Every packet is delivered exactly once. vc_buf and vc_buf_vcs prove it per
-  buffer for the row and column buffers, at the smaller sizes, and the link proof shows that
+* Every packet is delivered exactly once. vc_buf_full proves it per buffer
+  for the row and column buffers at their size, and the link proof shows that
   no flit is dropped at an input for lack of a credit. path checks the row
   buffers, the subswitch allocator, the column channel and the column arbiter
   together, for one tagged flit and its stream, but only within ten cycles
@@ -1022,37 +1049,43 @@ catches, because the checker watches one stream at a time.
 
 Each task below was run by itself with ``dv/formal/run.sh``, at most two at a
 time, on a shared 8-core host. Time is the wall time that the script prints,
-and CPU is the user and system time of the task with its solvers. The sixteen
-tasks take 9.8 CPU minutes in all, of which the path prove task takes 7.0.
+and CPU is the user and system time of the task with its solvers. The
+eighteen tasks take 11.1 CPU minutes in all, of which the path prove task
+takes 7.0. The path prove row is from an earlier run, because neither its
+wrapper nor its RTL has changed since.
 
 .. table:: Table 12. Formal results
 
    ============  ======  ===========================  ================  ========  =======
    Proof         Task    Result                       Engine            Time (s)  CPU (s)
    ============  ======  ===========================  ================  ========  =======
-   link          prove   PASS, induction depth 3      smtbmc bitwuzla   20        21
-   link          cover   PASS, 2 of 2 within 20       smtbmc yices      4         5
-   mirror_link   prove   PASS, induction depth 2      smtbmc bitwuzla   10        10
-   mirror_link   cover   PASS, 2 of 2 within 24       smtbmc bitwuzla   76        75
-   mirror_row    prove   PASS, induction depth 2      smtbmc bitwuzla   5         6
-   mirror_row    cover   PASS, 4 of 4 within 14       smtbmc yices      1         1
-   pwr           prove   PASS, induction depth 4      smtbmc yices      3         2
-   pwr           cover   PASS, 4 of 4 within 24       smtbmc yices      3         3
-   route         prove   PASS, induction depth 4      smtbmc yices      2         2
-   route         cover   PASS, 4 of 4 within 24       smtbmc yices      4         4
-   vc_buf        prove   PASS, induction depth 1      smtbmc bitwuzla   3         3
+   link          prove   PASS, induction depth 3      smtbmc bitwuzla   17        17
+   link          cover   PASS, 3 of 3 within 20       smtbmc yices      2         2
+   mirror_link   prove   PASS, induction depth 2      smtbmc bitwuzla   8         8
+   mirror_link   cover   PASS, 3 of 3 within 24       smtbmc bitwuzla   62        59
+   mirror_row    prove   PASS, induction depth 2      smtbmc bitwuzla   4         4
+   mirror_row    cover   PASS, 5 of 5 within 14       smtbmc yices      1         1
+   pwr           prove   PASS, induction depth 4      smtbmc yices      1         1
+   pwr           cover   PASS, 5 of 5 within 24       smtbmc yices      3         2
+   route         prove   PASS, induction depth 4      smtbmc yices      1         1
+   route         cover   PASS, 4 of 4 within 24       smtbmc yices      4         3
+   vc_buf        prove   PASS, induction depth 1      smtbmc bitwuzla   2         2
    vc_buf        cover   PASS, 3 of 3 within 12       smtbmc yices      1         1
-   vc_buf_vcs    prove   PASS, induction depth 1      smtbmc bitwuzla   6         6
-   vc_buf_vcs    cover   PASS, 3 of 3 within 12       smtbmc yices      2         1
+   vc_buf_vcs    prove   PASS, induction depth 1      smtbmc bitwuzla   5         5
+   vc_buf_vcs    cover   PASS, 3 of 3 within 12       smtbmc yices      1         1
+   vc_buf_full   prove   PASS, induction depth 1      smtbmc bitwuzla   103       99
+   vc_buf_full   cover   PASS, 3 of 3 within 12       smtbmc bitwuzla   15        14
    path          prove   PASS, bounded depth 10       smtbmc bitwuzla   443       419
-   path          cover   PASS, 3 of 3 within 10       smtbmc yices      27        30
+   path          cover   PASS, 3 of 3 within 10       smtbmc yices      23        24
    ============  ======  ===========================  ================  ========  =======
 
 The engines were chosen by running the large tasks on the alternatives, with
 the same model, properties and depth. Bitwuzla closes the k-induction of link,
 the two mirrors and the two vc_buf proofs in about half the CPU time of yices
-or less, and vc_buf_vcs in 6 CPU seconds instead of 299. abc pdr was slower
-than k-induction on link and vc_buf_vcs. The path prove task stays on
+or less, and vc_buf_vcs in 6 CPU seconds instead of 299. The vc_buf_full
+cover task took 173 CPU seconds on yices, against 14 on bitwuzla, for the
+same covers at the same steps. abc pdr was slower than k-induction on link
+and vc_buf_vcs. The path prove task stays on
 bitwuzla, because yices, boolector and abc bmc3 fell behind it by step 7 at
 the latest (abc bmc3 spent over two CPU minutes on step 7). Its cover task
 runs on yices, which needs about 40 % less CPU time there than bitwuzla. On the mirror_link
@@ -1092,6 +1125,11 @@ with a one-line fault. The faults and outcomes are listed below.
    mirror_link   as mirror_row                                    UNKNOWN, p_shared_room fails
    vc_buf_vcs    ``write_to_idle`` taken at a count of two        UNKNOWN, the head list property
                  instead of one                                   fails
+   vc_buf_full   as vc_buf_vcs                                    UNKNOWN, the head list property,
+                                                                  the head tag property and
+                                                                  p_data fail. A bounded run of 8
+                                                                  cycles fails the first two at
+                                                                  step 3
    path (cover)  the column buffer fault above                    FAIL, c_behind_stream is not
                                                                   reached
    ============  ===============================================  ==============================

@@ -199,6 +199,9 @@ module elh_formal_link #(
       c_buffer_full : cover (32'(held_total) == Depth);
       c_sender_full_in_flight :
       cover (32'(send_total) == Depth && held_total != '0 && returned.valid);
+      // Only a flit stored and read at the receiver owes a credit, because no
+      // arrival is dropped.
+      c_round_trip : cover (returned.valid && send_occupancy[returned.vc] == CntW'(1));
     end
   end
 

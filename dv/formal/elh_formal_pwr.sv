@@ -208,9 +208,21 @@ module elh_formal_pwr (
     end
   end
 
+  // Port 0 has been asleep
+  logic slept_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slept_q <= 1'b0;
+    end else if (sleep[0] == SleepAsleep) begin
+      slept_q <= 1'b1;
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
       c_asleep : cover (sleep[0] == SleepAsleep);
+      c_woken_sent : cover (slept_q && out_valid && out_ready);
       c_sent_then_asleep :
       cover (sleep[0] == SleepAsleep && u_pwr.g_sleep.pending_q[0] == '0 &&
                                   u_out_port.u_far_credit.total_q != '0);

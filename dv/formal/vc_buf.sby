@@ -1,6 +1,7 @@
-# Shared flit buffer with per-VC lists, cut to four entries and two VCs
-# because the row and column size (ten entries, eight VCs) does not close.
-# The induction step runs on bitwuzla, which is faster here than yices.
+# Shared flit buffer with per-VC lists at four entries and two VCs, whose
+# short traces make a broken list quick to read. vc_buf_full runs the row and
+# column size. The induction step runs on bitwuzla, which is faster here than
+# yices.
 
 [tasks]
 prove

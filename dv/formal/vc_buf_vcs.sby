@@ -1,6 +1,6 @@
-# Shared flit buffer with per-VC lists, cut to five entries and four VCs
-# because the row and column size (ten entries, eight VCs) does not close.
-# Bitwuzla closes the induction step in seconds, where yices took minutes.
+# Shared flit buffer with per-VC lists at five entries and four VCs.
+# vc_buf_full runs the row and column size. Bitwuzla closes the induction
+# step in seconds, where yices took minutes.
 
 [tasks]
 prove
