@@ -106,8 +106,8 @@ plan, an assertion and its module, or the make target of a run.
      - Minor
      - The group count is a configuration field, small in the formal preset,
        and every proof carries a cover property that a packet is delivered.
-     - make formal (the route covers, reached after the table sweep, and
-       the vc_buf covers of a delivered flit)
+     - make formal (the delivery cover of every proof, test plan Table 8a;
+       the route covers are reached after the table sweep)
    * - DR10
      - The stuck-VC watchdog fires on a VC that only waits for its port to
        wake.

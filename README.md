@@ -194,7 +194,7 @@ applied to the mid preset. The mid-preset figures are listed below.
 | Line coverage of the RTL                                | at least 90 %                                   | 2,041 of 2,042 points                                           | `make coverage`                           |
 | Branch coverage of the RTL                              | at least 90 %                                   | 569 of 576 (98.8 %)                                             | `make coverage`                           |
 | Cover points of the test plan                           | every one hit                                   | 19 of 19                                                        | `make coverage`                           |
-| Formal proofs, formal preset and smaller models         | every proof closed                              | 7 of 7 by induction, path bounded at depth 10, 8 covers reached | `make formal`                             |
+| Formal proofs, formal preset and smaller models         | every proof closed                              | 8 of 8 by induction, path bounded at depth 10, 9 of 9 cover tasks reached, each with a delivery | `make formal`                             |
 | Sleep handshake model                                   | no error, no deadlock                           | 506 states, no error                                            | `make model`                              |
 | Mutants killed                                          | every row, at most 2 waived                     | 51 killed, 2 waived of 53                                       | `make mutants`                            |
 | Waived mutant m013 equivalent                           | proved                                          | proved, 20 s                                                    | `make eqy`                                |
@@ -263,7 +263,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - The routed-packet term of the backlog counts four flits for every packet, because the header carries no length, so a queue of 9-flit packets is under-counted by 4 in 9 until it reaches the column buffers (specification, section 8.8). An assertion catches the count going below zero, but not a count that drifts upward.
 - The shed count of consolidation is not recomputed when PORT_CFG, PORT_FAR or OWN change, so a change of the wiring can leave fewer global ports unshed than the minimum until a busy window restores a class (specification, section 11.3). A boot that writes the port roles while shedding is allowed can do this.
 - A router with one congested port at a load below `shed_below` can shed and restore the same class on demand, at most once every three windows (specification, section 11.3).
-- The formal proofs close only on models smaller than the formal preset for the VC buffer lists and the link credit mirror (test plan, section 7).
+- The proof of the link credit mirror closes only with four VCs instead of eight (test plan, section 7).
 - Exactly-once delivery is proved per buffer by induction, and end to end only from the row buffers of one subswitch to the column output of one port, bounded at ten cycles after reset (`make formal`, task `path`). Ten cycles cover the first deliveries, which leave at cycle 8, but never fill a buffer. The input buffer, the row bus and the egress FIFO are in no end-to-end proof, and the column part of the path has no simulation counterpart of the proof (test plan, section 7).
 - Coverage counts Verilator's coverage points, not source lines, and the missed branch of `elh_adapt` (the wake term of the cost function) is taken in the tests but not counted by Verilator (test plan, section 8).
 - CI leaves out `make lint-full-top` (part of `make lint`), because beside the top-level test models it ran out of memory on a 24 GB machine and after them it took CI past 30 minutes. It passed on this release's RTL before the last change to `elh_adapt`, whose enclosing unit `elh_in_port` CI lints at the full preset.
@@ -271,7 +271,6 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - The counter read path takes up to about 260 core cycles on the full preset, within the 400 the specification allows, and the counter sweeper reads or writes its RAM in every cycle.
 - The Murphi model leaves out several VCs, the other ports, a core reset during the handshake and wake times above five cycles (specification, section 10.4).
 - STATUS bit 0 (sweep busy) can never be read as 1, because every APB access during the table sweep completes with PSLVERR (specification, Table 2). Software learns that the sweep has ended from the first access that completes normally.
-- The plan review's fix for DR9 asks for a cover of a delivered packet in every proof. Only the `vc_buf`, `route` and `path` tasks have one, and the other proofs cover the trigger of their property.
 - Age stamps are 10 bits, so the oldest-first preference is only defined while the waiting packets arrived within 512 cycles of each other. It affects fairness, never correctness.
 - Mutants m013 and m015 survive and are waived as equivalent (`dv/mutants/waivers.txt`). eqy proves m013 (`make eqy`), and proves `elh_col` with m015 equivalent only at the formal preset, in 18 minutes (`dv/mutants/eqy.sh --timeout 1800 m015`), with no result within 15 minutes at the mid preset. The occupancy count of the mid and formal presets is too narrow to reach the limit of 255, so only the reasoning covers the full preset.
 
