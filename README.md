@@ -164,40 +164,40 @@ The mid preset has 16 ports in 4 by 4 tiles, so its figures can differ from
 those of the full preset. A target marked (full) is the full-preset target,
 applied to the mid preset. The mid-preset figures are listed below.
 
-| Figure                                                  | Target                                          | Measured                                                        | Run                                       |
-|---------------------------------------------------------|-------------------------------------------------|-----------------------------------------------------------------|-------------------------------------------|
-| Zero-load latency, every port pair                      | at most 18 cycles                               | 14 cycles (worst pair)                                          | `make test` (top latency)                 |
-| Zero-load latency, diverted, every pair                 | at most 20 cycles                               | 14 cycles (132 pairs)                                           | `make test` (top latency_nonmin)          |
-| Latency at line rate, one bank awake                    | 18 and 20 cycles                                | 14 and 14 cycles                                                | `make test` (top latency_paced)           |
-| Header through one input port, line rate, one bank      | at most 5 cycles (zero-load)                    | 5 cycles, queue at most 4 flits                                 | `make test` (in_port bank_return)         |
-| Throughput, 4-flit                                      | at least 95 % (full)                            | 95.15 % mean (93.93 to 96.30), 2 of 4 seeds missed              | `dv/run_tests.sh --figures` (throughput4) |
-| Throughput, 9-flit                                      | at least 92 % (full)                            | 92.24 % mean (91.34 to 93.30), 1 of 4 seeds missed              | `dv/run_tests.sh --figures` (throughput9) |
-| Throughput under congestion                             | at least 80 %                                   | 60.12 %, missed (bound 83.58 %)                                 | `make test` (top congestion)              |
-| Same, cold start with every port asleep                 | at least 80 %                                   | 53.43 %, missed                                                 | `make test` (top congestion +cold=1)      |
-| Wait for a sleeping port, random wake times             | at most W + 64 cycles                           | met                                                             | `make test` (top wake_random)             |
-| Wait with a header racing the sleep request             | at most W + 64 cycles                           | met                                                             | `make test` (top sleep_race)              |
-| Wait with a header during sleep entry                   | at most W + 64 cycles                           | met                                                             | `make test` (top wake_in_entry)           |
-| Wait with two sleeping ports in one column              | at most W + 64 cycles                           | met                                                             | `make test` (top column_wake)             |
-| Adaptive cost cases (saturated, idle, sleeping minimal) | as the specification, section 8.7               | met, except the wake bound of one packet in cost_saturated      | `make test` (top cost_*)                  |
-| Shed class restored on demand                           | as the specification, section 11.3              | met                                                             | `make test` (top restore_on_demand)       |
-| Restore of shed ports after a load step                 | awake within the bound                          | 144 cycles, bound 2,412                                         | `make test` (top load_step)               |
-| Accepted of offered at 10 % load                        | equal to offered                                | 100.01 %                                                        | `make test` (top low_load)                |
-| Input-buffer bank-cycles in shutdown, 10 %              | at least 60 %                                   | 75.00 %                                                         | `make test` (top low_load)                |
-| Row-buffer clock enables off, 10 %                      | at least 50 %                                   | 92.73 %                                                         | `make test` (top low_load)                |
-| Buffer clock gates with PWR_CLOCK set                   | every enable high                               | met, under traffic and idle                                     | `make test` (top clock_force)             |
-| Global ports awake, 10 %                                | 8 of 16 full; test: 2 of 3                      | 2.00 of 3 on average, max 2                                     | `make test` (top low_load)                |
-| Global ports awake, 10 %, 8 global ports                | 4 of 8 (minimum 4)                              | 4.00 of 8 on average, max 4                                     | `make test` (top low_load)                |
-| Input-buffer bank-cycles in shutdown, one port          | at least 60 %                                   | 75.0 %                                                          | `make test` (in_port bank_power)          |
-| Watchdog event after a stall                            | limit x 2^shift to (limit + 1) x 2^shift cycles | met                                                             | `make test` (top watchdog)                |
-| Watchdog quiet while a port wakes                       | no event                                        | met                                                             | `make test` (top watchdog_sleep)          |
-| Counters against the scoreboard                         | equal                                           | met, every port                                                 | `make test` (top random)                  |
-| Line coverage of the RTL                                | at least 90 %                                   | 2,041 of 2,042 points                                           | `make coverage`                           |
-| Branch coverage of the RTL                              | at least 90 %                                   | 569 of 576 (98.8 %)                                             | `make coverage`                           |
-| Cover points of the test plan                           | every one hit                                   | 19 of 19                                                        | `make coverage`                           |
+| Figure                                                  | Target                                          | Measured                                                                                        | Run                                       |
+|---------------------------------------------------------|-------------------------------------------------|-------------------------------------------------------------------------------------------------|-------------------------------------------|
+| Zero-load latency, every port pair                      | at most 18 cycles                               | 14 cycles (worst pair)                                                                          | `make test` (top latency)                 |
+| Zero-load latency, diverted, every pair                 | at most 20 cycles                               | 14 cycles (132 pairs)                                                                           | `make test` (top latency_nonmin)          |
+| Latency at line rate, one bank awake                    | 18 and 20 cycles                                | 14 and 14 cycles                                                                                | `make test` (top latency_paced)           |
+| Header through one input port, line rate, one bank      | at most 5 cycles (zero-load)                    | 5 cycles, queue at most 4 flits                                                                 | `make test` (in_port bank_return)         |
+| Throughput, 4-flit                                      | at least 95 % (full)                            | 95.15 % mean (93.93 to 96.30), 2 of 4 seeds missed                                              | `dv/run_tests.sh --figures` (throughput4) |
+| Throughput, 9-flit                                      | at least 92 % (full)                            | 92.24 % mean (91.34 to 93.30), 1 of 4 seeds missed                                              | `dv/run_tests.sh --figures` (throughput9) |
+| Throughput under congestion                             | at least 80 %                                   | 60.12 %, missed (bound 83.58 %)                                                                 | `make test` (top congestion)              |
+| Same, cold start with every port asleep                 | at least 80 %                                   | 53.43 %, missed                                                                                 | `make test` (top congestion +cold=1)      |
+| Wait for a sleeping port, random wake times             | at most W + 64 cycles                           | met                                                                                             | `make test` (top wake_random)             |
+| Wait with a header racing the sleep request             | at most W + 64 cycles                           | met                                                                                             | `make test` (top sleep_race)              |
+| Wait with a header during sleep entry                   | at most W + 64 cycles                           | met                                                                                             | `make test` (top wake_in_entry)           |
+| Wait with two sleeping ports in one column              | at most W + 64 cycles                           | met                                                                                             | `make test` (top column_wake)             |
+| Adaptive cost cases (saturated, idle, sleeping minimal) | as the specification, section 8.7               | met, except the wake bound of one packet in cost_saturated                                      | `make test` (top cost_*)                  |
+| Shed class restored on demand                           | as the specification, section 11.3              | met                                                                                             | `make test` (top restore_on_demand)       |
+| Restore of shed ports after a load step                 | awake within the bound                          | 144 cycles, bound 2,412                                                                         | `make test` (top load_step)               |
+| Accepted of offered at 10 % load                        | equal to offered                                | 100.01 %                                                                                        | `make test` (top low_load)                |
+| Input-buffer bank-cycles in shutdown, 10 %              | at least 60 %                                   | 75.00 %                                                                                         | `make test` (top low_load)                |
+| Row-buffer clock enables off, 10 %                      | at least 50 %                                   | 92.73 %                                                                                         | `make test` (top low_load)                |
+| Buffer clock gates with PWR_CLOCK set                   | every enable high                               | met, under traffic and idle                                                                     | `make test` (top clock_force)             |
+| Global ports awake, 10 %                                | 8 of 16 full; test: 2 of 3                      | 2.00 of 3 on average, max 2                                                                     | `make test` (top low_load)                |
+| Global ports awake, 10 %, 8 global ports                | 4 of 8 (minimum 4)                              | 4.00 of 8 on average, max 4                                                                     | `make test` (top low_load)                |
+| Input-buffer bank-cycles in shutdown, one port          | at least 60 %                                   | 75.0 %                                                                                          | `make test` (in_port bank_power)          |
+| Watchdog event after a stall                            | limit x 2^shift to (limit + 1) x 2^shift cycles | met                                                                                             | `make test` (top watchdog)                |
+| Watchdog quiet while a port wakes                       | no event                                        | met                                                                                             | `make test` (top watchdog_sleep)          |
+| Counters against the scoreboard                         | equal                                           | met, every port                                                                                 | `make test` (top random)                  |
+| Line coverage of the RTL                                | at least 90 %                                   | 2,041 of 2,042 points                                                                           | `make coverage`                           |
+| Branch coverage of the RTL                              | at least 90 %                                   | 569 of 576 (98.8 %)                                                                             | `make coverage`                           |
+| Cover points of the test plan                           | every one hit                                   | 19 of 19                                                                                        | `make coverage`                           |
 | Formal proofs, formal preset and smaller models         | every proof closed                              | 8 of 8 by induction, path bounded at depth 10, 9 of 9 cover tasks reached, each with a delivery | `make formal`                             |
-| Sleep handshake model                                   | no error, no deadlock                           | 506 states, no error                                            | `make model`                              |
-| Mutants killed                                          | every row, at most 2 waived                     | 51 killed, 2 waived of 53                                       | `make mutants`                            |
-| Waived mutant m013 equivalent                           | proved                                          | proved, 20 s                                                    | `make eqy`                                |
+| Sleep handshake model                                   | no error, no deadlock                           | 506 states, no error                                                                            | `make model`                              |
+| Mutants killed                                          | every row, at most 2 waived                     | 51 killed, 2 waived of 53                                                                       | `make mutants`                            |
+| Waived mutant m013 equivalent                           | proved                                          | proved, 20 s                                                                                    | `make eqy`                                |
 
 The coverage and formal figures were measured on the final RTL of this
 release. The mutant figures come from `make mutants` on the revision before,
@@ -266,7 +266,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - The proof of the link credit mirror closes only with four VCs instead of eight (test plan, section 7).
 - Exactly-once delivery is proved per buffer by induction, and end to end only from the row buffers of one subswitch to the column output of one port, bounded at ten cycles after reset (`make formal`, task `path`). Ten cycles cover the first deliveries, which leave at cycle 8, but never fill a buffer. The input buffer, the row bus and the egress FIFO are in no end-to-end proof, and the column part of the path has no simulation counterpart of the proof (test plan, section 7).
 - Coverage counts Verilator's coverage points, not source lines, and the missed branch of `elh_adapt` (the wake term of the cost function) is taken in the tests but not counted by Verilator (test plan, section 8).
-- CI leaves out `make lint-full-top` (part of `make lint`), because beside the top-level test models it ran out of memory on a 24 GB machine and after them it took CI past 30 minutes. It passed on this release's RTL before the last change to `elh_adapt`, whose enclosing unit `elh_in_port` CI lints at the full preset.
+- CI leaves out `make lint-full-top` (part of `make lint`), the Verilator lint of the whole full-preset top, because it needs about 10 GB and 11 minutes of one core, which beside the top-level test models exhausts the memory of a 24 GB machine. It passes on this release's RTL (`make lint-full-top`, 10.2 GB). CI lints every unit of the full preset with Verilator and the whole full-preset top with slang.
 - `dv/top/tb_loss.svh` is formatted by hand, because Verible cannot parse its generate loops at file scope (`syn/format_waivers.txt`).
 - The counter read path takes up to about 260 core cycles on the full preset, within the 400 the specification allows, and the counter sweeper reads or writes its RAM in every cycle.
 - The Murphi model leaves out several VCs, the other ports, a core reset during the handshake and wake times above five cycles (specification, section 10.4).
