@@ -169,8 +169,11 @@ measure:
 	  --list tests_full.txt --figures --timeout 21600 \
 	  --sim-threads $(SIM_THREADS) dv/top
 
+# The mutants and the formal tasks run at a lower priority, so that beside
+# make test the compile of the main top-level model, which its tests wait
+# for, gets the cores first.
 mutants:
-	dv/mutants/run.sh --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
+	nice -n 10 dv/mutants/run.sh --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
 
 # Equivalence proofs of the waived mutants, each with its own config under
 # dv/mutants/eqy and a limit of 15 minutes. The proof of m015 takes longer
@@ -318,7 +321,7 @@ formal:
 	  exit $$status
 
 formal-task-%:
-	dv/formal/run.sh $(BUILD)/formal $(subst @, ,$*) $(FORMAL_TIMEOUT)
+	nice -n 5 dv/formal/run.sh $(BUILD)/formal $(subst @, ,$*) $(FORMAL_TIMEOUT)
 
 # ----------------------------------------------------------------------------
 # Protocol models

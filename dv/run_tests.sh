@@ -168,7 +168,8 @@ build_model() {
   local -a model_define_args=() thread_args=() coverage_args=()
   read -ra model_define_args <<<"${model_defines[$model]}"
   ((coverage)) && coverage_args=(--coverage-line --coverage-user dv/coverage/scope.vlt)
-  [[ $dir == dv/top ]] && threads=$top_threads && opt=-O1
+  [[ $dir == dv/top ]] && threads=2 && opt=-O1
+  [[ $dir == dv/top && ${model%%/*} == "$tag" ]] && threads=$main_threads
   # A reduced build runs only a few tests, so its model is compiled at -Og,
   # which took a third less compile time than -O1 for a run a quarter longer.
   [[ $dir == dv/top && ${model%%/*} != "$tag" ]] && opt=-Og
@@ -201,13 +202,12 @@ build_model() {
 
 big_lock=$(realpath -m "$build_root")/big_file.lock
 
-# Several top-level models build at once, so they split the cores.
-top_models=0
-for model in "${models[@]}"; do
-  [[ ${model_dir[$model]} == dv/top ]] && top_models=$((top_models + 1))
-done
-top_threads=$((cores / (top_models > 0 ? top_models : 1)))
-((top_threads >= 2)) || top_threads=2
+# The main top-level model gets every core for its compile, or half of them
+# beside the reduced models, because its tests are the longest and wait for
+# it. Every other model compiles with two.
+main_threads=$cores
+((reduced)) && main_threads=$((cores / 2))
+((main_threads >= 2)) || main_threads=2
 
 # Verdict of one test, written as "PASS" or "FAIL <reason>" to its result file.
 # Exactly one line starting with PASS or FAIL must appear, and a PASS counts
