@@ -191,17 +191,16 @@ applied to the mid preset. The mid-preset figures are listed below.
 | Watchdog event after a stall                            | limit x 2^shift to (limit + 1) x 2^shift cycles | met                                                                                             | `make test` (top watchdog)                |
 | Watchdog quiet while a port wakes                       | no event                                        | met                                                                                             | `make test` (top watchdog_sleep)          |
 | Counters against the scoreboard                         | equal                                           | met, every port                                                                                 | `make test` (top random)                  |
-| Line coverage of the RTL                                | at least 90 %                                   | 2,041 of 2,042 points                                                                           | `make coverage`                           |
-| Branch coverage of the RTL                              | at least 90 %                                   | 569 of 576 (98.8 %)                                                                             | `make coverage`                           |
+| Line coverage of the RTL                                | at least 90 %                                   | 2,082 of 2,082 points                                                                           | `make coverage`                           |
+| Branch coverage of the RTL                              | at least 90 %                                   | 580 of 586 (99.0 %)                                                                             | `make coverage`                           |
 | Cover points of the test plan                           | every one hit                                   | 19 of 19                                                                                        | `make coverage`                           |
 | Formal proofs, formal preset and smaller models         | every proof closed                              | 8 of 8 by induction, path bounded at depth 10, 9 of 9 cover tasks reached, each with a delivery | `make formal`                             |
 | Sleep handshake model                                   | no error, no deadlock                           | 506 states, no error                                                                            | `make model`                              |
 | Mutants killed                                          | every row, at most 2 waived                     | 51 killed, 2 waived of 53                                                                       | `make mutants`                            |
 | Waived mutant m013 equivalent                           | proved                                          | proved, 20 s                                                                                    | `make eqy`                                |
 
-The coverage and formal figures were measured on the final RTL of this
-release. The mutant figures come from `make mutants` on the revision before,
-and no file that it builds or runs has changed since. `make model` and
+The coverage, formal and mutant figures come from the `.ci/run` of this
+release (Section 6.5). `make model` and
 `make eqy`, which CI does not run, were run on their own, and the time of the
 eqy proof was taken on a loaded machine.
 
@@ -254,7 +253,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 
 - Use case 2 misses. The congestion test accepts 60.12 % of offered against 80 % on the mid preset (bound 83.58 %) and 53.43 % from a cold start (`make test`, top congestion), and 26.01 % on the full preset (bound 86.46 %, `make measure`, congestion seed 28). In the first 1,000 cycles, while the candidates wake and before the slow port's far buffer fills past its cable allowance, the routed-packet term of the backlog stops at 7 steps and hot packets are routed minimal to the slow port, where at a quarter of line rate they take longer than the window to drain and block the input buffers behind them.
 - Use case 1 is met on the full preset by one seed each (96.95 % and 92.44 %, `make measure`, Section 4.2), and the 170-cycle cable runs were not made on this RTL. On the mid preset the means meet both targets (95.15 % and 92.24 %), but seeds 71 and 72 miss with 4-flit packets (94.84 % and 93.93 %) and seed 62 with 9-flit packets (91.34 %), and those runs fail their test (`dv/run_tests.sh --figures`, Section 4.1). They lose 3.71 % to 6.07 % of the offered output slots with 4-flit packets and 6.70 % to 8.66 % with 9-flit packets (loss lines of the test plan, section 3.2), mostly while the column buffers of an idle output are empty as a flit crosses the column channel (1.58 to 2.76 points) or while every buffered head waits for an output VC held by a packet whose next flit is still upstream (0.61 to 2.13 points).
-- CI-KNOWN-PLACEHOLDER
+- `.ci/run` needs 2 h 39 min to 2 h 43 min of CPU time on this machine (Section 6.5). A machine of the same kind whose CPU is about twice as slow, as has been seen, needs about 160 minutes on two cores, above the 120 minutes after which CI stops a run. Most of the time goes to the four top-level models and their tests.
 - Ten of the sixteen full-preset tests of `make measure` were not run on this RTL (Section 4.2), because a full-preset build needs a machine of its own for about an hour and a half.
 - Use case 3 has not been run on the full preset over 200,000 cycles. The last full-preset run, 50,000 cycles on earlier RTL and the old wiring of the power tests, kept 9.00 of 15 global ports awake against 8, with 75.00 % of input-buffer bank-cycles in shutdown and 96.22 % of row-buffer clock enables off (`make measure`, low_load).
 - In cost_saturated one packet that goes to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329 (`make test`, top cost_saturated), because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake. The choice under test passes, and every probe diverts onto a sleeping port.
@@ -463,4 +462,32 @@ buffers. Among the passing units the worst hold slack is +0.6 ps, at BC in
 
 ### 6.5 Continuous integration time
 
-CI-TIME-PLACEHOLDER
+`.ci/run` runs `make -k -j N mutants test coverage formal lint-units elab`,
+with N the number of cores, and ends with its wall time, its CPU time and the
+test totals. The main top-level model compiles on half the cores, because its
+tests are the longest and wait for it, and the mutants and formal tasks run
+at a lower priority beside it. The run was measured in a fresh clone with an
+empty `HOME`, as listed below.
+
+| Revision                                   | Cores                        | Wall time   | CPU time   | Result                               |
+|--------------------------------------------|------------------------------|-------------|------------|--------------------------------------|
+| this release                               | 6 of 8, nothing else running | 27 min 45 s | 2 h 43 min | 202 passed, 0 failed, 3 known issues |
+| before the cost broadcast and the priority | 2 (`taskset -c 0,1`)         | 79 min 55 s | 2 h 39 min | 195 passed, 0 failed, 3 known issues |
+
+The release run saw six of the machine's eight cores, because it inherited
+the CPU affinity that kept the 2-core run's cores free, so `make` ran six
+jobs. The 2-core run had its two cores to itself, while other builds ran on
+the other six cores of the machine. Of its CPU time, the top-level tests took
+2,000 s on the main model and 769 s on the three reduced models, and the unit
+tests 230 s. The rest went to the four top-level models, the mutants, the
+formal proofs, lint and elaboration. On two cores the priority changes only
+the order of the work. The later revisions add seven unit tests and the
+full-size VC buffer proof, about two minutes of CPU time.
+
+The C++ of the top-level models is kept small by compiling modules with many
+identical instances once (`dv/common/shared_code.vlt`, Section 3). On the
+mid-preset top this cut the conversion and compile from 1,954 s to 1,188 s of
+CPU time, measured one after the other on a loaded 8-core machine, and a
+4,000-cycle random test took 96.6 s against 95.0 s. The induction proofs run
+on bitwuzla, which proves `vc_buf_vcs` in 6 s of CPU time where yices took
+299 s. The bounded `path` proof is the longest formal task, at about 440 s.
