@@ -253,7 +253,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 
 - Use case 2 misses. The congestion test accepts 60.12 % of offered against 80 % on the mid preset (bound 83.58 %) and 53.43 % from a cold start (`make test`, top congestion), and 26.01 % on the full preset (bound 86.46 %, `make measure`, congestion seed 28). In the first 1,000 cycles, while the candidates wake and before the slow port's far buffer fills past its cable allowance, the routed-packet term of the backlog stops at 7 steps and hot packets are routed minimal to the slow port, where at a quarter of line rate they take longer than the window to drain and block the input buffers behind them.
 - Use case 1 is met on the full preset by one seed each (96.95 % and 92.44 %, `make measure`, Section 4.2), and the 170-cycle cable runs were not made on this RTL. On the mid preset the means meet both targets (95.15 % and 92.24 %), but seeds 71 and 72 miss with 4-flit packets (94.84 % and 93.93 %) and seed 62 with 9-flit packets (91.34 %), and those runs fail their test (`dv/run_tests.sh --figures`, Section 4.1). They lose 3.71 % to 6.07 % of the offered output slots with 4-flit packets and 6.70 % to 8.66 % with 9-flit packets (loss lines of the test plan, section 3.2), mostly while the column buffers of an idle output are empty as a flit crosses the column channel (1.58 to 2.76 points) or while every buffered head waits for an output VC held by a packet whose next flit is still upstream (0.61 to 2.13 points).
-- `.ci/run` needs 2 h 39 min to 2 h 43 min of CPU time on this machine (Section 6.5). A machine of the same kind whose CPU is about twice as slow, as has been seen, needs about 160 minutes on two cores, above the 120 minutes after which CI stops a run. Most of the time goes to the four top-level models and their tests.
+- `.ci/run` needs 2 h 39 min to 2 h 46 min of CPU time on this machine (Section 6.5). A machine of the same kind whose CPU is about twice as slow, as has been seen, needs about 160 minutes on two cores, above the 120 minutes after which CI stops a run. Most of the time goes to the four top-level models and their tests.
 - Ten of the sixteen full-preset tests of `make measure` were not run on this RTL (Section 4.2), because a full-preset build needs a machine of its own for about an hour and a half.
 - Use case 3 has not been run on the full preset over 200,000 cycles. The last full-preset run, 50,000 cycles on earlier RTL and the old wiring of the power tests, kept 9.00 of 15 global ports awake against 8, with 75.00 % of input-buffer bank-cycles in shutdown and 96.22 % of row-buffer clock enables off (`make measure`, low_load).
 - In cost_saturated one packet that goes to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329 (`make test`, top cost_saturated), because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake. The choice under test passes, and every probe diverts onto a sleeping port.
@@ -469,14 +469,12 @@ tests are the longest and wait for it, and the mutants and formal tasks run
 at a lower priority beside it. The run was measured in a fresh clone with an
 empty `HOME`, as listed below.
 
-| Revision                                   | Cores                        | Wall time   | CPU time   | Result                               |
-|--------------------------------------------|------------------------------|-------------|------------|--------------------------------------|
-| this release                               | 6 of 8, nothing else running | 27 min 45 s | 2 h 43 min | 202 passed, 0 failed, 3 known issues |
-| before the cost broadcast and the priority | 2 (`taskset -c 0,1`)         | 79 min 55 s | 2 h 39 min | 195 passed, 0 failed, 3 known issues |
+| Revision                                   | Cores                   | Wall time   | CPU time   | Result                               |
+|--------------------------------------------|-------------------------|-------------|------------|--------------------------------------|
+| this release                               | 8, nothing else running | 21 min 23 s | 2 h 46 min | 202 passed, 0 failed, 3 known issues |
+| before the cost broadcast and the priority | 2 (`taskset -c 0,1`)    | 79 min 55 s | 2 h 39 min | 195 passed, 0 failed, 3 known issues |
 
-The release run saw six of the machine's eight cores, because it inherited
-the CPU affinity that kept the 2-core run's cores free, so `make` ran six
-jobs. The 2-core run had its two cores to itself, while other builds ran on
+The 2-core run had its two cores to itself, while other builds ran on
 the other six cores of the machine. Of its CPU time, the top-level tests took
 2,000 s on the main model and 769 s on the three reduced models, and the unit
 tests 230 s. The rest went to the four top-level models, the mutants, the
