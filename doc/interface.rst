@@ -108,8 +108,8 @@ presented while ``in_ready`` is low is not taken.
 
 ``in_ready`` is registered, so it rises in the cycle after the sweep ends,
 ``groups`` cycles after the release (513 on the full and mid presets). The
-first flit presented in the cycle in which ``in_ready`` rises is accepted. The first APB access that starts after the sweep ends completes
-normally.
+first flit presented in the cycle in which ``in_ready`` rises is accepted. The
+first APB access that starts after the sweep ends completes normally.
 
 3.3 APB reset
 -------------
@@ -272,8 +272,8 @@ VC on ``in_crd_vc``. A credit is returned for every flit taken at ingress,
 once the flit has left the input buffer or has been dropped (Section 9). A
 flit that cuts through leaves the buffer in its link stage (Section 6.6). When
 two credits fall due in one cycle (a drop at ingress and a free) the second
-follows in a later cycle, and none is lost. Credits on ``out_crd_valid`` and ``out_crd_vc`` are
-applied by the router the same way.
+follows in a later cycle, and none is lost. Credits on ``out_crd_valid`` and
+``out_crd_vc`` are applied by the router the same way.
 
 6.4 Hints
 ---------
@@ -380,13 +380,13 @@ appended without a stall or a second write. Its word is never read.
 The entry is freed in cycle t, the cycle of the cut-through, and the free
 takes effect in cycle t + 1 like the free of a granted flit. The flit
 therefore holds its entry from its allocation in cycle 1 to cycle t, and its
-bank counts it as stored for the same cycles (Section 11.2). When
-the flit arrived with occ[v] = 0 it holds the reserved entry of v (Section
-6.2) for the same cycles. The free count of the entry's bank is one lower
-from cycle 2 to cycle t and is restored in cycle t + 1. The link credit of the flit is owed
-from cycle t and is returned under Section 6.3, at the earliest in cycle
-t + 2. The credit rule holds unchanged, because every credit is still
-returned after its entry is freed.
+bank counts it as stored for the same cycles (Section 11.2). When the flit
+arrived with occ[v] = 0 it holds the reserved entry of v (Section 6.2) for the
+same cycles. The free count of the entry's bank is one lower from cycle 2 to
+cycle t and is restored in cycle t + 1. The link credit of the flit is owed
+from cycle t and is returned under Section 6.3, at the earliest in cycle t +
+2. The credit rule holds unchanged, because every credit is still returned
+after its entry is freed.
 
 A cut-through happens only in a cycle without a grant, so the input buffer
 still frees at most one entry and takes at most one row credit per cycle.
@@ -535,19 +535,18 @@ registered (Section 7.4). The fields of the status word are listed below.
 C is the number of far-buffer credits in use and A the port's cable credit
 allowance (PORT_CFG). C rises in the cycle after the output arbiter grants a
 flit, so a flit held in the egress FIFO already counts, and the egress
-handshake does not change it. B is the queue ahead of the port's output
-arbiter. It is the larger of the flits held in the port's column buffers and
-four times the number of packets routed to the port whose head flit has not
-yet been granted there, limited to 255. A packet enters the count three
-cycles after its adaptive choice, so packets still held in the input buffers
-are seen long before they reach the column buffers. It leaves the count when
-its head is granted at the output arbiter, whether the head cut through the
-input buffer or was read from it. A packet whose later flits are squashed or
-dropped after a double-bit error has left with its head, and a packet
-discarded at the front of its input queue never enters the count, because
-its head raises no select. With A set to the flits in flight on the cable,
-one backlog step is 32 flits of real queue. One hint step is two backlog
-steps of the neighbour (Section 6.4).
+handshake does not change it. B is the committed count of the port (Section
+7.5), limited to 255. It holds every flit routed to the port and not yet
+granted by its output arbiter, wherever the flit waits in the router, so
+packets still held in the input buffers are seen long before they reach the
+column buffers. With A set to the flits in flight on the cable, one backlog
+step is 32 flits of real queue. One hint step is two backlog steps of the
+neighbour (Section 6.4).
+
+The backlog stops at 15 steps and B at 7. A port whose committed count
+reaches the commit limit (256 flits at reset on the full preset) is handled
+by the limit rule of Section 8.7, which reads the exact count and not the
+backlog.
 
 7.2 Port cost
 -------------
@@ -583,8 +582,9 @@ port, and an awake port that is shed, pay the full wake term.
 
 The status network costs every output port once for all input ports. In
 the cycle in which a port's status word is in its first stage, it forms the
-fields of Table 6f from that word and the value of ADAPT in the same cycle,
-and loads them into its second stage. In the table q is the queue term and
+fields of Table 6f from that word, the port's committed count and the values
+of ADAPT and ADAPT_LIMIT in the same cycle, and loads them into its second
+stage. In the table q is the queue term and
 w the wake term of Section 7.2. Every input port selects the fields of its
 minimal port and of its two candidates from the second stage and compares
 them. It reads neither the status word nor ADAPT.
@@ -602,6 +602,8 @@ them. It reads neither the status word nor ADAPT.
    hold_clear    1      set when q < return_threshold or the port is not awake
    restore       1      set when q + w > wake_cost + divert_threshold
    awake         1      set when the sleep field is 0 and the shed bit is clear
+   full          1      set when the committed count of the port (Section 7.5) is at
+                        or above the commit limit of ADAPT_LIMIT
    ============  =====  ============================================================
 
 A port is awake in the table when its awake field is set. The hold fields
@@ -642,6 +644,11 @@ wraps.
    return_threshold, not awake or shed
    m > wake_cost + divert_threshold, for the       restore of the minimal port is set
    restore request
+   limit rule: the minimal port at its limit and   full of the minimal port is set and full of at
+   an offered candidate below its own              least one offered candidate is clear
+   cheaper of the candidates below their limit,    candidate 2 when it alone is offered with full
+   candidate 1 on a tie                            clear, or when both are and its divert_limit is
+                                                   below that of candidate 1
    ==============================================  ==================================================
 
 The awake test of candidate 2 in Sections 8.3 and 11.3 reads the awake bit
@@ -657,9 +664,9 @@ diverted, raises no restore request and leaves every hold bit unchanged.
 
 A core reset sets the fields of every port to those of a status word of 0
 under the reset value of ADAPT: cost 0, divert_limit 1, hold_limit 1,
-hold_clear set, restore clear and awake set. It also clears the first stage
-to a status word of 0, so the broadcast of the first cycle after the reset
-holds the fields of a status word of 0 as well.
+hold_clear set, restore clear, awake set and full clear. It also clears the
+first stage to a status word of 0, so the broadcast of the first cycle after
+the reset holds the fields of a status word of 0 as well.
 
 7.4 Status timing
 -----------------
@@ -701,21 +708,77 @@ old value.
    the same, for the awake test of candidate 2 (lookup k + 3)    k + 5
    PORT_CFG allowance A of o holds a new value from cycle k      k + 3
    credit returned on ``out_crd_valid`` of o                     k + 4
-   flit granted by the output arbiter of o (C rises)             k + 4
-   flit written into a column buffer of o (B rises)              k + 4
-   head routed to o in the link stage of any input port          k + 6
-   ADAPT holds a new value from cycle k                          k + 1
+   flit granted by the output arbiter of o (C rises, B falls)    k + 4
+   the same, for the full bit                                    k + 2
+   flit committed to o in the link stage of any input port       k + 6
+   (B rises)
+   the same, for the full bit                                    k + 4
+   committed flit of o squashed in a decode stage                k + 6,
+                                                                 full k + 4
+   discard grant of a committed flit of o                        k + 7,
+                                                                 full k + 5
+   ADAPT or ADAPT_LIMIT holds a new value from cycle k           k + 1
    ============================================================  ============
 
-Every head routed to o counts in the routed-packet row, whether or not it
-was eligible for a non-minimal route, unless its minimal route is a route
-miss or a level error. A port that becomes awake in cycle k is first offered
-as candidate 2 to a head looked up in cycle k + 3. A port that stops being
-awake in cycle k can be offered to heads looked up up to cycle k + 2.
+Every flit committed to o counts, whether or not its packet was eligible for a
+non-minimal route. The flits of a packet whose minimal route is a route miss
+or a level error are never committed. A port that becomes awake in cycle k is
+first offered as candidate 2 to a head looked up in cycle k + 3. A port that
+stops being awake in cycle k can be offered to heads looked up up to cycle k +
+2.
 
 Every choice uses one value of ADAPT for all of its fields, so no choice
 mixes the old and new values of a write. The hold bits are kept across the
 write and are next updated under the new thresholds.
+
+7.5 Committed count
+-------------------
+
+The status network counts, for every output port, the flits committed to
+the port and not yet sent by it. A flit is committed in the cycle in which
+it is in the link stage of its input port (Table 6b), to the output port of
+its packet: a head to the port of its adaptive choice, and every later flit
+of the packet to the same port, whether the flit cuts through or is
+appended to its queue. A flit leaves the count when the output arbiter of
+its port grants it. A committed flit that its input port drops also leaves
+the count: a flit squashed in the decode stage (Section 6.6.4) in its squash
+cycle, and a flit discarded from its queue behind a double-bit error in the
+cycle after its discard grant. The flits of a packet whose head is a route
+miss or a level error are never committed, so their discards leave every
+count unchanged. A flit dropped in the check stage never reaches the link
+stage and is never committed.
+
+An input port commits at most one flit and drops at most one committed flit
+per cycle, because its link stage holds one flit and a discard grant and a
+cut-through never fall in one cycle (Section 6.6.5). Every committed flit is
+granted at its output or dropped exactly once, so once the traffic has
+drained every count is 0. A flit is granted at its output several cycles
+after the count has taken it, so no count falls below 0. A core reset clears
+every count.
+
+The count is 16 bits wide. The full preset holds at most 24,576 flits in its
+input buffers, 8,192 in its row buffers and 8,192 in its column buffers, so
+no count reaches 65,535 and none saturates.
+
+The times at which a count takes each event are listed below, for an event
+in cycle k.
+
+.. table:: Table 6i. Committed-count timing
+
+   =====================================================  ==============
+   Event in cycle k                                       Count changes
+   =====================================================  ==============
+   flit in the link stage, committed to o                 k + 3
+   committed flit of o squashed in the decode stage       k + 3
+   discard grant of a committed flit of o                 k + 4
+   flit granted by the output arbiter of o                k + 1
+   =====================================================  ==============
+
+A count that changes in cycle c is seen by the full bit of the broadcast of
+cycle c + 1 and by B in the status word of cycle c + 1. Register COMMIT[o]
+(Section 12.2) returns the count of o in one cycle of the read access and the
+largest count of o since the previous read of COMMIT[o] or the core reset.
+The read starts a new peak from the count of the cycle that it returns.
 
 8. Routing
 ==========
@@ -916,7 +979,8 @@ that broadcast was formed. The packet is diverted to that candidate when
 * at least one candidate is offered,
 * the packet is not ordered,
 * its minimal route is neither a route miss nor a level error, and
-* m > c + divert_threshold, or the hold rule applies (below).
+* m > c + divert_threshold, or the hold rule or the limit rule applies
+  (below).
 
 The hold rule applies when the hold bit of the minimal port is set, that
 port is awake and not shed, its queue term is at least return_threshold,
@@ -940,12 +1004,12 @@ stale hold bit never keeps packets away from a minimal port that was asleep,
 waking, entering sleep or shed in cycle t - 3, where t is the choice cycle
 (Section 7.4).
 
-The hold rule compares with the first hop because the routed-packet term of
-B stops at 255 flits, or 7 backlog steps. In a burst toward one port, that
-port shows 7 steps until its far buffer fills past the cable allowance,
-while candidates that already carry diverted packets show 4 steps and cost
-8. Compared with the doubled cost, the congested port would win back the
-burst and its packets would block the input buffers behind them. The strict
+The hold rule compares with the first hop because B stops at 255 flits, or
+7 backlog steps. In a burst toward one port, that port shows 7 steps until
+its far buffer fills past the cable allowance, while candidates that already
+carry diverted packets show 4 steps and cost 8. Compared with the doubled
+cost, the congested port would win back the burst and its packets would
+block the input buffers behind them. The strict
 margin keeps two held ports of equal queue from sending their traffic to
 each other, and since a candidate's h is below m, its c is below 2m. The
 hold never moves a packet onto a port that was not awake or was shed in
@@ -963,6 +1027,15 @@ With the reset values of Section 8.8 the rule gives the three cases below.
   minimal unless a candidate costs less than m - 1. An awake candidate with
   a queue term of 3 costs 6, so such a packet waits for the wake rather than
   take two queues of 3 steps.
+
+The limit rule applies when the full bit of the minimal port is set and at
+least one offered candidate has its full bit clear. The packet then goes to
+the cheaper by c of the candidates whose full bit is clear (candidate 1 on a
+tie), whatever it costs, also when it sleeps or is shed, and the packet's
+select then wakes it. When the first rule or the hold rule also holds, that
+rule's candidate is taken. A candidate at its own limit is never taken by
+this rule, so a router whose ports are all loaded past the limit does not
+trade packets between them. Section 8.9 gives the bound that the rule keeps.
 
 A packet that is eligible for a non-minimal route (Section 8.3), whose
 minimal route is neither a route miss nor a level error, that takes its
@@ -999,8 +1072,8 @@ in Section 7.4. The fields and their reset values are listed below.
 The reset values follow from the link and the backlog scale of Section 7.1,
 for cables of up to 170 cycles. An uncongested port shows backlog 0 or 1.
 Above a cable allowance of about 206 flits, the far buffer of 384 flits holds
-about 178 flits, or 5 backlog steps, and the routed-packet term of B adds up
-to 7 more, so a saturated port shows 12 or 13.
+about 178 flits, or 5 backlog steps, and B adds up to 7 more, so a
+saturated port shows 12 or 13.
 
 * A hint step is worth two backlog steps of the neighbour (Section 6.4), so
   a hint weight of 2 counts the neighbour's queue at its own scale. A
@@ -1011,8 +1084,8 @@ to 7 more, so a saturated port shows 12 or 13.
   model draws. A link layer with a longer wake needs a larger value.
 * A divert threshold of 1 diverts from a port that shows 2 backlog steps
   (64 flits, or 16 routed packets) against an idle awake candidate, and from
-  a port that shows 8 steps against an idle sleeping one. A packet routed to
-  a port is seen by the adaptive choices six cycles after its own choice
+  a port that shows 8 steps against an idle sleeping one. A flit committed
+  to a port is seen by the adaptive choices six cycles after its link stage
   (Table 6h), so the input ports stop sending to it long before its column
   buffers fill.
 * A return threshold of 2 returns traffic to a port only when it shows at
@@ -1023,12 +1096,50 @@ to 7 more, so a saturated port shows 12 or 13.
   port, would keep a set hold bit and send traffic on two global hops for
   no reason.
 
-The routed-packet term of B counts four flits for every packet, because the
-header carries no length. With 9-flit packets it counts 4 of every 9 flits
-of a queue that the packets have not yet moved into the column buffers, so
-a diversion waits for 2.25 times as many routed packets. Once the flits
-reach the column buffers and the far buffer, the other terms of B count
-them exactly.
+8.9 Commit limit
+----------------
+
+The commit limit is the field of ADAPT_LIMIT (Section 12.2). Its reset value
+is P x R / 4 flits, with P the number of ports and R the row-buffer depth of
+one input (16, or 10 on the formal preset): 256 on the full preset, 64 on
+the mid preset and 10 on the formal preset. The row buffers of one tile
+column hold P x R flits, and every flit committed to a port waits in its
+input buffer, in a row buffer of its column or further on. A port that
+drains below line rate therefore never holds more than a quarter of its
+column's row buffers under the limit alone, and the other ports of the
+column keep the rest.
+
+A choice in cycle t sees the counts of cycle t - 1, which hold the flits
+committed up to link cycle t - 4 (Table 6i). Let L be the limit and k the
+last link cycle whose flits bring the count of port o to L or above. Until
+the full bit shows it, each input port can commit to o its link-stage flits
+of cycles k to k + 3, which include heads that still choose o, and after
+that only the remaining flits of its packets toward o that are open, at
+most 8 each. For traffic in which every packet toward o is eligible and
+finds a candidate below its limit, and in which an input port has at most
+n packets toward o open at once, the count of o therefore never exceeds
+
+    L - 1 + P x (4 + 8 x n)
+
+flits, whatever the output sends. With n = 1 this is 1,023 on the full
+preset (256 + 768 - 1) and 255 on the mid preset (64 + 192 - 1), in both
+cases below the P x R flits of one column's row buffers (1,024 and 256).
+Packets that are ordered, arrived on a global port or find every candidate
+at its limit are not held back by the rule and add to the count at their
+own rate.
+
+The congestion case of the requirements on the mid preset shows the rule at
+work. Half of the traffic goes to one remote group, whose minimal port
+drains at a quarter of line rate, about 0.15 flits per cycle, and the hot
+packets that arrive on endpoint and local ports at level 0 are eligible.
+At the start of a burst the count of the slow port passes 64 within a few
+packets per input port, and from four cycles later every eligible hot packet
+goes to a candidate below its limit. With one open hot packet per input the
+count stays at or below 255. From then on it falls by about 0.15 flits per
+cycle, each fall below 64 lets a few eligible packets through, and the
+ordered and global-arrived hot packets are added at their own rate. The
+64 flits at the limit keep the slow port busy for more than 400 cycles, so
+the limit never starves it.
 
 9. Errors
 =========
@@ -1136,20 +1247,20 @@ raises the count by one. While the port is entering sleep, asleep or waking
 (Section 11.1) the count holds its value, because such a VC waits for the
 wake and not for a fault.
 
-When the count reaches WD_CFG.limit, the watchdog event of the VC occurs
-once: cause bit 4 is set and WD_CAPTURE takes the port and VC if its valid
-bit is clear. The count then holds until the VC moves, so one stall gives one
-event. A limit of 0 turns the watchdog off. A VC waiting with its port awake
+When the count reaches WD_CFG.limit, the watchdog event of the VC occurs once:
+cause bit 4 is set and WD_CAPTURE takes the port and VC if its valid bit is
+clear. The count then holds until the VC moves, so one stall gives one event.
+A limit of 0 turns the watchdog off. A VC waiting with its port awake
 therefore raises the event after between limit times 2^shift and (limit + 1)
 times 2^shift cycles without a move. A write to WD_CFG that changes the limit
 or the shift clears every count, so the new setting applies from the write.
-The watchdog only reports. It never
-drops or flushes a flit, because the only wait inside the router is for
-downstream credits on the VC's own output VC (Section 6), which the link
-partner must return. In the input buffer, a head that waits for a row
-credit gets the next credit that its row returns, because no flit cuts
-through toward that column while it waits (Section 6.6, condition 6). Every stuck input VC waits behind some output VC, so
-watching the output VCs covers the input side too.
+The watchdog only reports. It never drops or flushes a flit, because the only
+wait inside the router is for downstream credits on the VC's own output VC
+(Section 6), which the link partner must return. In the input buffer, a head
+that waits for a row credit gets the next credit that its row returns, because
+no flit cuts through toward that column while it waits (Section 6.6, condition
+6). Every stuck input VC waits behind some output VC, so watching the output
+VCs covers the input side too.
 
 10. Sleep Handshake
 ===================
@@ -1313,14 +1424,14 @@ at zero until the table sweep after a core reset has ended.
 
 Every input port reports the output port chosen for each routable head
 (``sel``). The controller registers the selects of all inputs, adds up the
-selects of each port in the next stage (every input may select the same
-port in one cycle) and keeps per port the number of packets selected and
-not yet sent. A packet leaves the count two cycles after its tail is
-taken at egress. A select for a port that is entering sleep or asleep lowers the
-request as described in Section 10.2, and the port cannot raise it again
-until its count is zero. Because the wake starts at the route result and
-not at the column buffer, ports on one path wake in parallel, and a packet
-never waits for the wake of another port that blocks its column.
+selects of each port in the next stage (every input may select the same port
+in one cycle) and keeps per port the number of packets selected and not yet
+sent. A packet leaves the count two cycles after its tail is taken at egress.
+A select for a port that is entering sleep or asleep lowers the request as
+described in Section 10.2, and the port cannot raise it again until its count
+is zero. Because the wake starts at the route result and not at the column
+buffer, ports on one path wake in parallel, and a packet never waits for the
+wake of another port that blocks its column.
 
 A flit in a column buffer of a port that is asleep also lowers the request.
 It does not happen while every packet is selected before it is buffered,
@@ -1392,13 +1503,13 @@ last class shed in cycle r + 2, as a window restore does, when
 * no class was restored on demand in cycles r - 32 to r + 1, and
 * no port of the class last restored on demand is still waking or asleep.
 
-Other requests are dropped. The ports of the restored class see their
-sleep requests low from cycle r + 3, and the class is awake for candidate 1
-from that cycle. Its ports are offered as candidate 2 to heads looked up
-once the awake bits of their cost broadcast are set (Section 8.3), three
-cycles after ``port_sleep`` shows them awake. Requests in a burst from many
-inputs therefore restore one class, and a further class comes back only when the one before
-it is awake and a packet still finds its minimal port congested.
+Other requests are dropped. The ports of the restored class see their sleep
+requests low from cycle r + 3, and the class is awake for candidate 1 from
+that cycle. Its ports are offered as candidate 2 to heads looked up once the
+awake bits of their cost broadcast are set (Section 8.3), three cycles after
+``port_sleep`` shows them awake. Requests in a burst from many inputs
+therefore restore one class, and a further class comes back only when the one
+before it is awake and a packet still finds its minimal port congested.
 
 The test that no port of the last class is waking or asleep reads the port
 state of cycle r. A request that reaches the controller in cycles k to
@@ -1420,17 +1531,17 @@ still cycle. Once the restored class carries its diverted traffic, the
 requests stop, a class is shed two windows later, and the requests return if
 that class was needed. Each turn takes at least three windows and one wake.
 
-The offset class of a global port is ((far group - own group - 1) mod
-groups) mod 16, from PORT_FAR and OWN. Every router sheds classes in the
-same order, from class 15 down to class 0, so a router that sheds k classes
-keeps the onward port of every intermediate group in classes 0 to 15 - k
-awake. Each class shed or restored at a window end takes one window, also
-when no global port of the router falls in it. A shed port is marked in its status word,
-so the adaptive stage costs it at the wake cost and moves adaptive traffic
-off it, and it sleeps once idle. Traffic that must use it (ordered, above
-level 0 or minimal only) still selects it and wakes it. The input ports
-receive ``class_awake``, one bit per class, and offer only candidates whose
-first-hop and onward classes are awake (Section 8.3).
+The offset class of a global port is ((far group - own group - 1) mod groups)
+mod 16, from PORT_FAR and OWN. Every router sheds classes in the same order,
+from class 15 down to class 0, so a router that sheds k classes keeps the
+onward port of every intermediate group in classes 0 to 15 - k awake. Each
+class shed or restored at a window end takes one window, also when no global
+port of the router falls in it. A shed port is marked in its status word, so
+the adaptive stage costs it at the wake cost and moves adaptive traffic off
+it, and it sleeps once idle. Traffic that must use it (ordered, above level 0
+or minimal only) still selects it and wakes it. The input ports receive
+``class_awake``, one bit per class, and offer only candidates whose first-hop
+and onward classes are awake (Section 8.3).
 
 The number of unshed global ports reaches ``awake_global_min`` and the shed
 ports stay asleep at low load only when the router is wired as in a
@@ -1558,9 +1669,16 @@ a C header (``sw/elh_regs.h``).
    0x0030            ADAPT        RW      [3:0] hint weight, [15:8] divert threshold,
                                           [23:16] return threshold, [31:24] wake cost.
                                           Reset 0x06020102 (2, 1, 2 and 6).
+   0x0034            ADAPT_LIMIT  RW      [15:0] commit limit in flits (Section 8.9).
+                                          Reset P x R / 4: 256 full, 64 mid,
+                                          10 formal.
    0x0100 + 8p       PORT_CFG[p]  RW      [1:0] role (0 unused, 1 endpoint, 2 local,
                                           3 global), [24:16] cable credit allowance in flits
    0x0104 + 8p       PORT_FAR[p]  RW      [9:0] group at the far end of the port
+   0x0300 + 4p       COMMIT[p]    RO      [15:0] committed count of output port p,
+                                          [31:16] its largest value since the
+                                          previous read of COMMIT[p] or the core
+                                          reset (Section 7.5)
    0x0800            PWR_IDLE     RW      [15:0] idle time in cycles. Reset 4000.
    0x0804            PWR_WINDOW   RW      [15:0] consolidation window in cycles.
                                           Reset 1024.
@@ -1639,17 +1757,18 @@ every access to the counter range completes with PSLVERR. In a build without
 non-minimal routing the nonmin counter stays 0, and in a build without port
 sleep the sleep_entries and cycles_asleep counters stay 0.
 
-ADAPT sets the cost comparison of the adaptive stage, PWR_IDLE, PWR_WINDOW,
-PWR_SHED and PWR_AWAKE set the power controller of Section 11, and PWR_CLOCK
-sets the clock-gate override of Section 11.4. Every value is accepted and
-stored as written, and a written value reaches the core before its access
-completes. Two floors apply to the stored values where they are used: a
-window below 4 cycles acts as 4 (Section 11.3) and a bank margin below 20
-acts as 20 (Section 11.2). The registers are present in every build, so
-software sees one map. In a build without non-minimal routing (``ELH_NO_NONMIN``) ADAPT is
-written and read back as usual but has no effect. In a build without port
-sleep (``ELH_NO_SLEEP``) the same holds for PWR_IDLE, PWR_WINDOW, PWR_SHED
-and PWR_AWAKE.
+ADAPT and ADAPT_LIMIT set the cost comparison of the adaptive stage, PWR_IDLE,
+PWR_WINDOW, PWR_SHED and PWR_AWAKE set the power controller of Section 11, and
+PWR_CLOCK sets the clock-gate override of Section 11.4. Every value is
+accepted and stored as written, and a written value reaches the core before
+its access completes. Two floors apply to the stored values where they are
+used: a window below 4 cycles acts as 4 (Section 11.3) and a bank margin below
+20 acts as 20 (Section 11.2). The registers are present in every build, so
+software sees one map. In a build without non-minimal routing
+(``ELH_NO_NONMIN``) ADAPT and ADAPT_LIMIT are written and read back as usual
+but have no effect, and COMMIT still counts. In a build without port sleep
+(``ELH_NO_SLEEP``) the same holds for PWR_IDLE, PWR_WINDOW, PWR_SHED and
+PWR_AWAKE.
 
 13. Concurrent Requests
 =======================
@@ -1679,6 +1798,9 @@ Where two requests meet on one resource, the outcome is as follows.
                                          taken after the access completes uses the new one. In between
                                          either value may apply. The hold bits are kept.
    table read and lookup                 the lookup goes first. The read waits for an idle cycle.
+   COMMIT read and count change          the read returns the count of one cycle of the access, and a
+                                         peak that covers every cycle from the cycle returned by the
+                                         previous read of that port to this one.
    sleep request and header              a header for the port withdraws the request (Section 10, rule
                                          2) and waits at most one wake time plus 64 cycles.
    buffered read and cut-through         the read scheduler's grant wins. The flit in the link stage is
