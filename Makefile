@@ -155,18 +155,21 @@ test:
 coverage: test
 	dv/coverage/report.py --build $(BUILD)/test --out $(BUILD)/coverage
 
-# PRESET=mid runs the same measurements on the mid preset. A full-preset test
-# runs at tens to hundreds of cycles a second, so each may take six hours.
+# PRESET=mid runs the throughput and congestion seeds of the mid-preset
+# results on the mid preset. A full-preset test runs at tens to hundreds of
+# cycles a second, so each may take six hours.
 PRESET ?= full
 measure_defines_full := --define ELH_PRESET_FULL
 measure_defines_mid  :=
+measure_list_full    := tests_full.txt
+measure_list_mid     := tests_measure_mid.txt
 
 SIM_THREADS ?= 4
 
 measure:
 	$(if $(filter $(PRESET),full mid),,$(error unknown preset '$(PRESET)'))
 	dv/run_tests.sh --build $(BUILD)/measure $(measure_defines_$(PRESET)) \
-	  --list tests_full.txt --figures --timeout 21600 \
+	  --list $(measure_list_$(PRESET)) --figures --timeout 21600 \
 	  --sim-threads $(SIM_THREADS) dv/top
 
 # The mutants and the formal tasks run at a lower priority, so that beside
