@@ -543,10 +543,10 @@ column buffers. With A set to the flits in flight on the cable, one backlog
 step is 32 flits of real queue. One hint step is two backlog steps of the
 neighbour (Section 6.4).
 
-The backlog stops at 15 steps and B at 7. A port whose committed count
-reaches the commit limit (256 flits at reset on the full preset) is handled
-by the limit rule of Section 8.7, which reads the exact count and not the
-backlog.
+The backlog stops at 15 steps, and B at 255 flits, about 8 steps. A port whose
+committed count reaches the commit limit (256 flits at reset on the full
+preset) is handled by the limit rule of Section 8.7, which reads the exact
+count and not the backlog.
 
 7.2 Port cost
 -------------
@@ -664,7 +664,9 @@ diverted, raises no restore request and leaves every hold bit unchanged.
 
 A core reset sets the fields of every port to those of a status word of 0
 under the reset value of ADAPT: cost 0, divert_limit 1, hold_limit 1,
-hold_clear set, restore clear, awake set and full clear. It also clears the
+hold_clear set, restore clear, awake set and full clear. From the next
+cycle full follows its rule, so a limit of 0 sets it for every port and the
+limit rule then never applies. It also clears the
 first stage to a status word of 0, so the broadcast of the first cycle after
 the reset holds the fields of a status word of 0 as well.
 
@@ -748,20 +750,28 @@ miss or a level error are never committed, so their discards leave every
 count unchanged. A flit dropped in the check stage never reaches the link
 stage and is never committed.
 
+A head with a double-bit error leaves as a poisoned one-flit packet and is
+granted like any other flit (Section 9). No other path drops a flit after its
+link stage. Flits that wait in an input buffer behind the head of another
+port count for their own port, so a port can show a count while its output
+is idle.
+
 An input port commits at most one flit and drops at most one committed flit
 per cycle, because its link stage holds one flit and a discard grant and a
 cut-through never fall in one cycle (Section 6.6.5). Every committed flit is
 granted at its output or dropped exactly once, so once the traffic has
-drained every count is 0. A flit is granted at its output several cycles
-after the count has taken it, so no count falls below 0. A core reset clears
-every count.
+drained every count is 0. A flit is granted at its output no earlier than
+three cycles after its link stage, when the count has already taken it, so
+no count falls below 0. A core reset clears every count and peak and returns
+ADAPT_LIMIT to its reset value. A reset of the APB domain alone changes none
+of them.
 
 The count is 16 bits wide. The full preset holds at most 24,576 flits in its
 input buffers, 8,192 in its row buffers and 8,192 in its column buffers, so
 no count reaches 65,535 and none saturates.
 
-The times at which a count takes each event are listed below, for an event
-in cycle k.
+The cycle in which a count changes for each event is listed below, for an
+event in cycle k. It is the first cycle in which the count holds the event.
 
 .. table:: Table 6i. Committed-count timing
 
@@ -775,10 +785,13 @@ in cycle k.
    =====================================================  ==============
 
 A count that changes in cycle c is seen by the full bit of the broadcast of
-cycle c + 1 and by B in the status word of cycle c + 1. Register COMMIT[o]
-(Section 12.2) returns the count of o in one cycle of the read access and the
-largest count of o since the previous read of COMMIT[o] or the core reset.
-The read starts a new peak from the count of the cycle that it returns.
+cycle c + 1 and by B in the status word of cycle c + 1.
+
+Register COMMIT[o] (Section 12.2) is sampled in one core cycle of its read
+access, the sample cycle. It returns the count of o in that cycle and the
+peak, the largest count of o from the sample cycle of the previous read of
+COMMIT[o], or from the core reset, up to and including its own sample cycle.
+The count of a sample cycle is therefore in the peaks of both reads.
 
 8. Routing
 ==========
@@ -974,35 +987,39 @@ cheaper of the offered candidates. Let m be the cost of the minimal port and
 c the cost of the cheaper candidate (candidate 1 when both cost the same),
 both as in Section 7.2 and taken from the cost broadcast read in the choice
 cycle (Section 7.4). The thresholds in the rules below are those with which
-that broadcast was formed. The packet is diverted to that candidate when
+that broadcast was formed. The packet is diverted when
 
 * at least one candidate is offered,
 * the packet is not ordered,
 * its minimal route is neither a route miss nor a level error, and
-* m > c + divert_threshold, or the hold rule or the limit rule applies
-  (below).
+* m > c + divert_threshold (the first rule), or the hold rule or the limit
+  rule applies (below).
+
+Under the first rule it goes to the cheaper candidate. The hold rule and
+the limit rule each name their own candidate, and when more than one rule
+holds, the first rule goes before the hold rule and the hold rule before
+the limit rule.
 
 The hold rule applies when the hold bit of the minimal port is set, that
 port is awake and not shed, its queue term is at least return_threshold,
 and an offered candidate that is awake and not shed has a
 queue term h with m > h + divert_threshold. The packet then goes to that
 candidate, or to the one with the lower h when both qualify (candidate 1 on
-a tie), which need not be the cheaper candidate by c. When the first rule
-also holds, the first rule's candidate is taken.
+a tie), which need not be the cheaper candidate by c.
 
 Otherwise the packet takes its minimal port. Each input port keeps one hold
-bit per output port, cleared by a core reset. After every packet whose
-minimal route is neither a route miss nor a level error, the bit of its
-minimal port is set when the packet is diverted, and otherwise cleared when
-the port's queue term is below return_threshold or the port is not awake or
-shed. Ordered packets and packets without a candidate clear the bit in the
-same way. An input port therefore keeps diverting away from a congested port
-until that port's queue falls below the return threshold, but only to an
-awake candidate whose first hop is shorter by more than the divert
-threshold. A port that is not awake is judged by the first rule alone, so a
-stale hold bit never keeps packets away from a minimal port that was asleep,
-waking, entering sleep or shed in cycle t - 3, where t is the choice cycle
-(Section 7.4).
+bit per output port, cleared by a core reset. After every packet whose minimal
+route is neither a route miss nor a level error, the bit of its minimal port
+is set when the packet is diverted, and otherwise cleared when the port's
+queue term is below return_threshold or the port is not awake or shed. Ordered
+packets and packets without a candidate clear the bit in the same way. An
+input port therefore keeps diverting away from a congested port until that
+port's queue falls below the return threshold, but only to an awake candidate
+whose first hop is shorter by more than the divert threshold. A port that is
+not awake is judged by the first rule and the limit rule only, so a stale hold
+bit never keeps packets away from a minimal port that was asleep, waking,
+entering sleep or shed in cycle t - 3, where t is the choice cycle (Section
+7.4).
 
 The hold rule compares with the first hop because B stops at 255 flits, or
 7 backlog steps. In a burst toward one port, that port shows 7 steps until
@@ -1032,14 +1049,15 @@ The limit rule applies when the full bit of the minimal port is set and at
 least one offered candidate has its full bit clear. The packet then goes to
 the cheaper by c of the candidates whose full bit is clear (candidate 1 on a
 tie), whatever it costs, also when it sleeps or is shed, and the packet's
-select then wakes it. When the first rule or the hold rule also holds, that
-rule's candidate is taken. A candidate at its own limit is never taken by
+select then wakes it. The minimal port need not be awake. A candidate at
+its own limit is never taken by
 this rule, so a router whose ports are all loaded past the limit does not
 trade packets between them. Section 8.9 gives the bound that the rule keeps.
 
 A packet that is eligible for a non-minimal route (Section 8.3), whose
 minimal route is neither a route miss nor a level error, that takes its
-minimal port and for which m > wake_cost + divert_threshold raises a restore
+minimal port or is diverted by the limit rule alone, and for which m >
+wake_cost + divert_threshold raises a restore
 request to the power controller in its choice cycle, whether or not a
 candidate was offered. Such a packet would have been diverted onto a
 sleeping candidate with an empty queue, had one been offered. The request is
@@ -1104,10 +1122,7 @@ is P x R / 4 flits, with P the number of ports and R the row-buffer depth of
 one input (16, or 10 on the formal preset): 256 on the full preset, 64 on
 the mid preset and 10 on the formal preset. The row buffers of one tile
 column hold P x R flits, and every flit committed to a port waits in its
-input buffer, in a row buffer of its column or further on. A port that
-drains below line rate therefore never holds more than a quarter of its
-column's row buffers under the limit alone, and the other ports of the
-column keep the rest.
+input buffer, in a row buffer of its column or further on.
 
 A choice in cycle t sees the counts of cycle t - 1, which hold the flits
 committed up to link cycle t - 4 (Table 6i). Let L be the limit and k the
@@ -1121,25 +1136,37 @@ n packets toward o open at once, the count of o therefore never exceeds
 
     L - 1 + P x (4 + 8 x n)
 
-flits, whatever the output sends. With n = 1 this is 1,023 on the full
-preset (256 + 768 - 1) and 255 on the mid preset (64 + 192 - 1), in both
-cases below the P x R flits of one column's row buffers (1,024 and 256).
+flits, whatever the output sends. With n = 1 and the reset limit this is
+1,023 on the full preset (256 + 768 - 1) and 255 on the mid preset (64 +
+192 - 1), below the P x R flits of one column's row buffers (1,024 and 256).
+With n = 2, which two interleaved VCs allow, it is 1,535 and 383, and on the
+formal preset with n = 1 it is 57 against 40, so the rule then no longer
+keeps the slow port's flits below the column's row-buffer capacity. The
+bound is on the sum over the input ports. One input port can still fill its
+own row credit toward the column with its packets for o (two 9-flit packets
+exceed the 16 credits of one VC) while the count is far below L.
+
+The bound is reached at a burst start. On the mid preset a count of 63 in
+cycle c, followed by an eligible head for o at every input port in link
+cycle c + 1, gives 63 + 16 x 9 = 207 flits once the 16 packets are in,
+because their heads see the full bit clear.
+
 Packets that are ordered, arrived on a global port or find every candidate
 at its limit are not held back by the rule and add to the count at their
-own rate.
+own rate. When those packets arrive toward o faster than o drains, the count
+grows without bound whatever the rule, and they block the input VCs that
+carry them. The congestion case of the requirements can therefore be met
+only where the ordered and global-arrived traffic toward the slow port stays
+below its drain rate, and the testbench's congestion test sets its ordered
+share so that it does (test plan, congestion tests).
 
-The congestion case of the requirements on the mid preset shows the rule at
-work. Half of the traffic goes to one remote group, whose minimal port
-drains at a quarter of line rate, about 0.15 flits per cycle, and the hot
-packets that arrive on endpoint and local ports at level 0 are eligible.
-At the start of a burst the count of the slow port passes 64 within a few
-packets per input port, and from four cycles later every eligible hot packet
-goes to a candidate below its limit. With one open hot packet per input the
-count stays at or below 255. From then on it falls by about 0.15 flits per
-cycle, each fall below 64 lets a few eligible packets through, and the
-ordered and global-arrived hot packets are added at their own rate. The
-64 flits at the limit keep the slow port busy for more than 400 cycles, so
-the limit never starves it.
+On the mid preset with that mix, the hot packets arrive on endpoint and local
+ports at level 0 and are eligible, and the slow port drains about 0.15
+flits per cycle. At a burst start the count passes 64 and reaches at most
+255. From then on every eligible hot packet goes to a candidate below its
+limit while the count stays at 64 or above, each fall below 64 lets a few packets per input port through, and the ordered hot packets add about a
+third of the drain rate. The 64 flits at the limit keep the slow port busy
+for more than 400 cycles, so the limit never starves it.
 
 9. Errors
 =========
@@ -1798,9 +1825,9 @@ Where two requests meet on one resource, the outcome is as follows.
                                          taken after the access completes uses the new one. In between
                                          either value may apply. The hold bits are kept.
    table read and lookup                 the lookup goes first. The read waits for an idle cycle.
-   COMMIT read and count change          the read returns the count of one cycle of the access, and a
-                                         peak that covers every cycle from the cycle returned by the
-                                         previous read of that port to this one.
+   COMMIT read and count change          the read returns the count of its sample cycle, one cycle of the
+                                         access, and a peak that covers every cycle from the sample
+                                         cycle of the previous read of that port to its own (Section 7.5).
    sleep request and header              a header for the port withdraws the request (Section 10, rule
                                          2) and waits at most one wake time plus 64 cycles.
    buffered read and cut-through         the read scheduler's grant wins. The flit in the link stage is
