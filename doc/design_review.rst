@@ -600,3 +600,91 @@ following table. The specification holds the fixes.
      - The text names the columns of the offered candidates and states that
        the fields are not read for a route miss.
      - adapt adapt_table; in_port cut_refill
+
+Committed count and commit limit
+================================
+
+The backlog of each output port was rebuilt on an exact count of the flits
+committed to it, and the adaptive choice gained a limit rule that diverts
+eligible packets away from a port whose count has reached a register limit.
+The changed text of the specification was reviewed from the requirements
+alone, and the review found the cases in the following table. The
+specification holds the fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 9 35 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - K1
+     - Hot packets that must go minimal (ordered, or arrived on a global
+       port) and arrive toward the slow port faster than it drains grow its
+       count without bound and block the input VCs that carry them. On the
+       full preset an ordered share of 1 % of hot packets is already above a
+       quarter of line rate, so no route choice can meet the congestion
+       target, and the worked example contradicted its own bound.
+     - Serious
+     - The specification states that the case can be met only where that
+       traffic stays below the slow port's drain rate, and the congestion
+       test sets its ordered share from the port count so that it does. The
+       example was reworked.
+     - top congestion, commit_burst
+   * - K2
+     - At a count of L - 1, an eligible head at every input port in one
+       cycle sees the full bit clear, so the count reaches L - 1 + 16 x 9 on
+       the mid preset, and with two interleaved VCs the bound exceeds the row
+       buffers of one column. The text claimed a quarter of them.
+     - Serious
+     - The bound is given with the number of open packets per input, the
+       presets on which it stays below the column's row buffers are named,
+       and the missing per-input bound is stated.
+     - top commit_burst
+   * - K3
+     - A minimal port that is waking and at its limit met two rules, one
+       sending the packet to the candidate and one keeping it minimal. The
+       opening of the rule named the cheaper candidate while the limit rule
+       names the cheaper one below its limit.
+     - Serious
+     - Each rule names its candidate, the precedence is first rule, hold
+       rule, limit rule, and a port that is not awake is judged by the first
+       rule and the limit rule.
+     - adapt limit tests
+   * - K4
+     - B was given once in flits and once in backlog steps.
+     - Minor
+     - Both units are stated.
+     - None, text only.
+   * - K5
+     - The text gave the count's events in one timing and Table 6i in
+       another.
+     - Minor
+     - The table is named as giving the cycle in which the count changes.
+     - adapt count timing tests
+   * - K6
+     - Flits waiting behind another port's head count for their own port,
+       so an idle port can show a count and be passed over as a candidate.
+     - Minor
+     - No change. It is stated as a property of the count.
+     - None, listed as a known weakness.
+   * - K7
+     - Packets moved by the limit rule raised no restore request, so shed
+       global ports stayed shed while the limit rule diverted onto costly
+       awake candidates.
+     - Minor
+     - A packet diverted by the limit rule alone raises the restore request
+       as one that takes its minimal port.
+     - adapt restore tests
+   * - K8
+     - The sample cycle of a COMMIT read and the window of its peak were
+       given two ways, the drop of a head with a double-bit error and other
+       drop paths were not stated, and the effect of the resets on the
+       counts and the limit was missing.
+     - Minor
+     - One sample cycle per read, peaks that share the sample cycle, a head
+       with a double-bit error sent as a poisoned packet, no other drop path,
+       and the reset outcomes are stated.
+     - top commit_peak, regs; csr tests
