@@ -8,27 +8,31 @@ module elh_csr #(
     parameter  type           apb_rsp_t = elh_pkg::apb_rsp_t,
     localparam int unsigned   P         = Cfg.num_ports
 ) (
-    input  logic                                          pclk,
-    input  logic                                          presetn,
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  apb_req_t                                      apb_req_i,
-    output apb_rsp_t                                      apb_rsp_o,
-    output elh_pkg::own_cfg_t                             own_o,
-    output elh_pkg::port_cfg_t                            port_cfg_o  [P],
-    output elh_pkg::adapt_cfg_t                           adapt_cfg_o,
-    output elh_pkg::pwr_cfg_t                             pwr_cfg_o,
-    output logic                                          clk_force_o,
-    output elh_pkg::tbl_wr_t                              tbl_wr_o,
-    output logic                                          tbl_swap_o,
-    output elh_pkg::tbl_rd_req_t                          tbl_rd_req_o[P],
-    input  elh_pkg::tbl_rd_rsp_t                          tbl_rd_rsp_i[P],
-    input  logic                                          copy_busy_i [P],
-    input  logic                                          sweep_busy_i[P],
-    input  elh_pkg::cnt_inc_t                             cnt_inc_i   [P],
-    output elh_pkg::err_cfg_t                             err_cfg_o,
-    output logic                 [elh_pkg::NumCauses-1:0] err_clear_o,
-    input  elh_pkg::err_status_t                          err_status_i
+    input  logic                                            pclk,
+    input  logic                                            presetn,
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  apb_req_t                                        apb_req_i,
+    output apb_rsp_t                                        apb_rsp_o,
+    output elh_pkg::own_cfg_t                               own_o,
+    output elh_pkg::port_cfg_t                              port_cfg_o    [P],
+    output elh_pkg::adapt_cfg_t                             adapt_cfg_o,
+    output logic                 [elh_pkg::CommitWidth-1:0] commit_limit_o,
+    output logic                 [                   P-1:0] commit_read_o,
+    input  logic                 [elh_pkg::CommitWidth-1:0] commit_count_i[P],
+    input  logic                 [elh_pkg::CommitWidth-1:0] commit_peak_i [P],
+    output elh_pkg::pwr_cfg_t                               pwr_cfg_o,
+    output logic                                            clk_force_o,
+    output elh_pkg::tbl_wr_t                                tbl_wr_o,
+    output logic                                            tbl_swap_o,
+    output elh_pkg::tbl_rd_req_t                            tbl_rd_req_o  [P],
+    input  elh_pkg::tbl_rd_rsp_t                            tbl_rd_rsp_i  [P],
+    input  logic                                            copy_busy_i   [P],
+    input  logic                                            sweep_busy_i  [P],
+    input  elh_pkg::cnt_inc_t                               cnt_inc_i     [P],
+    output elh_pkg::err_cfg_t                               err_cfg_o,
+    output logic                 [  elh_pkg::NumCauses-1:0] err_clear_o,
+    input  elh_pkg::err_status_t                            err_status_i
 );
 
   import elh_pkg::*;
@@ -39,6 +43,7 @@ module elh_csr #(
   localparam int unsigned PortW = PortWidth;
   localparam int unsigned SelW = P > 1 ? $clog2(P) : 1;
   localparam int unsigned CounterW = $clog2(NumCounters);
+  localparam int unsigned CommitW = CommitWidth;
 
   // --------------------------------------------------------------------------
   // Register map
@@ -49,8 +54,11 @@ module elh_csr #(
   localparam logic [AddrW-1:0] AddrOwn = 16'h0010;
   localparam logic [AddrW-1:0] AddrStatus = 16'h0014;
   localparam logic [AddrW-1:0] AddrAdapt = 16'h0030;
+  localparam logic [AddrW-1:0] AddrAdaptLimit = 16'h0034;
   localparam logic [AddrW-1:0] AddrPortBase = 16'h0100;
   localparam logic [AddrW-1:0] AddrPortEnd = 16'h0300;
+  localparam logic [AddrW-1:0] AddrCommitBase = 16'h0300;
+  localparam logic [AddrW-1:0] AddrCommitEnd = 16'h0400;
   localparam logic [AddrW-1:0] AddrPwrIdle = 16'h0800;
   localparam logic [AddrW-1:0] AddrPwrWindow = 16'h0804;
   localparam logic [AddrW-1:0] AddrPwrShed = 16'h0808;
@@ -71,6 +79,11 @@ module elh_csr #(
   localparam int unsigned AwakeMinLsb = 0;
   localparam int unsigned BankMarginLsb = 8;
   localparam int unsigned ClockForceBit = 0;
+  localparam int unsigned CommitCountLsb = 0;
+  localparam int unsigned CommitPeakLsb = 16;
+
+  // A quarter of the row buffers of one tile column
+  localparam logic [CommitW-1:0] CommitLimitReset = CommitW'(P * Cfg.row_buf_depth / 4);
 
   localparam logic [DataW-1:0] IdValue = 32'h454C_4801;
 
@@ -197,6 +210,7 @@ module elh_csr #(
   logic       [  AllowWidth-1:0] allowance_q     [P];
   logic       [  GroupWidth-1:0] far_group_q     [P];
   adapt_cfg_t                    adapt_q;
+  logic       [     CommitW-1:0] commit_limit_q;
   pwr_cfg_t                      pwr_q;
   logic                          clk_force_q;
   logic       [CounterWidth-1:0] count_snapshot;
@@ -217,6 +231,7 @@ module elh_csr #(
   logic                          wr_port_cfg;
   logic                          wr_port_far;
   logic                          wr_adapt;
+  logic                          wr_adapt_limit;
   logic                          wr_pwr_idle;
   logic                          wr_pwr_window;
   logic                          wr_pwr_shed;
@@ -241,6 +256,10 @@ module elh_csr #(
   logic       [    CounterW-1:0] count_index;
   logic                          count_exists;
   logic                          count_valid;
+  logic                          commit_range;
+  logic       [       PortW-1:0] commit_index;
+  logic                          commit_valid;
+  logic       [        SelW-1:0] commit_sel;
 
   assign port_range  = cap_addr_q >= AddrPortBase && cap_addr_q < AddrPortEnd;
   assign port_index  = PortW'((cap_addr_q - AddrPortBase) >> 3);
@@ -255,19 +274,25 @@ module elh_csr #(
   assign count_exists = 32'(count_port) < P && 32'(count_index) < NumCounters;
   assign count_valid  = Cfg.en_counters && !cap_write_q && count_exists;
 
+  assign commit_range = cap_addr_q >= AddrCommitBase && cap_addr_q < AddrCommitEnd;
+  assign commit_index = PortW'((cap_addr_q - AddrCommitBase) >> 2);
+  assign commit_valid = !cap_write_q && 32'(commit_index) < P;
+  assign commit_sel   = SelW'(commit_index);
+
   always_comb begin
-    dec_err       = 1'b0;
-    dec_rdata     = '0;
-    dec_op        = OpNone;
-    wr_own        = 1'b0;
-    wr_port_cfg   = 1'b0;
-    wr_port_far   = 1'b0;
-    wr_adapt      = 1'b0;
-    wr_pwr_idle   = 1'b0;
-    wr_pwr_window = 1'b0;
-    wr_pwr_shed   = 1'b0;
-    wr_pwr_awake  = 1'b0;
-    wr_pwr_clock  = 1'b0;
+    dec_err        = 1'b0;
+    dec_rdata      = '0;
+    dec_op         = OpNone;
+    wr_own         = 1'b0;
+    wr_port_cfg    = 1'b0;
+    wr_port_far    = 1'b0;
+    wr_adapt       = 1'b0;
+    wr_adapt_limit = 1'b0;
+    wr_pwr_idle    = 1'b0;
+    wr_pwr_window  = 1'b0;
+    wr_pwr_shed    = 1'b0;
+    wr_pwr_awake   = 1'b0;
+    wr_pwr_clock   = 1'b0;
 
     if (cap_addr_q[1:0] != 2'b00 || (cap_write_q && cap_strb_q != '1) || !ready_q) begin
       dec_err = 1'b1;
@@ -281,6 +306,13 @@ module elh_csr #(
         wr_port_cfg = cap_write_q;
         dec_rdata[1:0] = role_q[port_sel];
         dec_rdata[16+:AllowWidth] = allowance_q[port_sel];
+      end
+    end else if (commit_range) begin
+      if (!commit_valid) begin
+        dec_err = 1'b1;
+      end else begin
+        dec_rdata[CommitCountLsb+:CommitW] = commit_count_i[commit_sel];
+        dec_rdata[CommitPeakLsb+:CommitW]  = commit_peak_i[commit_sel];
       end
     end else if (count_range) begin
       if (!count_valid) begin
@@ -336,6 +368,10 @@ module elh_csr #(
           dec_rdata[DivertLsb+:CostWidth] = adapt_q.divert_threshold;
           dec_rdata[ReturnLsb+:CostWidth] = adapt_q.return_threshold;
           dec_rdata[WakeCostLsb+:CostWidth] = adapt_q.wake_cost;
+        end
+        AddrAdaptLimit: begin
+          wr_adapt_limit = cap_write_q;
+          dec_rdata[CommitW-1:0] = commit_limit_q;
         end
         AddrPwrIdle: begin
           wr_pwr_idle = cap_write_q;
@@ -478,9 +514,13 @@ module elh_csr #(
   // port sleep leave the outputs unread, so software sees one register map.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      adapt_q <= AdaptCfgReset;
-      pwr_q   <= PwrCfgReset;
+      adapt_q        <= AdaptCfgReset;
+      commit_limit_q <= CommitLimitReset;
+      pwr_q          <= PwrCfgReset;
     end else if (decode_now && !dec_err) begin
+      if (wr_adapt_limit) begin
+        commit_limit_q <= cap_wdata_q[CommitW-1:0];
+      end
       if (wr_adapt) begin
         adapt_q.hint_weight      <= cap_wdata_q[WeightLsb+:WeightW];
         adapt_q.divert_threshold <= cap_wdata_q[DivertLsb+:CostWidth];
@@ -504,8 +544,21 @@ module elh_csr #(
     end
   end
 
-  assign adapt_cfg_o = adapt_q;
-  assign pwr_cfg_o   = pwr_q;
+  assign adapt_cfg_o    = adapt_q;
+  assign commit_limit_o = commit_limit_q;
+  assign pwr_cfg_o      = pwr_q;
+
+  // --------------------------------------------------------------------------
+  // Committed-count reads
+  // --------------------------------------------------------------------------
+  // The decode cycle of a COMMIT read is its sample cycle. The status network
+  // restarts the peak of that port from the count returned.
+  always_comb begin
+    commit_read_o = '0;
+    if (decode_now && !dec_err && commit_range) begin
+      commit_read_o[commit_sel] = 1'b1;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Buffer clock override
@@ -631,13 +684,18 @@ module elh_csr #(
   a_settings_need_write :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(decode_now && !dec_err && cap_write_q) |=> $stable(
-      {adapt_q, pwr_q}
+      {adapt_q, commit_limit_q, pwr_q}
   ));
   a_clk_force_needs_write :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(decode_now && !dec_err && wr_pwr_clock) |=> $stable(
       clk_force_q
   ));
+  a_commit_read_single :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(commit_read_o));
+  a_commit_read_decoded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit_read_o != '0 |-> decode_now && !cap_write_q ##1 !err_q);
   a_count_done_expected :
   assert property (@(posedge clk) disable iff (!rst_n) count_done |-> state_q == StWaitCount);
   /* verilator lint_on SYNCASYNCNET */

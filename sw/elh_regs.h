@@ -19,8 +19,10 @@
 #define ELH_TBL_INDEX_OFFSET      0x0020u
 #define ELH_TBL_DATA_OFFSET       0x0024u
 #define ELH_ADAPT_OFFSET          0x0030u
+#define ELH_ADAPT_LIMIT_OFFSET    0x0034u
 #define ELH_PORT_CFG_OFFSET(p)    (0x0100u + 8u * (unsigned)(p))
 #define ELH_PORT_FAR_OFFSET(p)    (0x0104u + 8u * (unsigned)(p))
+#define ELH_COMMIT_OFFSET(p)      (0x0300u + 4u * (unsigned)(p))
 #define ELH_PWR_IDLE_OFFSET       0x0800u
 #define ELH_PWR_WINDOW_OFFSET     0x0804u
 #define ELH_PWR_SHED_OFFSET       0x0808u
@@ -46,6 +48,10 @@
 #define ELH_COUNTER_HIGH_OFFSET(p, k) (ELH_COUNTER_OFFSET(p, k) + 4u)
 #define ELH_COUNTER_LAST          0x2FFFu
 
+/* Committed counts of the output ports */
+#define ELH_COMMIT_BASE           0x0300u
+#define ELH_COMMIT_LAST           0x03FFu
+
 /* ----------------------------------------------------------------------------
  * Reset values
  * ----------------------------------------------------------------------------
@@ -57,6 +63,7 @@
 #define ELH_PORT_CFG_RESET        0x00000000u
 #define ELH_PORT_FAR_RESET        0x00000000u
 #define ELH_ADAPT_RESET           0x06020102u
+#define ELH_COMMIT_RESET          0x00000000u
 #define ELH_PWR_IDLE_RESET        0x00000FA0u
 #define ELH_PWR_WINDOW_RESET      0x00000400u
 #define ELH_PWR_SHED_RESET        0x0A000600u
@@ -155,6 +162,25 @@
 #define ELH_ADAPT_RETURN_MASK            0x00FF0000u
 #define ELH_ADAPT_WAKE_COST_SHIFT        24u
 #define ELH_ADAPT_WAKE_COST_MASK         0xFF000000u
+
+/* ----------------------------------------------------------------------------
+ * ADAPT_LIMIT and COMMIT
+ * ----------------------------------------------------------------------------
+ */
+#define ELH_ADAPT_LIMIT_FLITS_SHIFT      0u
+#define ELH_ADAPT_LIMIT_FLITS_MASK       0x0000FFFFu
+
+/* Reset limit, a quarter of the row buffers of one tile column */
+#define ELH_ADAPT_LIMIT_RESET(ports, row_depth) \
+  ((unsigned)(ports) * (unsigned)(row_depth) / 4u)
+#define ELH_ADAPT_LIMIT_RESET_FULL       0x00000100u
+#define ELH_ADAPT_LIMIT_RESET_MID        0x00000040u
+#define ELH_ADAPT_LIMIT_RESET_FORMAL     0x0000000Au
+
+#define ELH_COMMIT_COUNT_SHIFT           0u
+#define ELH_COMMIT_COUNT_MASK            0x0000FFFFu
+#define ELH_COMMIT_PEAK_SHIFT            16u
+#define ELH_COMMIT_PEAK_MASK             0xFFFF0000u
 
 /* ----------------------------------------------------------------------------
  * PORT_CFG and PORT_FAR

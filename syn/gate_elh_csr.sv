@@ -21,6 +21,7 @@ module elh_csr_gate_tb;
   localparam logic [17:0] ErrCfgReset = {5'd0, 8'd255, 5'd12};
   localparam logic [31:0] IdValue = 32'h454C_4801;
   localparam logic [31:0] PwrAwakeReset = 32'h0000_1808;
+  localparam logic [15:0] CommitLimitReset = 16'd64;
 
   // Valid bits of a table write and of every table read request
   localparam logic [511:0] WrValid = 512'h1 << 20;
@@ -38,6 +39,8 @@ module elh_csr_gate_tb;
   logic [              14:0] own;
   logic [Ports*PortCfgW-1:0] port_cfg;
   logic [              27:0] adapt_cfg;
+  logic [              15:0] commit_limit;
+  logic [         Ports-1:0] commit_read;
   logic [              77:0] pwr_cfg;
   logic                      clk_force;
   logic [              20:0] tbl_wr;
@@ -49,27 +52,31 @@ module elh_csr_gate_tb;
   `include "syn/gate_reset.svh"
 
 elh_csr u_dut (
-      .pclk        (pclk),
-      .presetn     (presetn),
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .apb_req_i   (apb_req),
-      .apb_rsp_o   (apb_rsp),
-      .own_o       (own),
-      .port_cfg_o  (port_cfg),
-      .adapt_cfg_o (adapt_cfg),
-      .pwr_cfg_o   (pwr_cfg),
-      .clk_force_o (clk_force),
-      .tbl_wr_o    (tbl_wr),
-      .tbl_swap_o  (tbl_swap),
-      .tbl_rd_req_o(tbl_rd_req),
-      .tbl_rd_rsp_i({(Ports * RdRspW) {1'b0}}),
-      .copy_busy_i ({Ports{1'b0}}),
-      .sweep_busy_i({Ports{1'b0}}),
-      .cnt_inc_i   ({(Ports * IncW) {1'b0}}),
-      .err_cfg_o   (err_cfg),
-      .err_clear_o (err_clear),
-      .err_status_i({ErrStatusW{1'b0}})
+      .pclk          (pclk),
+      .presetn       (presetn),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .apb_req_i     (apb_req),
+      .apb_rsp_o     (apb_rsp),
+      .own_o         (own),
+      .port_cfg_o    (port_cfg),
+      .adapt_cfg_o   (adapt_cfg),
+      .commit_limit_o(commit_limit),
+      .commit_read_o (commit_read),
+      .commit_count_i({(Ports * 16) {1'b0}}),
+      .commit_peak_i ({(Ports * 16) {1'b0}}),
+      .pwr_cfg_o     (pwr_cfg),
+      .clk_force_o   (clk_force),
+      .tbl_wr_o      (tbl_wr),
+      .tbl_swap_o    (tbl_swap),
+      .tbl_rd_req_o  (tbl_rd_req),
+      .tbl_rd_rsp_i  ({(Ports * RdRspW) {1'b0}}),
+      .copy_busy_i   ({Ports{1'b0}}),
+      .sweep_busy_i  ({Ports{1'b0}}),
+      .cnt_inc_i     ({(Ports * IncW) {1'b0}}),
+      .err_cfg_o     (err_cfg),
+      .err_clear_o   (err_clear),
+      .err_status_i  ({ErrStatusW{1'b0}})
   );
 
   // Every setting at its reset value and no table operation or clear pulse.
@@ -79,6 +86,8 @@ elh_csr u_dut (
     expect_bits("own_o", own, '0, '1);
     expect_bits("port_cfg_o", port_cfg, '0, '1);
     expect_bits("adapt_cfg_o", adapt_cfg, adapt_cfg, '1);
+    expect_bits("commit_limit_o", commit_limit, CommitLimitReset, '1);
+    expect_bits("commit_read_o", commit_read, '0, '1);
     expect_bits("pwr_cfg_o", pwr_cfg, PwrReset, '1);
     expect_bits("clk_force_o", clk_force, '0, '1);
     expect_bits("tbl_wr_o valid", tbl_wr, '0, WrValid);
@@ -123,8 +132,8 @@ elh_csr u_dut (
     forever #2 pclk = !pclk;
   end
 
-  // After the idle cycles the first APB accesses after reset read the ID and
-  // two settings.
+  // After the idle cycles the first APB accesses after reset read the ID,
+  // three settings and one committed count.
   initial begin
     verdict_holds++;
     apb_req = '0;
@@ -141,6 +150,8 @@ elh_csr u_dut (
     apb_read_expect("ID", 16'h0000, IdValue);
     apb_read_expect("PWR_AWAKE", 16'h080C, PwrAwakeReset);
     apb_read_expect("PWR_CLOCK", 16'h0810, 32'h0);
+    apb_read_expect("ADAPT_LIMIT", 16'h0034, 32'(CommitLimitReset));
+    apb_read_expect("COMMIT[3]", 16'h030C, 32'h0);
     repeat (4) @(posedge clk);
     verdict_holds--;
   end
