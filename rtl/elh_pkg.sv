@@ -329,9 +329,13 @@ package elh_pkg;
       wake_cost: 8'd6
   };
 
+  // Committed count of an output port and the commit limit
+  localparam int unsigned CommitWidth = 16;
+
   // Cost fields of one output port, formed once in the status network for
   // every input port
   typedef struct packed {
+    logic                    full;
     logic                    awake;
     logic                    hold_clear;
     logic                    restore;
@@ -342,6 +346,7 @@ package elh_pkg;
 
   // Fields of an all-zero status word under AdaptCfgReset
   localparam port_cost_t PortCostReset = '{
+      full: 1'b0,
       awake: 1'b1,
       hold_clear: AdaptCfgReset.return_threshold != '0,
       restore: 1'b0,

@@ -3,21 +3,26 @@
 // ============================================================================
 
 module elh_status #(
-    parameter  elh_pkg::cfg_t Cfg   = elh_pkg::CfgDefault,
-    localparam int unsigned   P     = Cfg.num_ports,
-    localparam int unsigned   HintW = elh_pkg::HintWidth
+    parameter  elh_pkg::cfg_t Cfg     = elh_pkg::CfgDefault,
+    localparam int unsigned   P       = Cfg.num_ports,
+    localparam int unsigned   HintW   = elh_pkg::HintWidth,
+    localparam int unsigned   CommitW = elh_pkg::CommitWidth
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  elh_pkg::port_cfg_t              port_cfg_i    [P],
-    input  elh_pkg::adapt_cfg_t             adapt_cfg_i,
-    input  elh_pkg::status_t                status_i      [P],
-    input  elh_pkg::sel_t                   sel_i         [P],
-    input  logic                [    P-1:0] head_granted_i,
-    input  logic                [      7:0] col_flits_i   [P],
-    output elh_pkg::port_cost_t             cost_o        [P],
-    output logic                [HintW-1:0] global_hint_o,
-    output logic                [      7:0] queue_flits_o [P]
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  elh_pkg::port_cfg_t                port_cfg_i    [P],
+    input  elh_pkg::adapt_cfg_t               adapt_cfg_i,
+    input  elh_pkg::status_t                  status_i      [P],
+    input  elh_pkg::sel_t                     commit_i      [P],
+    input  elh_pkg::sel_t                     release_i     [P],
+    input  logic                [      P-1:0] flit_granted_i,
+    input  logic                [CommitW-1:0] commit_limit_i,
+    input  logic                [      P-1:0] commit_read_i,
+    output elh_pkg::port_cost_t               cost_o        [P],
+    output logic                [  HintW-1:0] global_hint_o,
+    output logic                [CommitW-1:0] count_o       [P],
+    output logic                [CommitW-1:0] peak_o        [P],
+    output logic                [        7:0] queue_flits_o [P]
 );
 
   import elh_pkg::*;
@@ -73,6 +78,104 @@ module elh_status #(
   end
 
   // --------------------------------------------------------------------------
+  // Committed count
+  // --------------------------------------------------------------------------
+  // Each input port number is decoded once, in two halves of three bits, so
+  // every (input, output) pair costs one AND gate for commits and one for
+  // releases.
+  localparam int unsigned AddW = $clog2(P + 1);
+  localparam int unsigned QueueW = 8;
+  localparam int unsigned QueueMax = (1 << QueueW) - 1;
+  localparam int unsigned HalfW = PortWidth / 2;
+  localparam int unsigned Ways = 1 << HalfW;
+
+  typedef logic [CommitW-1:0] count_t;
+
+  logic   [Ways-1:0] commit_low   [P];
+  logic   [Ways-1:0] commit_high  [P];
+  logic   [Ways-1:0] release_low  [P];
+  logic   [Ways-1:0] release_high [P];
+  logic   [   P-1:0] commit_hit   [P];
+  logic   [   P-1:0] release_hit  [P];
+  logic   [AddW-1:0] commit_add_q [P];
+  logic   [AddW-1:0] release_add_q[P];
+  count_t            count_q      [P];
+  count_t            peak_q       [P];
+
+  always_comb begin
+    for (int unsigned i = 0; i < P; i++) begin
+      commit_low[i] = '0;
+      commit_high[i] = '0;
+      release_low[i] = '0;
+      release_high[i] = '0;
+      commit_low[i][commit_i[i].port[HalfW-1:0]] = 1'b1;
+      commit_high[i][commit_i[i].port[PortWidth-1:HalfW]] = commit_i[i].valid;
+      release_low[i][release_i[i].port[HalfW-1:0]] = 1'b1;
+      release_high[i][release_i[i].port[PortWidth-1:HalfW]] = release_i[i].valid;
+    end
+  end
+
+  // One loop level per output keeps the unrolled count under the
+  // elaborator's limit at 64 ports.
+  for (genvar o = 0; o < P; o++) begin : g_count_hit
+    always_comb begin
+      for (int unsigned i = 0; i < P; i++) begin
+        commit_hit[o][i]  = commit_high[i][o/Ways] && commit_low[i][o%Ways];
+        release_hit[o][i] = release_high[i][o/Ways] && release_low[i][o%Ways];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned o = 0; o < P; o++) begin
+        commit_add_q[o]  <= '0;
+        release_add_q[o] <= '0;
+        count_q[o]       <= '0;
+      end
+    end else begin
+      for (int unsigned o = 0; o < P; o++) begin
+        commit_add_q[o] <= AddW'($countones(commit_hit[o]));
+        release_add_q[o] <= AddW'($countones(release_hit[o]));
+        count_q[o]       <= count_q[o] + CommitW'(commit_add_q[o]) - CommitW'(release_add_q[o])
+            - CommitW'(flit_granted_i[o]);
+      end
+    end
+  end
+
+  // Peak since the last read
+  // A read returns the peak with the count of its own cycle, and the next
+  // peak starts from that count.
+  always_comb begin
+    for (int unsigned o = 0; o < P; o++) begin
+      peak_o[o] = peak_q[o] > count_q[o] ? peak_q[o] : count_q[o];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned o = 0; o < P; o++) begin
+        peak_q[o] <= '0;
+      end
+    end else begin
+      for (int unsigned o = 0; o < P; o++) begin
+        peak_q[o] <= commit_read_i[o] ? count_q[o] : peak_o[o];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned o = 0; o < P; o++) begin
+      count_o[o] = count_q[o];
+      if (count_q[o] > CommitW'(QueueMax)) begin
+        queue_flits_o[o] = QueueW'(QueueMax);
+      end else begin
+        queue_flits_o[o] = QueueW'(count_q[o]);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Cost broadcast
   // --------------------------------------------------------------------------
   // Every field is a plain 10-bit sum. The queue term is at most 120 and each
@@ -105,6 +208,7 @@ module elh_status #(
       cost_next[p].hold_limit = awake[p] ? queue[p] + sum_t'(adapt_cfg_i.divert_threshold) : '1;
       cost_next[p].hold_clear = queue[p] < sum_t'(adapt_cfg_i.return_threshold) || !awake[p];
       cost_next[p].restore = queue[p] + wake[p] > restore_bound;
+      cost_next[p].full = count_q[p] >= commit_limit_i;
     end
   end
 
@@ -121,71 +225,46 @@ module elh_status #(
   end
 
   // --------------------------------------------------------------------------
-  // Routed packets
-  // --------------------------------------------------------------------------
-  // Packets routed to each output and not yet granted there. Four flits a
-  // packet stand in for the queue ahead of the output arbiter, because the
-  // column occupancy alone misses packets still held in the input buffers
-  // and shows a slow port only after hundreds of packets have been routed to
-  // it.
-  localparam int unsigned RoutedW = $clog2(P * in_buf_depth(Cfg.bank_depth) + 1);
-  localparam int unsigned AddW = $clog2(P + 1);
-  localparam int unsigned QueueW = 8;
-  localparam int unsigned QueueMax = (1 << QueueW) - 1;
-
-  logic [      P-1:0] routed_hit  [P];
-  logic [   AddW-1:0] routed_add_q[P];
-  logic [RoutedW-1:0] routed_q    [P];
-  logic [RoutedW+1:0] routed_flits[P];
-
-  // One loop level per output keeps the unrolled count under the
-  // elaborator's limit at 64 ports.
-  for (genvar o = 0; o < P; o++) begin : g_routed_hit
-    always_comb begin
-      for (int unsigned i = 0; i < P; i++) begin
-        routed_hit[o][i] = sel_i[i].valid && 32'(sel_i[i].port) == o;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned o = 0; o < P; o++) begin
-        routed_add_q[o] <= '0;
-        routed_q[o]     <= '0;
-      end
-    end else begin
-      for (int unsigned o = 0; o < P; o++) begin
-        routed_add_q[o] <= AddW'($countones(routed_hit[o]));
-        routed_q[o]     <= routed_q[o] + RoutedW'(routed_add_q[o]) - RoutedW'(head_granted_i[o]);
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned o = 0; o < P; o++) begin
-      routed_flits[o] = {routed_q[o], 2'b00};
-      if (routed_flits[o] > (RoutedW + 2)'(QueueMax)) begin
-        queue_flits_o[o] = QueueW'(QueueMax);
-      end else if (QueueW'(routed_flits[o]) > col_flits_i[o]) begin
-        queue_flits_o[o] = QueueW'(routed_flits[o]);
-      end else begin
-        queue_flits_o[o] = col_flits_i[o];
-      end
-    end
-  end
-
-  // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
   // The reset also disables the checks, which is not a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
-  for (genvar o = 0; o < P; o++) begin : g_routed_check
-    // Every routed head is granted once at its output, never before the
-    // count has taken it.
-    a_routed_grant :
-    assert property (@(posedge clk) disable iff (!rst_n) head_granted_i[o] |-> routed_q[o] != '0);
+  for (genvar o = 0; o < P; o++) begin : g_count_check
+    logic   [CommitW+1:0] count_gain;
+    logic   [CommitW+1:0] count_loss;
+    count_t               count_prev_q;
+    count_t               limit_prev_q;
+
+    assign count_gain = (CommitW + 2)'(count_q[o]) + (CommitW + 2)'(commit_add_q[o]);
+    assign count_loss = (CommitW + 2)'(release_add_q[o]) + (CommitW + 2)'(flit_granted_i[o]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_prev_q <= '0;
+        limit_prev_q <= '1;
+      end else begin
+        count_prev_q <= count_q[o];
+        limit_prev_q <= commit_limit_i;
+      end
+    end
+
+    // A grant or a release never meets a count of 0 net of the flits added
+    // in its cycle, and no count passes its 16 bits.
+    a_count_floor :
+    assert property (@(posedge clk) disable iff (!rst_n) count_gain >= count_loss);
+    a_count_ceiling :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        count_gain - count_loss <= (CommitW + 2)'(count_t'('1)));
+
+    // The full bit follows the count and limit of the cycle before. The
+    // limit seen before the first cycle is taken as the largest, because the
+    // broadcast leaves reset with the bit clear.
+    a_full_follows_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cost_o[o].full == (count_prev_q >= limit_prev_q));
+    a_peak_covers_count :
+    assert property (@(posedge clk) disable iff (!rst_n) peak_o[o] >= count_o[o]);
 
     // No field wraps, and a port that is not awake never qualifies under the
     // hold rule.

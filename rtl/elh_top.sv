@@ -67,19 +67,25 @@ module elh_top #(
   // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
-  apb_req_t    apb_req;
-  apb_rsp_t    apb_rsp;
-  own_cfg_t    own_cfg;
-  port_cfg_t   port_cfg  [P];
-  adapt_cfg_t  adapt_cfg;
-  pwr_cfg_t    pwr_cfg;
-  logic        clk_force;
-  tbl_wr_t     tbl_wr;
-  logic        tbl_swap;
-  tbl_rd_req_t tbl_rd_req[P];
-  tbl_rd_rsp_t tbl_rd_rsp[P];
-  logic        copy_busy [P];
-  logic        sweep_busy[P];
+  apb_req_t                      apb_req;
+  apb_rsp_t                      apb_rsp;
+  own_cfg_t                      own_cfg;
+  port_cfg_t                     port_cfg     [P];
+  adapt_cfg_t                    adapt_cfg;
+  pwr_cfg_t                      pwr_cfg;
+  logic                          clk_force;
+  tbl_wr_t                       tbl_wr;
+  logic                          tbl_swap;
+  tbl_rd_req_t                   tbl_rd_req   [P];
+  tbl_rd_rsp_t                   tbl_rd_rsp   [P];
+  logic                          copy_busy    [P];
+  logic                          sweep_busy   [P];
+
+  // Committed count and its register
+  logic        [CommitWidth-1:0] commit_limit;
+  logic        [          P-1:0] commit_read;
+  logic        [CommitWidth-1:0] commit_count [P];
+  logic        [CommitWidth-1:0] commit_peak  [P];
 
   assign apb_req.psel    = PSEL;
   assign apb_req.penable = PENABLE;
@@ -104,27 +110,31 @@ module elh_top #(
       .apb_req_t(apb_req_t),
       .apb_rsp_t(apb_rsp_t)
   ) u_csr (
-      .pclk        (pclk),
-      .presetn     (apb_rst_n),
-      .clk         (clk),
-      .rst_n       (core_rst_n),
-      .apb_req_i   (apb_req),
-      .apb_rsp_o   (apb_rsp),
-      .own_o       (own_cfg),
-      .port_cfg_o  (port_cfg),
-      .adapt_cfg_o (adapt_cfg),
-      .pwr_cfg_o   (pwr_cfg),
-      .clk_force_o (clk_force),
-      .tbl_wr_o    (tbl_wr),
-      .tbl_swap_o  (tbl_swap),
-      .tbl_rd_req_o(tbl_rd_req),
-      .tbl_rd_rsp_i(tbl_rd_rsp),
-      .copy_busy_i (copy_busy),
-      .sweep_busy_i(sweep_busy),
-      .cnt_inc_i   (cnt_inc),
-      .err_cfg_o   (err_cfg),
-      .err_clear_o (err_clear),
-      .err_status_i(err_status)
+      .pclk          (pclk),
+      .presetn       (apb_rst_n),
+      .clk           (clk),
+      .rst_n         (core_rst_n),
+      .apb_req_i     (apb_req),
+      .apb_rsp_o     (apb_rsp),
+      .own_o         (own_cfg),
+      .port_cfg_o    (port_cfg),
+      .adapt_cfg_o   (adapt_cfg),
+      .commit_limit_o(commit_limit),
+      .commit_read_o (commit_read),
+      .commit_count_i(commit_count),
+      .commit_peak_i (commit_peak),
+      .pwr_cfg_o     (pwr_cfg),
+      .clk_force_o   (clk_force),
+      .tbl_wr_o      (tbl_wr),
+      .tbl_swap_o    (tbl_swap),
+      .tbl_rd_req_o  (tbl_rd_req),
+      .tbl_rd_rsp_i  (tbl_rd_rsp),
+      .copy_busy_i   (copy_busy),
+      .sweep_busy_i  (sweep_busy),
+      .cnt_inc_i     (cnt_inc),
+      .err_cfg_o     (err_cfg),
+      .err_clear_o   (err_clear),
+      .err_status_i  (err_status)
   );
 
   // --------------------------------------------------------------------------
@@ -188,8 +198,9 @@ module elh_top #(
   status_t                status        [P];
   port_cost_t             port_cost     [P];
   logic       [HintW-1:0] global_hint_q;
-  logic       [    P-1:0] head_granted;
-  logic       [      7:0] col_flits     [P];
+  sel_t                   commit        [P];
+  sel_t                   commit_release[P];
+  logic       [    P-1:0] flit_granted;
   logic       [      7:0] queue_flits   [P];
 
   elh_status #(
@@ -200,11 +211,15 @@ module elh_top #(
       .port_cfg_i    (port_cfg),
       .adapt_cfg_i   (adapt_cfg),
       .status_i      (status),
-      .sel_i         (sel),
-      .head_granted_i(head_granted),
-      .col_flits_i   (col_flits),
+      .commit_i      (commit),
+      .release_i     (commit_release),
+      .flit_granted_i(flit_granted),
+      .commit_limit_i(commit_limit),
+      .commit_read_i (commit_read),
       .cost_o        (port_cost),
       .global_hint_o (global_hint_q),
+      .count_o       (commit_count),
+      .peak_o        (commit_peak),
       .queue_flits_o (queue_flits)
   );
 
@@ -265,14 +280,18 @@ module elh_top #(
     logic      [  SrcW-1:0] vc_owner      [NumVcs];
     logic      [NumVcs-1:0] vc_credit_ok;
     logic                   egress_ready;
+
+    // The committed count covers the column buffer, so its occupancy is not
+    // read here.
+    /* verilator lint_off UNUSEDSIGNAL */
     logic      [       7:0] col_occupancy;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     in_event_t              in_event;
     logic      [NumVcs-1:0] vc_queued;
     logic      [NumVcs-1:0] vc_moved;
 
-    assign head_granted[p] = grant_valid && grant_flit.head;
-    assign col_flits[p]    = col_occupancy;
+    assign flit_granted[p] = grant_valid;
 
     elh_in_port #(
         .Cfg    (Cfg),
@@ -299,6 +318,8 @@ module elh_top #(
         .class_awake_i(class_awake),
         .bank_awake_o (bank_awake[p]),
         .sel_o        (sel[p]),
+        .commit_o     (commit[p]),
+        .release_o    (commit_release[p]),
         .restore_o    (restore_req[p]),
         .row_valid_o  (row_valid[Row][Col]),
         .row_flit_o   (row_flit[Row][Col]),

@@ -136,12 +136,16 @@ module tb_adapt;
       .rst_n         (rst_n),
       .port_cfg_i    (port_cfg),
       .status_i      (adapt_status),
-      .sel_i         (no_sel),
-      .head_granted_i('0),
-      .col_flits_i   (no_col_flits),
+      .commit_i      (no_sel),
+      .release_i     (no_sel),
+      .flit_granted_i('0),
+      .commit_limit_i('1),
+      .commit_read_i ('0),
       .adapt_cfg_i   (adapt_cfg),
       .cost_o        (adapt_cost),
       .global_hint_o (adapt_global_hint),
+      .count_o       (),
+      .peak_o        (),
       .queue_flits_o (adapt_queue_flits)
   );
 
@@ -152,12 +156,16 @@ module tb_adapt;
       .rst_n         (rst_n),
       .port_cfg_i    (port_cfg),
       .status_i      (route_status),
-      .sel_i         (no_sel),
-      .head_granted_i('0),
-      .col_flits_i   (no_col_flits),
+      .commit_i      (no_sel),
+      .release_i     (no_sel),
+      .flit_granted_i('0),
+      .commit_limit_i('1),
+      .commit_read_i ('0),
       .adapt_cfg_i   (AdaptCfgReset),
       .cost_o        (route_cost),
       .global_hint_o (route_global_hint),
+      .count_o       (),
+      .peak_o        (),
       .queue_flits_o (route_queue_flits)
   );
 
