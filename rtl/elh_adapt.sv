@@ -39,20 +39,28 @@ module elh_adapt #(
   // --------------------------------------------------------------------------
   // cand_i comes from registers, so these selects run beside the group-table
   // read that produces the minimal port.
-  sum_t cand_divert_limit[2];
-  sum_t cand_hold_limit  [2];
-  logic cand_any;
-  logic cheap_pick;
-  logic hold_pick;
+  sum_t       cand_divert_limit[2];
+  sum_t       cand_hold_limit  [2];
+  logic [1:0] cand_open;
+  logic       cand_any;
+  logic       open_any;
+  logic       cheap_pick;
+  logic       open_pick;
+  logic       hold_pick;
 
   for (genvar k = 0; k < 2; k++) begin : g_cand
     assign cand_divert_limit[k] = cost_i[cand_i[k].port[PortIdxW-1:0]].divert_limit;
     assign cand_hold_limit[k]   = cost_i[cand_i[k].port[PortIdxW-1:0]].hold_limit;
+    assign cand_open[k]         = cand_i[k].valid && !cost_i[cand_i[k].port[PortIdxW-1:0]].full;
   end
 
   assign cand_any = cand_i[0].valid || cand_i[1].valid;
   assign cheap_pick = cand_i[1].valid &&
       (!cand_i[0].valid || cand_divert_limit[1] < cand_divert_limit[0]);
+
+  // Cheaper of the candidates below their commit limit
+  assign open_any = |cand_open;
+  assign open_pick = cand_open[1] && (!cand_open[0] || cand_divert_limit[1] < cand_divert_limit[0]);
 
   // --------------------------------------------------------------------------
   // Minimal side and choice
@@ -61,11 +69,14 @@ module elh_adapt #(
   sum_t                min_cost;
   logic                min_hold_clear;
   logic                min_restore;
+  logic                min_full;
   logic [         1:0] over;
   logic                min_over;
   logic [         1:0] hold_ok;
   logic                hold_any;
   logic                hold_divert;
+  logic                limit_divert;
+  logic                rule_divert;
   logic                steer;
   logic                restore;
   logic                restore_q;
@@ -75,21 +86,27 @@ module elh_adapt #(
   assign min_cost       = cost_i[min_idx].cost;
   assign min_hold_clear = cost_i[min_idx].hold_clear;
   assign min_restore    = cost_i[min_idx].restore;
+  assign min_full       = cost_i[min_idx].full;
 
   for (genvar k = 0; k < 2; k++) begin : g_compare
     assign over[k]    = cand_i[k].valid && min_cost > cand_divert_limit[k];
     assign hold_ok[k] = cand_i[k].valid && min_cost > cand_hold_limit[k];
   end
 
-  assign min_over    = |over;
-  assign hold_any    = |hold_ok;
-  assign hold_pick   = hold_ok[1] && (!hold_ok[0] || cand_hold_limit[1] < cand_hold_limit[0]);
-  assign steer       = valid_i && !ordered_i && !min_bad_i;
+  assign min_over     = |over;
+  assign hold_any     = |hold_ok;
+  assign hold_pick    = hold_ok[1] && (!hold_ok[0] || cand_hold_limit[1] < cand_hold_limit[0]);
+  assign steer        = valid_i && !ordered_i && !min_bad_i;
 
-  assign hold_divert = hold_q[min_idx] && !min_hold_clear && hold_any;
-  assign divert_o    = steer && cand_any && (min_over || hold_divert);
-  assign pick_o      = min_over ? cheap_pick : hold_pick;
-  assign restore     = valid_i && eligible_i && !min_bad_i && !divert_o && min_restore;
+  // The first rule goes before the hold rule, and both before the limit
+  // rule. A diversion by the limit rule alone still raises the restore
+  // request, so only the first two rules withhold it.
+  assign hold_divert  = hold_q[min_idx] && !min_hold_clear && hold_any;
+  assign limit_divert = min_full && open_any;
+  assign rule_divert  = steer && cand_any && (min_over || hold_divert);
+  assign divert_o     = rule_divert || (steer && limit_divert);
+  assign pick_o       = min_over ? cheap_pick : (hold_divert ? hold_pick : open_pick);
+  assign restore      = valid_i && eligible_i && !min_bad_i && !rule_divert && min_restore;
 
   // --------------------------------------------------------------------------
   // Hysteresis and restore request
@@ -136,10 +153,14 @@ module elh_adapt #(
       valid_i && cand_any && !ordered_i |-> eligible_i);
   a_hold_onto_awake :
   assert property (@(posedge clk) disable iff (!rst_n)
-      divert_o && !min_over |-> cand_hold_limit[pick_o] != '1);
+      divert_o && !min_over && hold_divert |-> cand_hold_limit[pick_o] != '1);
+  a_limit_onto_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      divert_o && !min_over && !hold_divert |-> min_full && cand_open[pick_o]);
   a_restore_minimal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      restore |-> !ordered_i && !divert_o && min_restore && min_cost != '0);
+      restore |-> !ordered_i && min_restore && min_cost != '0 &&
+                  (!divert_o || (!min_over && !hold_divert)));
   a_min_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       valid_i && !min_bad_i |-> 32'(min_port_i) < P);
