@@ -1101,8 +1101,8 @@ saturated port shows 12 or 13.
   includes the largest wake time of 300 cycles that the testbench's link
   model draws. A link layer with a longer wake needs a larger value.
 * A divert threshold of 1 diverts from a port that shows 2 backlog steps
-  (64 flits, or 16 routed packets) against an idle awake candidate, and from
-  a port that shows 8 steps against an idle sleeping one. A flit committed
+  (64 flits) against an idle awake candidate, and from a port that shows 8
+  steps against an idle sleeping one. A flit committed
   to a port is seen by the adaptive choices six cycles after its link stage
   (Table 6h), so the input ports stop sending to it long before its column
   buffers fill.
