@@ -51,6 +51,7 @@ module elh_in_link #(
     output logic                                divert_o,
     output logic                                restore_o,
     output elh_pkg::sel_t                       sel_o,
+    output elh_pkg::sel_t                       commit_o,
     output logic                                cut_o,
     output logic                [        T-1:0] cut_take_o,
     output logic                [     ColW-1:0] cut_col_o,
@@ -170,6 +171,38 @@ module elh_in_link #(
   assign sel_o = sel_q;
 
   // --------------------------------------------------------------------------
+  // Commit
+  // --------------------------------------------------------------------------
+  // The chosen port goes into flops through selects that are known early,
+  // because the adaptive choice fills the link stage.
+  logic [PortWidth-1:0] packet_port_q     [NumVcs];
+  logic [   NumVcs-1:0] packet_routable_q;
+  logic                 commit_valid_q;
+  logic [PortWidth-1:0] commit_port_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      packet_routable_q <= '0;
+      commit_valid_q    <= 1'b0;
+    end else if (link_valid_q && link_head_q) begin
+      packet_routable_q[link_vc_q] <= !link_front.bad;
+      commit_valid_q               <= !link_front.bad;
+    end else begin
+      commit_valid_q <= link_valid_q && packet_routable_q[link_vc_q];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (link_valid_q && link_head_q) begin
+      packet_port_q[link_vc_q] <= chosen.port;
+    end
+    commit_port_q <= link_head_q ? chosen.port : packet_port_q[link_vc_q];
+  end
+
+  assign commit_o.valid = commit_valid_q;
+  assign commit_o.port  = commit_port_q;
+
+  // --------------------------------------------------------------------------
   // Cut-through
   // --------------------------------------------------------------------------
   // The column of a head is known only after the adaptive choice, late in
@@ -249,6 +282,22 @@ module elh_in_link #(
   assert property (@(posedge clk) disable iff (!rst_n) cut |-> cut_take == T'(1) << cut_col);
   a_cut_no_grant :
   assert property (@(posedge clk) disable iff (!rst_n) cut |-> !pop_i);
+
+  // Ingress drops every flit whose packet has no stored head, so a flit that
+  // is not a head always finds its head's port here.
+  logic [NumVcs-1:0] packet_known_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      packet_known_q <= '0;
+    end else if (link_valid_q && link_head_q) begin
+      packet_known_q[link_vc_q] <= 1'b1;
+    end
+  end
+
+  a_packet_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_valid_q && !link_head_q |-> packet_known_q[link_vc_q]);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

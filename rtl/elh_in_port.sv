@@ -33,6 +33,8 @@ module elh_in_port #(
     output logic                 [   elh_pkg::NumBanks-1:0] bank_awake_o,
     output elh_pkg::sel_t                                   sel_o,
     output logic                                            restore_o,
+    output elh_pkg::sel_t                                   commit_o,
+    output elh_pkg::sel_t                                   release_o,
     output logic                                            row_valid_o,
     output iflit_t                                          row_flit_o,
     input  elh_pkg::crd_t                                   row_crd_i    [T],
@@ -454,6 +456,7 @@ module elh_in_port #(
       .divert_o         (divert),
       .restore_o        (restore_o),
       .sel_o            (sel_o),
+      .commit_o         (commit_o),
       .cut_o            (cut),
       .cut_take_o       (cut_take),
       .cut_col_o        (cut_col),
@@ -597,6 +600,7 @@ module elh_in_port #(
       .drop_o           (dropping),
       .squash_o         (squash),
       .squash_col_o     (squash_col),
+      .release_o        (release_o),
       .ecc_corrected_o  (ecc_corrected),
       .ecc_uncorrected_o(ecc_uncorrected),
       .ecc_ptr_o        (ecc_ptr)
@@ -730,6 +734,124 @@ module elh_in_port #(
   for (genvar v = 0; v < NumVcs; v++) begin : g_check
     a_occupancy_matches :
     assert property (@(posedge clk) disable iff (!rst_n) in_flight[v] == 32'(link_occupancy[v]));
+  end
+
+  // Commit and release model. Each entry keeps whether its flit was committed
+  // and to which port, so every release and every flit on the row bus can be
+  // traced back to its commit.
+  logic [   NumVcs-1:0] model_routable_q;
+  logic [PortWidth-1:0] model_port_q       [  NumVcs];
+  logic [BankDepth-1:0] entry_committed_q  [NumBanks];
+  logic [PortWidth-1:0] entry_port_q       [NumBanks] [BankDepth];
+  logic                 link_commit;
+  logic [PortWidth-1:0] link_port;
+  logic                 pop_committed;
+  logic [PortWidth-1:0] pop_port;
+  logic                 commit_expected_q;
+  logic                 commit_head_q;
+  logic [  VcWidth-1:0] commit_vc_q;
+  logic [PortWidth-1:0] commit_port_q;
+  logic                 decode_cut_q;
+  logic [PortWidth-1:0] decode_port_q;
+  logic [PortWidth-1:0] row_port_q;
+  logic                 discard_pending_q;
+  logic [  VcWidth-1:0] discard_vc_q;
+  logic [PortWidth-1:0] discard_port_q;
+  logic                 release_expected_q;
+  logic [  VcWidth-1:0] release_vc_q;
+  logic [PortWidth-1:0] release_port_q;
+  int                   queued_committed_q [  NumVcs];
+  int                   owed_q             [  NumVcs];
+  int                   owed               [  NumVcs];
+  int                   held               [  NumVcs];
+
+  assign link_commit = link_valid && (link_front.first ? !link_front.bad : model_routable_q[link_vc]);
+  assign link_port = link_front.first ? link_route.port : model_port_q[link_vc];
+  assign pop_committed = entry_committed_q[pop_ptr.bank][pop_ptr.addr];
+  assign pop_port = entry_port_q[pop_ptr.bank][pop_ptr.addr];
+
+  always_ff @(posedge clk) begin
+    if (link_valid) begin
+      entry_committed_q[link_ptr_q.bank][link_ptr_q.addr] <= link_commit;
+      entry_port_q[link_ptr_q.bank][link_ptr_q.addr]      <= link_port;
+    end
+    if (link_valid && link_front.first) begin
+      model_port_q[link_vc] <= link_route.port;
+    end
+    commit_head_q  <= link_front.first;
+    commit_vc_q    <= link_vc;
+    commit_port_q  <= link_port;
+    decode_port_q  <= cut ? link_port : pop_port;
+    row_port_q     <= decode_port_q;
+    discard_vc_q   <= pop_vc;
+    discard_port_q <= pop_port;
+    release_vc_q   <= squash ? read_vc : discard_vc_q;
+    release_port_q <= squash ? decode_port_q : discard_port_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_routable_q   <= '0;
+      commit_expected_q  <= 1'b0;
+      decode_cut_q       <= 1'b0;
+      discard_pending_q  <= 1'b0;
+      release_expected_q <= 1'b0;
+      for (int unsigned v = 0; v < NumVcs; v++) begin
+        queued_committed_q[v] <= 0;
+        owed_q[v]             <= 0;
+      end
+    end else begin
+      if (link_valid && link_front.first) begin
+        model_routable_q[link_vc] <= !link_front.bad;
+      end
+      commit_expected_q  <= link_commit;
+      decode_cut_q       <= cut;
+      discard_pending_q  <= pop && pop_discard && pop_committed;
+      release_expected_q <= squash || discard_pending_q;
+      for (int unsigned v = 0; v < NumVcs; v++) begin
+        queued_committed_q[v] <= queued_committed_q[v] +
+            int'(link_commit && !cut && link_vc == VcWidth'(v)) -
+            int'(pop && pop_committed && pop_vc == VcWidth'(v));
+        owed_q[v] <= owed[v];
+      end
+    end
+  end
+
+  // Committed and not yet released or sent, against the committed flits in
+  // the queue, in the decode stage and between a discard and its release
+  always_comb begin
+    for (int unsigned v = 0; v < NumVcs; v++) begin
+      owed[v] = owed_q[v] + int'(commit_o.valid && commit_vc_q == VcWidth'(v)) -
+          int'(release_o.valid && release_vc_q == VcWidth'(v)) -
+          int'(row_valid_o && row_flit_o.in_vc == VcWidth'(v));
+      held[v] = queued_committed_q[v] +
+          int'((read_valid || decode_cut_q) && read_vc == VcWidth'(v)) +
+          int'(discard_pending_q && discard_vc_q == VcWidth'(v));
+    end
+  end
+
+  a_commit_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_o.valid == commit_expected_q);
+  a_commit_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_o.valid |-> commit_o.port == commit_port_q);
+  a_commit_wake :
+  assert property (@(posedge clk) disable iff (!rst_n) sel_o.valid == (commit_o.valid && commit_head_q));
+  a_sent_committed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop_read || cut |-> (pop_read ? pop_committed : link_commit));
+  a_release_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) release_o.valid == release_expected_q);
+  a_release_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_o.valid |-> release_o.port == release_port_q);
+  a_row_committed_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_valid_o |-> row_flit_o.out_port == row_port_q);
+
+  for (genvar v = 0; v < NumVcs; v++) begin : g_owed
+    a_owed_held :
+    assert property (@(posedge clk) disable iff (!rst_n) owed[v] == held[v]);
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif

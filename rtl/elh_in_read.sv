@@ -16,37 +16,38 @@ module elh_in_read #(
     localparam int unsigned   ColW     = T > 1 ? $clog2(T) : 1,
     localparam int unsigned   WordW    = DataW + 1 + elh_pkg::secded_check_bits(DataW + 1)
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  pop_i,
-    input  logic   [ VcWidth-1:0] pop_vc_i,
-    input  ptr_t                  pop_ptr_i,
-    input  logic                  pop_first_i,
-    input  logic                  pop_last_i,
-    input  logic   [    ColW-1:0] pop_col_i,
-    input  logic   [AgeWidth-1:0] pop_age_i,
-    input  logic                  pop_discard_i,
-    input  logic                  cut_i,
-    input  logic   [ VcWidth-1:0] cut_vc_i,
-    input  logic                  cut_first_i,
-    input  logic                  cut_last_i,
-    input  logic   [    ColW-1:0] cut_col_i,
-    input  logic   [AgeWidth-1:0] cut_age_i,
-    input  logic   [   DataW-1:0] cut_data_i,
-    input  logic                  cut_poison_i,
-    input  route_t                cut_route_i,
-    input  logic   [   WordW-1:0] bank_rdata_i     [NumBanks],
-    input  route_t                route_rdata_i    [NumBanks],
-    output logic                  row_valid_o,
-    output iflit_t                row_flit_o,
-    output logic                  read_valid_o,
-    output logic   [ VcWidth-1:0] read_vc_o,
-    output logic   [  NumVcs-1:0] drop_o,
-    output logic                  squash_o,
-    output logic   [    ColW-1:0] squash_col_o,
-    output logic                  ecc_corrected_o,
-    output logic                  ecc_uncorrected_o,
-    output ptr_t                  ecc_ptr_o
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         pop_i,
+    input  logic          [ VcWidth-1:0] pop_vc_i,
+    input  ptr_t                         pop_ptr_i,
+    input  logic                         pop_first_i,
+    input  logic                         pop_last_i,
+    input  logic          [    ColW-1:0] pop_col_i,
+    input  logic          [AgeWidth-1:0] pop_age_i,
+    input  logic                         pop_discard_i,
+    input  logic                         cut_i,
+    input  logic          [ VcWidth-1:0] cut_vc_i,
+    input  logic                         cut_first_i,
+    input  logic                         cut_last_i,
+    input  logic          [    ColW-1:0] cut_col_i,
+    input  logic          [AgeWidth-1:0] cut_age_i,
+    input  logic          [   DataW-1:0] cut_data_i,
+    input  logic                         cut_poison_i,
+    input  route_t                       cut_route_i,
+    input  logic          [   WordW-1:0] bank_rdata_i     [NumBanks],
+    input  route_t                       route_rdata_i    [NumBanks],
+    output logic                         row_valid_o,
+    output iflit_t                       row_flit_o,
+    output logic                         read_valid_o,
+    output logic          [ VcWidth-1:0] read_vc_o,
+    output logic          [  NumVcs-1:0] drop_o,
+    output logic                         squash_o,
+    output logic          [    ColW-1:0] squash_col_o,
+    output elh_pkg::sel_t                release_o,
+    output logic                         ecc_corrected_o,
+    output logic                         ecc_uncorrected_o,
+    output ptr_t                         ecc_ptr_o
 );
 
   import elh_pkg::*;
@@ -226,6 +227,52 @@ module elh_in_read #(
   end
 
   // --------------------------------------------------------------------------
+  // Release of committed flits
+  // --------------------------------------------------------------------------
+  // A packet discarded behind a double-bit error was committed, one behind a
+  // route miss or a level error never was. The discard release waits one
+  // cycle longer than a squash, so the two never meet. A squash comes one
+  // cycle after a read or a cut-through, and neither shares a cycle with a
+  // discard grant.
+  logic [   NumVcs-1:0] drop_counted_q;
+  logic                 discard_counted_q;
+  logic [  VcWidth-1:0] discard_vc_q;
+  logic [  VcWidth-1:0] release_vc;
+  logic                 release_valid_q;
+  logic [PortWidth-1:0] release_port_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_counted_q    <= '0;
+      discard_counted_q <= 1'b0;
+      release_valid_q   <= 1'b0;
+    end else begin
+      for (int unsigned v = 0; v < NumVcs; v++) begin
+        if (pop_i && pop_vc_i == VcWidth'(v) && pop_first_i && pop_discard_i) begin
+          drop_counted_q[v] <= 1'b0;
+        end
+        if (deliver && double_error && !check_last_q && check_vc_q == VcWidth'(v)) begin
+          drop_counted_q[v] <= 1'b1;
+        end
+      end
+      discard_counted_q <= pop_i && pop_discard_i && !pop_first_i && drop_counted_q[pop_vc_i];
+      release_valid_q   <= squash || discard_counted_q;
+    end
+  end
+
+  assign release_vc = squash ? check_vc_q : discard_vc_q;
+
+  always_ff @(posedge clk) begin
+    if (pop_i) begin
+      discard_vc_q <= pop_vc_i;
+    end
+    release_port_q <= current_q[release_vc].port;
+  end
+
+  assign release_o.valid   = release_valid_q;
+  assign release_o.port    = release_port_q;
+
+  // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
   assign read_valid_o      = check_valid_q && !check_cut_q;
@@ -261,6 +308,10 @@ module elh_in_read #(
   a_route_known :
   assert property (@(posedge clk) disable iff (!rst_n)
       check_valid_q && !check_first_q |-> route_known_q[check_vc_q]);
+  a_release_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(squash && discard_counted_q));
+  a_squash_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) squash |-> drop_counted_q[check_vc_q]);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -95,6 +95,8 @@ module tb_in_port;
       .bank_awake_o (bank_awake),
       .sel_o        (sel),
       .restore_o    (restore_req),
+      .commit_o     (),
+      .release_o    (),
       .row_valid_o  (row_valid),
       .row_flit_o   (row_flit),
       .row_crd_i    (row_crd),
