@@ -403,6 +403,7 @@ package elh_tb_pkg;
     int gen_len_max;
     int gen_nonmin_pct;
     int gen_ordered_pct;
+    int gen_ordered_permille;
 
     // Hot-group traffic
     bit hot_mode;
@@ -481,6 +482,7 @@ package elh_tb_pkg;
       gen_len_min = 1;
       gen_len_max = MaxPacketFlits;
       gen_ordered_pct = -1;
+      gen_ordered_permille = -1;
       hot_pct = 67;
       nonmin_allowed = Cfg.en_nonminimal;
       order_all = 1'b1;
@@ -763,7 +765,9 @@ package elh_tb_pkg;
       hdr.group = GroupWidth'(dest.group);
       hdr.reserved = 1'($urandom);
       hdr.tclass = 1'(tclass);
-      hdr.ordered = gen_ordered_pct < 0 ? 1'($urandom) : 1'(rand_range(0, 99) < gen_ordered_pct);
+      if (gen_ordered_permille >= 0) hdr.ordered = 1'(rand_range(0, 999) < gen_ordered_permille);
+      else if (gen_ordered_pct >= 0) hdr.ordered = 1'(rand_range(0, 99) < gen_ordered_pct);
+      else hdr.ordered = 1'($urandom);
       hdr.nonmin = dest.nonmin;
       hdr.inter_group = dest.nonmin ? GroupWidth'(dest.inter_group) : GroupWidth'($urandom);
       return DataW'(hdr);

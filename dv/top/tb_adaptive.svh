@@ -20,7 +20,10 @@ localparam int HintSettle = 16;
 localparam int AsleepLimit = 4000;
 localparam int ProbeLimit = 2000;
 
-localparam int HotOrderedPct = 1;
+// Ordered hot packets must go minimal, so the share is set from the port
+// count for an ordered hot flow of at most a third of the slow port's
+// quarter of line rate: 10 per mille on the mid preset, 2 on the full one.
+localparam int HotOrderedShare = 3;
 localparam int CongestionWarmup = 6000;
 localparam int CongestionWindow = 6000;
 
@@ -744,7 +747,10 @@ task automatic test_congestion(int target_permille);
   env.interleave      = 1'b1;
   env.gen_len_min     = 4;
   env.gen_len_max     = 4;
-  env.gen_ordered_pct = HotOrderedPct;
+  env.gen_ordered_permille = 25000 / (HotOrderedShare * (env.active_count() - global_ports.size()) *
+                                     env.hot_pct);
+  if (env.gen_ordered_permille < 1) env.gen_ordered_permille = 1;
+  $display("MEASURE congestion_ordered_permille %0d", env.gen_ordered_permille);
   env.far_hint        = 1'b1;
   set_line_rate();
   set_cables(170);
