@@ -437,11 +437,12 @@ and likewise for the others.
 3.2 Throughput loss breakdown
 -----------------------------
 
-The four throughput tests also print where output capacity was lost, as
-``MEASURE loss_`` lines after the throughput figure. The lines are
-informational and do not change the verdict. The testbench reads the design
-through hierarchical references and counts only inside the 4,000-cycle
-window, sampling on the falling clock edge.
+The four throughput tests and both congestion tests (Section 5.1) also print
+where output capacity was lost, as ``MEASURE loss_`` lines after the
+throughput figure. The lines are informational and do not change the
+verdict. The testbench reads the design through hierarchical references and
+counts only inside the measurement window (4,000 cycles in the throughput
+tests, 6,000 in the congestion tests), sampling on the falling clock edge.
 
 The ready pacing of a link model banks at most two flit slots, so a slot is
 lost in every cycle where its tokens would pass their cap. The cut tokens,
@@ -452,13 +453,25 @@ tests, so this sum equals 100 % minus the accepted throughput. Each lost slot
 is charged to exactly one cause, found in the state of the cycle before and
 taken in the order of Table 3a, nearest the output first. A flit is bound
 for a port by the route result written at the link stage of its input port.
+A flit that cuts through the input buffer goes from the link stage straight
+to row transit.
+
+In the congestion tests the slow port is the global port whose link model
+drains at a quarter of line rate. Every other local and global port is a
+non-minimal candidate of the hot traffic. A head of an input VC is stuck
+when its packet goes to the slow port and it has no row credit for the slow
+port's tile column. The causes that name the slow port or the candidates are
+never charged in the throughput tests, which have neither.
 
 .. table:: Table 3a. Causes of a lost output slot (``loss_slot_<cause>_percent``)
 
    ========================  ===================================================================
    Cause                     State of the port in the cycle before
    ========================  ===================================================================
-   downstream_credit         the column unit's pick waits for a downstream credit on its VC
+   downstream_credit         the column unit's pick waits for a downstream credit on its VC, or
+                             there is no pick and the shared credits of the far buffer are used
+                             up, at a port that is not a non-minimal candidate
+   candidate_far_credit      the same wait at a non-minimal candidate
    egress_blocked            the pick waits for the egress FIFO (full, or blocked for sleep)
    column_vc_held            no pick, while the column buffers hold flits. Every list head is
                              on an output VC held by another packet, or its VC has no credit
@@ -470,20 +483,26 @@ for a port by the route result written at the link stage of its input port.
    row_buffer_vc_held        a row-buffer list head bound for the port waits for its channel
                              VC, held by another list
    row_buffer_behind         flits for the port are in row buffers, none at a list head
-   row_transit               a flit for the port has been read from an input buffer and is not
-                             yet in a row buffer
+   row_transit               a flit for the port has been read from an input buffer or cut
+                             through, and is not yet in a row buffer
+   row_buffer_slow_flits     an input VC head bound for the port waits for row credit, and the
+                             row buffer of its input in the port's tile column holds flits for
+                             the slow port. The slow port itself is never charged
    input_row_credit          an input VC head bound for the port waits for row credit
    input_bank                an input VC head bound for the port has row credit and lost its
                              bank to that cycle's write
    input_read_lost           an input VC head bound for the port could be read, and another VC
                              of its input was read
+   input_behind_slow         flits for the port are queued in an input VC behind a stuck head
+                             of the slow port. The slow port itself is never charged
    input_behind              flits for the port are in input buffers, none at a VC head
    no_demand                 no flit for the port is in the router
    other                     none of the above (the pick was granted)
    ========================  ===================================================================
 
 The stage counts of Table 3b say how often each stage waited, whether or
-not an output lost a slot at that time.
+not an output lost a slot at that time. The last three lines are printed by
+the congestion tests only.
 
 .. table:: Table 3b. Stage counts
 
@@ -508,7 +527,23 @@ not an output lost a slot at that time.
                                      output granted nothing, in %
    loss_out_credit_percent           outputs whose pick waits for a downstream credit, in %
    loss_out_full_percent             outputs whose pick waits for the egress FIFO, in %
+   loss_in_slow_heads                stuck heads of the slow port per input
+   loss_in_slow_flits                flits for the slow port per input buffer
+   loss_row_slow_flits               flits for the slow port per row buffer of its tile column
    ================================  ===========================================================
+
+The congestion tests also split the lost slots by the ports that lost them,
+on the lines ``loss_slow_ports_percent``, ``loss_candidate_ports_percent``
+and ``loss_endpoint_ports_percent``. Each gives the group's lost slots in
+percent of the offered slots of all ports, followed by every cause charged
+to the group and its share.
+
+The testbench follows every flit by its output port. In every cycle of the
+window it compares the flits it follows with the design's own counts, for
+each row buffer and for the input buffers together, and it checks the tile
+column of every flit read from an input buffer against its followed port.
+``loss_tracking_errors`` counts the mismatches. It must read 0, or the
+breakdown does not hold.
 
 4. Power Tests
 ==============

@@ -770,6 +770,7 @@ task automatic test_congestion(int target_permille);
     window_in[p]  = 0;
     window_out[p] = 0;
   end
+  loss_start();
   generate_all(1'b1);
   run_cycles(warmup);
   env.window_on = 1'b1;
@@ -785,6 +786,7 @@ task automatic test_congestion(int target_permille);
   $display("MEASURE %s_percent %0.2f bound %0.2f", name, accepted, bound);
   $display("MEASURE %s_hot_share %0.1f of packets sent, %0.1f of endpoint and local packets", name,
            hot_all, hot_share);
+  loss_report();
   wait_quiet(60000);
   print_congestion_ports(name);
 

@@ -7,6 +7,7 @@
 // ----------------------------------------------------------------------------
 typedef enum int {
   LossDownstream,
+  LossCandidateCredit,
   LossEgress,
   LossColumnHeld,
   LossColumnTransit,
@@ -15,9 +16,11 @@ typedef enum int {
   LossRowCredit,
   LossRowBehind,
   LossRowTransit,
+  LossRowSlow,
   LossInputCredit,
   LossInputBank,
   LossInputRead,
+  LossInputSlow,
   LossInputBehind,
   LossNoDemand,
   LossOther,
@@ -26,21 +29,24 @@ typedef enum int {
 
 function automatic string loss_name(loss_cause_e cause);
   case (cause)
-    LossDownstream:    return "downstream_credit";
-    LossEgress:        return "egress_blocked";
-    LossColumnHeld:    return "column_vc_held";
-    LossColumnTransit: return "column_transit";
-    LossRowHead:       return "row_buffer_allocation";
-    LossRowHeld:       return "row_buffer_vc_held";
-    LossRowCredit:     return "row_buffer_column_credit";
-    LossRowBehind:     return "row_buffer_behind";
-    LossRowTransit:    return "row_transit";
-    LossInputCredit:   return "input_row_credit";
-    LossInputBank:     return "input_bank";
-    LossInputRead:     return "input_read_lost";
-    LossInputBehind:   return "input_behind";
-    LossNoDemand:      return "no_demand";
-    default:           return "other";
+    LossDownstream:      return "downstream_credit";
+    LossCandidateCredit: return "candidate_far_credit";
+    LossEgress:          return "egress_blocked";
+    LossColumnHeld:      return "column_vc_held";
+    LossColumnTransit:   return "column_transit";
+    LossRowHead:         return "row_buffer_allocation";
+    LossRowHeld:         return "row_buffer_vc_held";
+    LossRowCredit:       return "row_buffer_column_credit";
+    LossRowBehind:       return "row_buffer_behind";
+    LossRowTransit:      return "row_transit";
+    LossRowSlow:         return "row_buffer_slow_flits";
+    LossInputCredit:     return "input_row_credit";
+    LossInputBank:       return "input_bank";
+    LossInputRead:       return "input_read_lost";
+    LossInputSlow:       return "input_behind_slow";
+    LossInputBehind:     return "input_behind";
+    LossNoDemand:        return "no_demand";
+    default:             return "other";
   endcase
 endfunction
 
@@ -61,6 +67,15 @@ longint      loss_col_lost;
 longint      loss_col_backlog;
 longint      loss_out_credit;
 longint      loss_out_full;
+longint      loss_slow_heads;
+longint      loss_slow_flits;
+longint      loss_tracking_errors;
+longint      loss_slow_queued;
+real         loss_group_slot [3][LossCauses];
+int          loss_slow_waiting;
+
+// Output port that the link model drains slowly in the congestion tests, or -1
+int          loss_slow;
 
 // Flits of each output port between the input queues and the column unit
 int          loss_queued     [P];
@@ -70,6 +85,9 @@ int          loss_route      [P] [NumVcs][$];
 int          loss_current    [P] [NumVcs];
 int          loss_appending  [P] [NumVcs];
 loss_cause_e loss_cause_q    [P];
+
+// Flits of each row buffer by channel
+int          loss_row_count  [T] [T][T][T];
 
 task automatic loss_start();
   loss_on     = 1'b1;
@@ -86,7 +104,27 @@ task automatic loss_start();
   loss_col_backlog = 0;
   loss_out_credit  = 0;
   loss_out_full    = 0;
+  loss_slow_heads  = 0;
+  loss_slow_flits  = 0;
+  loss_slow_queued = 0;
+  loss_slow        = env.hot_mode ? env.hot_port : -1;
+  loss_tracking_errors = 0;
+  foreach (loss_group_slot[g, k]) loss_group_slot[g][k] = 0.0;
 endtask
+
+// Port groups of the congestion tests: the slow port, the non-minimal
+// candidates and the endpoint ports
+function automatic int loss_group(int port);
+  if (port == loss_slow) return 0;
+  return env.role[port] == RoleEndpoint ? 2 : 1;
+endfunction
+
+// Downstream credit of a non-minimal candidate: a local or global port other
+// than the slow one
+function automatic bit loss_candidate(int port);
+  return loss_slow >= 0 && port != loss_slow &&
+      (env.role[port] == RoleLocal || env.role[port] == RoleGlobal);
+endfunction
 
 `ifndef ELH_TB_NO_DUT
 // ----------------------------------------------------------------------------
@@ -96,9 +134,12 @@ logic              tap_append     [P];
 logic              tap_append_head[P];
 logic [VcWidth-1:0] tap_append_vc [P];
 int                tap_append_port[P];
+logic              tap_cut        [P];
+int                tap_queue_total[P];
 logic              tap_pop        [P];
 logic [VcWidth-1:0] tap_pop_vc    [P];
 logic              tap_pop_first  [P];
+int                tap_pop_col    [P];
 logic              tap_pop_read   [P];
 logic [ NumVcs-1:0] tap_head_live [P];
 logic [ NumVcs-1:0] tap_head_first[P];
@@ -110,6 +151,9 @@ logic [      T-1:0] tap_sub_none   [T][T];
 logic [      T-1:0] tap_sub_chan   [T][T];
 logic [      T-1:0] tap_sub_ready  [T][T];
 logic [      T-1:0] tap_sub_credit [T][T];
+logic [      T-1:0] tap_sub_read   [T][T];
+int                tap_sub_read_chan[T][T][T];
+int                tap_row_total  [T][T][T];
 loss_cause_e       tap_col_cause  [P];
 int                tap_col_lost   [P];
 int                tap_col_backlog[P];
@@ -136,9 +180,21 @@ for (genvar p = 0; p < P; p++) begin : g_loss_in
   assign tap_append_head[p] = u_dut.g_port[p].u_in_port.u_link.link_head_q;
   assign tap_append_vc[p]   = u_dut.g_port[p].u_in_port.u_link.link_vc_q;
   assign tap_append_port[p] = int'(u_dut.g_port[p].u_in_port.u_link.chosen.port);
+
+  int queued;
+
+  always_comb begin
+    queued = 0;
+    for (int v = 0; v < NumVcs && loss_on; v++)
+      queued += int'(u_dut.g_port[p].u_in_port.u_queue.count_q[v]);
+  end
+
+  assign tap_queue_total[p] = queued;
+  assign tap_cut[p]         = u_dut.g_port[p].u_in_port.u_queue.cut_i;
   assign tap_pop[p]         = u_dut.g_port[p].u_in_port.pop;
   assign tap_pop_vc[p]      = u_dut.g_port[p].u_in_port.pop_vc;
   assign tap_pop_first[p]   = u_dut.g_port[p].u_in_port.pop_first;
+  assign tap_pop_col[p]     = int'(u_dut.g_port[p].u_in_port.u_queue.pop_col_o);
   assign tap_pop_read[p]    = u_dut.g_port[p].u_in_port.pop_read;
 end
 
@@ -155,6 +211,19 @@ for (genvar r = 0; r < T; r++) begin : g_loss_row
       assign tap_sub_lost[r][c][i] = ok && !granted;
       assign tap_sub_blocked[r][c][i] = live && !ok;
       assign tap_sub_none[r][c][i] = !live && !u_dut.g_row[r].g_col[c].u_sub.empty[i];
+      assign tap_sub_read[r][c][i] = u_dut.g_row[r].g_col[c].u_sub.rd_valid[i];
+      assign tap_sub_read_chan[r][c][i] = int'(u_dut.g_row[r].g_col[c].u_sub.head_meta[i]
+          [u_dut.g_row[r].g_col[c].u_sub.rd_vc[i]].chan);
+
+      int total;
+
+      always_comb begin
+        total = 0;
+        for (int v = 0; v < NumVcs && loss_on; v++)
+          total += int'(u_dut.g_row[r].g_col[c].u_sub.count[i][v]);
+      end
+
+      assign tap_row_total[r][c][i] = total;
     end
 
     // List heads of the tile's row buffers by channel: any, eligible for a
@@ -194,6 +263,7 @@ for (genvar p = 0; p < P; p++) begin : g_loss_col
   logic             credit;
   logic             ready;
   logic             granted;
+  logic             room;
   logic [T-1:0]     held;
   logic [T-1:0]     moving;
 
@@ -202,6 +272,7 @@ for (genvar p = 0; p < P; p++) begin : g_loss_col
   assign credit  = u_dut.g_port[p].u_col.vc_credit_ok_i[pick_vc];
   assign ready   = u_dut.g_port[p].u_col.egress_ready_i;
   assign granted = u_dut.g_port[p].u_col.grant_valid;
+  assign room    = u_dut.g_port[p].u_out_port.u_far_credit.shared_room_q;
   assign held    = ~u_dut.g_port[p].u_col.buf_empty;
   for (genvar r = 0; r < T; r++) begin : g_channel
     assign moving[r] = u_dut.g_port[p].u_col.ch_valid_i[r] ||
@@ -232,6 +303,7 @@ for (genvar p = 0; p < P; p++) begin : g_loss_col
     if (pick && !credit) cause = LossDownstream;
     else if (pick && !ready) cause = LossEgress;
     else if (pick) cause = LossOther;
+    else if (!room) cause = LossDownstream;
     else if (|held) cause = LossColumnHeld;
     else if (|moving) cause = LossColumnTransit;
     else cause = LossCauses;
@@ -251,24 +323,51 @@ end
 bit loss_for_wait[P];
 bit loss_for_bank[P];
 bit loss_for_want[P];
+bit loss_for_slow_row[P];
+bit loss_for_slow_behind[P];
+
+// Output port of the packet at the head of an input VC, or -1
+function automatic int loss_head_port(int input_port, int vc);
+  if (!tap_head_first[input_port][vc]) return loss_current[input_port][vc];
+  if (loss_route[input_port][vc].size() > 0) return loss_route[input_port][vc][0];
+  return -1;
+endfunction
 
 // Input VC heads by the output port of their packet
 function automatic void loss_heads();
   int port;
+  int row;
   foreach (loss_for_wait[q]) begin
-    loss_for_wait[q] = 1'b0;
-    loss_for_bank[q] = 1'b0;
-    loss_for_want[q] = 1'b0;
+    loss_for_wait[q]        = 1'b0;
+    loss_for_bank[q]        = 1'b0;
+    loss_for_want[q]        = 1'b0;
+    loss_for_slow_row[q]    = 1'b0;
+    loss_for_slow_behind[q] = 1'b0;
   end
+  loss_slow_waiting = 0;
   for (int p = 0; p < P; p++) begin
+    row = p / T;
     for (int v = 0; v < NumVcs; v++) begin
       if (!tap_head_live[p][v]) continue;
-      if (!tap_head_first[p][v]) port = loss_current[p][v];
-      else if (loss_route[p][v].size() > 0) port = loss_route[p][v][0];
-      else continue;
+      port = loss_head_port(p, v);
+      if (port < 0) continue;
       if (tap_head_wait[p][v]) loss_for_wait[port] = 1'b1;
       else if (tap_head_bank[p][v]) loss_for_bank[port] = 1'b1;
       else loss_for_want[port] = 1'b1;
+      if (loss_slow < 0 || !tap_head_wait[p][v]) continue;
+
+      // Row buffer toward the slow port's column holding its flits
+      if (port != loss_slow && port % T == loss_slow % T &&
+          loss_row_count[row][port%T][p%T][loss_slow/T] > 0)
+        loss_for_slow_row[port] = 1'b1;
+
+      // Packets queued behind a head of the slow port that cannot move
+      if (port == loss_slow) begin
+        loss_slow_waiting++;
+        for (int k = tap_head_first[p][v] ? 1 : 0; k < loss_route[p][v].size(); k++) begin
+          if (loss_route[p][v][k] != loss_slow) loss_for_slow_behind[loss_route[p][v][k]] = 1'b1;
+        end
+      end
     end
   end
 endfunction
@@ -284,10 +383,35 @@ function automatic loss_cause_e loss_upstream(int port);
   if (loss_held[port] > 0) return LossRowBehind;
   if (loss_transit[port] > 0) return LossRowTransit;
   if (loss_queued[port] <= 0) return LossNoDemand;
+  if (loss_for_slow_row[port]) return LossRowSlow;
   if (loss_for_wait[port]) return LossInputCredit;
   if (loss_for_bank[port]) return LossInputBank;
   if (loss_for_want[port]) return LossInputRead;
+  if (loss_for_slow_behind[port]) return LossInputSlow;
   return LossInputBehind;
+endfunction
+
+// Tracked flits against the input queue and row buffer counts of the design
+function automatic int loss_tracking_check();
+  int errors;
+  int tracked;
+  int held;
+  errors  = 0;
+  tracked = 0;
+  held    = 0;
+  foreach (loss_queued[p]) tracked += loss_queued[p];
+  foreach (tap_queue_total[p]) held += tap_queue_total[p];
+  if (tracked != held) errors++;
+  for (int r = 0; r < T; r++) begin
+    for (int c = 0; c < T; c++) begin
+      for (int i = 0; i < T; i++) begin
+        tracked = 0;
+        for (int k = 0; k < T; k++) tracked += loss_row_count[r][c][i][k];
+        if (tracked != tap_row_total[r][c][i]) errors++;
+      end
+    end
+  end
+  return errors;
 endfunction
 
 always @(negedge clk) begin
@@ -305,6 +429,7 @@ always @(negedge clk) begin
         loss_appending[p][v] = 0;
       end
     end
+    foreach (loss_row_count[r, c, i, k]) loss_row_count[r][c][i][k] = 0;
   end else if (env != null && loss_on) begin
 
     // Lost output slots: ready tokens of the link model cut at their cap
@@ -314,14 +439,20 @@ always @(negedge clk) begin
         if (env.role[p] == RoleUnused) continue;
         clip = tap_tokens[p] - (out_valid[p] && out_ready[p] ? env.ready_den[p] : 0) +
             env.ready_num[p] - 2 * env.ready_den[p];
-        if (clip > 0) loss_slot[loss_cause_q[p]] += real'(clip) / real'(env.ready_den[p]);
+        if (clip <= 0) continue;
+        loss_slot[loss_cause_q[p]] += real'(clip) / real'(env.ready_den[p]);
+        if (loss_slow >= 0)
+          loss_group_slot[loss_group(p)][loss_cause_q[p]] += real'(clip) / real'(env.ready_den[p]);
       end
+      loss_tracking_errors += longint'(loss_tracking_check());
     end
 
     // Causes for the next cycle
     loss_heads();
     for (int p = 0; p < P; p++) begin
       loss_cause_q[p] = tap_col_cause[p] != LossCauses ? tap_col_cause[p] : loss_upstream(p);
+      if (loss_cause_q[p] == LossDownstream && loss_candidate(p))
+        loss_cause_q[p] = LossCandidateCredit;
     end
 
     // Stage counts
@@ -345,28 +476,42 @@ always @(negedge clk) begin
           loss_sub_none    += longint'($countones(tap_sub_none[r][c]));
         end
       end
+      if (loss_slow >= 0) begin
+        loss_slow_heads  += longint'(loss_slow_waiting);
+        loss_slow_queued += longint'(loss_queued[loss_slow]);
+        for (int r = 0; r < T; r++) begin
+          for (int i = 0; i < T; i++)
+            loss_slow_flits += longint'(loss_row_count[r][loss_slow%T][i][loss_slow/T]);
+        end
+      end
     end
 
-    // Flits by output port: queued in an input, read and on the row bus,
-    // held in a row buffer
+    // Flits by output port: queued in an input, read or cut through and on
+    // the row bus, held in a row buffer
     for (int p = 0; p < P; p++) begin
       if (tap_pop[p]) begin
         int vc;
         vc = int'(tap_pop_vc[p]);
         if (tap_pop_first[p] && loss_route[p][vc].size() > 0)
           loss_current[p][vc] = loss_route[p][vc].pop_front();
+        else if (tap_pop_first[p] && env.window_on) loss_tracking_errors++;
         port = loss_current[p][vc];
+        if (port % T != tap_pop_col[p] && env.window_on) loss_tracking_errors++;
         loss_queued[port]--;
         if (tap_pop_read[p]) loss_transit[port]++;
       end
       if (tap_append[p]) begin
         int vc;
         vc = int'(tap_append_vc[p]);
+
+        // A head that cuts through is never popped, so its packet opens here
         if (tap_append_head[p]) begin
-          loss_route[p][vc].push_back(tap_append_port[p]);
           loss_appending[p][vc] = tap_append_port[p];
+          if (tap_cut[p]) loss_current[p][vc] = tap_append_port[p];
+          else loss_route[p][vc].push_back(tap_append_port[p]);
         end
-        loss_queued[loss_appending[p][vc]]++;
+        if (tap_cut[p]) loss_transit[loss_appending[p][vc]]++;
+        else loss_queued[loss_appending[p][vc]]++;
       end
     end
     for (int r = 0; r < T; r++) begin
@@ -376,7 +521,9 @@ always @(negedge clk) begin
             port = int'(u_dut.tile_flit[r][c][i].out_port);
             loss_transit[port]--;
             loss_held[port]++;
+            loss_row_count[r][c][i][port/T]++;
           end
+          if (tap_sub_read[r][c][i]) loss_row_count[r][c][i][tap_sub_read_chan[r][c][i]]--;
           if (u_dut.sub_ch_valid[r][c][i]) loss_held[i*T+c]--;
         end
       end
@@ -428,4 +575,31 @@ task automatic loss_report();
            100.0 * real'(loss_col_backlog) / (cycles * P * T));
   $display("MEASURE loss_out_credit_percent %0.2f", 100.0 * real'(loss_out_credit) / (cycles * P));
   $display("MEASURE loss_out_full_percent %0.2f", 100.0 * real'(loss_out_full) / (cycles * P));
+  if (loss_slow >= 0) begin
+    $display("MEASURE loss_in_slow_heads %0.3f", real'(loss_slow_heads) / (cycles * P));
+    $display("MEASURE loss_in_slow_flits %0.3f", real'(loss_slow_queued) / (cycles * P));
+    $display("MEASURE loss_row_slow_flits %0.3f", real'(loss_slow_flits) / (cycles * T * T));
+  end
+  $display("MEASURE loss_tracking_errors %0d", loss_tracking_errors);
+
+  // Lost slots of each port group by cause, the causes seen listed
+  if (loss_slow >= 0) begin
+    foreach (loss_group_slot[g]) begin
+      string line;
+      string group;
+      total = 0.0;
+      line  = "";
+      for (int k = 0; k < LossCauses; k++) begin
+        lost = 100.0 * loss_group_slot[g][k] / offered;
+        total += lost;
+        if (lost >= 0.005) line = {line, $sformatf(" %s %0.2f", loss_name(loss_cause_e'(k)), lost)};
+      end
+      case (g)
+        0:       group = "slow";
+        1:       group = "candidate";
+        default: group = "endpoint";
+      endcase
+      $display("MEASURE loss_%s_ports_percent %0.2f%s", group, total, line);
+    end
+  end
 endtask
