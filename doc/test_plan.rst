@@ -826,6 +826,36 @@ The proofs and their properties are listed below.
    route         elh_route with              Every routable minimal result and every offered
                  elh_route_cand              candidate keeps the class of its header and leaves
                                              at the arrival level or above
+   chain_row     elh_row of tile row 0,      Every flit reaches the tile of its output port
+                 two credit mirrors per      exactly once, two cycles after it entered,
+                 input and tile              unchanged, with the early flag a cycle ahead. Per
+                                             input, tile and VC the mirror at the input end
+                                             equals the mirror at the tile end plus the flits
+                                             and credits on the bus, so every arrival meets the
+                                             row buffer credit rule and every credit returned
+                                             to the input is for a flit that was sent
+   chain_sub     elh_sub of tile (0, 0),     One flit, chosen by the solver, is held exactly
+                 row buffers as per-VC       once from its row buffer write until it is on its
+                 FIFOs                       channel, and leaves once, unchanged, after every
+                                             earlier flit of its input and input VC. Every
+                                             read is of a valid head, every write meets the
+                                             credit rule, row credits return only for held
+                                             entries and every grant has a column credit
+   chain_col     elh_col of port 0, column   One flit, chosen by the solver, is held exactly
+                 buffers as per-VC FIFOs,    once from the channel register of its sender until
+                 two senders                 its grant, and is granted once, unchanged, after
+                                             every earlier flit of its channel and output VC.
+                                             The credit loop of each channel closes, every read
+                                             is of a valid head, every write meets the credit
+                                             rule, credits return only for read flits and every
+                                             grant has room and a downstream credit
+   chain_egress  elh_out_port of port 0,     One granted flit, chosen by the solver, is held
+                 far buffer of 10 entries    exactly once in the egress FIFO and leaves on the
+                                             link once, unchanged, behind every flit granted
+                                             before it. The far count covers every flit in the
+                                             FIFO, every flit goes onto the link under the
+                                             credit rule of the link side, and the output VC
+                                             state is the one that chain_col models
    path          elh_sub of tile (0, 0) and  A stream is one input, input VC and output VC
                  elh_col of port 0           toward port 0. One flit of one stream, both
                                              chosen by the solver, leaves the column exactly
@@ -861,6 +891,11 @@ step in which their cover task reaches them.
                                            granted the flit
    route         c_min_global        7     a minimal result with its level raised on a
                                            global port
+   chain_row     c_delivered         3     the tagged flit at the row buffer input of
+                                           its tile
+   chain_sub     c_delivered         4     the tagged flit on its column channel
+   chain_col     c_delivered         5     the tagged flit granted to the egress FIFO
+   chain_egress  c_delivered         2     the tagged flit sent on the link
    path          c_delivered         8     the tagged flit leaving the column
    ============  ==================  ====  ==============================================
 
@@ -871,7 +906,13 @@ behind the deepest queue (vc_buf_*), a port asleep after sending, waking with
 the acknowledge high and withdrawing its request (pwr), a level error and
 both candidates offered (route), and the tagged flit leaving the column
 behind an earlier flit of its stream and while the column buffer of row 1
-holds flits (path).
+holds flits (path). The chain proofs show a credit stall, a VC refused by its
+sender's mirror while the receiver holds its flits (chain_row, chain_sub,
+chain_col, chain_egress), a VC holding its reserved entry and the whole
+shared part of its buffer (chain_sub, chain_col), a full egress FIFO while
+the link is not ready (chain_egress), a credit of a shared entry arriving at
+the input end of the row bus (chain_row), and the tagged flit delivered behind
+an earlier flit of its stream (chain_sub, chain_col, chain_egress).
 
 7.2 Assumptions
 ---------------
@@ -898,6 +939,20 @@ assumption is checked in simulation by an assertion of that unit.
    route         a lookup only after the sweep with the      the header check of elh_in_port,
                  class of its VC, table writes and swaps     a_swap_idle, a_write_idle
                  only while idle                             (elh_route)
+   chain_row     a flit only under the row credit mirror     not proved (Section 7.4),
+                 taking at the bus input, an output port     a_port_range (elh_row),
+                 below the port count, a credit from a       chain_sub
+                 tile only for an entry it holds
+   chain_sub     a row buffer write only under the credit    chain_row, chain_col
+                 rule of a mirror at the tile and to this
+                 column, a column credit only for a flit
+                 that the column holds
+   chain_col     a send only under the channel mirror, the   chain_sub, and ``elh_sub_alloc``,
+                 flit leaving a cycle later from a register  which registers ``ch_valid_o``
+                                                             and the flit from its grant
+   chain_egress  a grant only with room and a credit, a      chain_col, link
+                 link credit only for a flit that has
+                 left the FIFO and is held downstream
    path          a row buffer write only under the credit    a_early_ahead (elh_sub),
                  rule and a cycle after its early flag,      a_row_framing and the row credit
                  packets that do not interleave on an input  mirror of elh_in_port,
@@ -909,6 +964,14 @@ assumption is checked in simulation by an assertion of that unit.
 The path proof also assumes that the body flits of a packet keep the port and
 output VC of its head. No RTL assertion checks this, and the scoreboard of the
 top-level tests does.
+
+chain_sub and chain_col replace every ``elh_vc_buf`` with a per-VC FIFO model
+(``elh_formal_vc_fifo.sv``), which is the behaviour that the vc_buf proofs
+guarantee. The model asserts the two assumptions of those proofs, a write only
+under the credit rule and a read only of a valid head, so each unit proof
+discharges them for its own buffers. Section 7.4 lists every assumption of the
+chain with the proof that discharges it. The chain proofs assume no packet
+framing, so exactly-once delivery holds for any order of heads and tails.
 
 7.3 Smaller models
 ------------------
@@ -933,6 +996,21 @@ smaller parameter.
    pwr           port 0 alone            the column units and input ports, whose
                                          behaviour is replaced by the assumptions above,
                                          and ports 1 to 3, whose inputs are free
+   chain_row     formal preset, 2 data   data bits 2 to 63, which the row bus does not
+                 bits                    read
+   chain_sub     formal preset, 3 data   the linked lists, free ring and clock gate of
+                 bits, per-VC FIFO       ``elh_vc_buf``, which vc_buf_* prove. An empty
+                 model of the row        list shows a stale entry at its head where the
+                 buffers                 RTL shows any value, and the allocator reads
+                                         heads only behind their valid flags
+                                         (a_prop_head_valid). Data bits 3 to 63
+   chain_col     formal preset, 2 data   as chain_sub, for the column buffers, whose
+                 bits, per-VC FIFO       heads the arbiter reads only behind their valid
+                 model of the column     flags (a_pick_head)
+                 buffers
+   chain_egress  formal preset, far      the 24-entry far buffer. At 24 entries and eight
+                 buffer of 10 entries,   VCs the induction did not close in ten minutes on
+                 2 data bits             bitwuzla, as for mirror_link
    path          formal preset, 8 data   data bits 8 to 63, which no unit on the path
                  bits, bounded depth 10  reads. The row bus, whose two register stages
                                          pass flits unchanged, and the input ports, both
@@ -965,6 +1043,14 @@ a deeper bound does not fit the time limit of the formal target. Longer
 waits are checked per buffer by vc_buf and in simulation by the checker of
 Section 7.5.
 
+The per-VC FIFO model holds at most one entry plus the shared part per VC
+(three at ten entries and eight VCs), which the credit rule allows. The vc_buf
+proofs tag one flit with one bit of data and one of metadata. The buffer never
+reads either, so for every flit it returns the data and metadata that were
+written, at the head of the flit's VC, exactly once and in order, and its
+counts, valid flags and empty flag follow the writes and reads. That is the
+behaviour of the model.
+
 The clock gate of ``elh_vc_buf`` is read as a plain wire
 (``elh_formal_clk_gate.sv``). The vc_buf proof shows that every write falls
 in a cycle with the gate enable high, and the gated registers change only on
@@ -979,19 +1065,15 @@ The four invariants of the requirements rest on the proofs as follows.
   and link output loops use the mirror of mirror_link and the loop of link,
   the row and column loops the mirror of mirror_row. The link proof removes
   the assumption that credits return only for held entries, for the link
-  structure only. The row and column loops, with the squash restore of
-  ``elh_in_row_credit`` and the credit stages of ``elh_sub`` and ``elh_col``,
-  are not proved and are checked by a_restore_held, a_free_held and
-  a_credit_free_held in simulation.
-* Every packet is delivered exactly once. vc_buf_full proves it per buffer
-  for the row and column buffers at their size, and the link proof shows that
-  no flit is dropped at an input for lack of a credit. path checks the row
-  buffers, the subswitch allocator, the column channel and the column arbiter
-  together, for one tagged flit and its stream, but only within ten cycles
-  of reset. The input buffer of ``elh_in_port``, the row bus and the egress
-  FIFO are not proved, and beyond that bound the chain of hops is checked end
-  to end only by the scoreboards of the subswitch testbench and the top-level
-  tests.
+  structure only. chain_row proves the row loop across the credit stages of
+  the row bus, chain_sub at the row buffers, and chain_col proves the column
+  loop with the credit stages of ``elh_col``. The squash restore of
+  ``elh_in_row_credit`` is not proved and is checked by a_restore_held in
+  simulation.
+* Every packet is delivered exactly once. From the row bus input to the link
+  output this rests on the chain of unit proofs described below. The input
+  buffer of ``elh_in_port`` is not in the chain, and the link proof shows
+  that no flit is dropped at an input for lack of a credit.
 * No flit goes to a sleeping port or to a VC level outside its class. pwr
   proves the egress gate of one port. route proves the output VC of every
   route result. The adaptive choice and the queues that carry the result to
@@ -999,6 +1081,80 @@ The four invariants of the requirements rest on the proofs as follows.
 * Drain before sleep. pwr proves it for the egress FIFO, the output VCs and
   the counts that the controller watches. That the column buffers are empty
   when ``col_busy`` is low is assumed.
+
+The chain follows a flit through the units that it crosses: the row bus
+(chain_row), the row buffer and allocator of a subswitch (chain_sub), the
+column channel, column buffer and arbiter (chain_col), the egress FIFO
+(chain_egress) and the credit loop of the link (link). Each unit proof closes
+by k-induction and shows, for one flit chosen by the solver, that the flit
+leaves the unit exactly once, unchanged and after every earlier flit of its
+stream. The choice is free, so this holds for every flit. The output of each
+unit is the input of the next, so the flit is delivered exactly once from the
+row bus input to the link. The flits of one input, input VC, output port and
+output VC share one stream in every unit, so their order is kept end to end.
+Where a unit holds an ``elh_vc_buf``, the proof uses the FIFO model of
+Section 7.3, whose behaviour vc_buf_* prove.
+
+Each assumption of a chain proof is a proved property of its neighbour, as
+listed below. Three are not, and all three lie in the input port.
+
+.. table:: Table 10a. Assumptions of the delivery chain
+
+   =================  ==========================================  ============  ====================================
+   Boundary           Assumption                                  Made by       Discharged by
+   =================  ==========================================  ============  ====================================
+   input buffer to    a row flit only under a row credit mirror   chain_row     not proved (below)
+   row bus            that takes at the bus input
+   input buffer to    an output port below the port count         chain_row     not proved, a_row_port of
+   row bus                                                                      ``elh_in_port`` in simulation
+   row bus to row     a write only under the credit rule of a     chain_sub     chain_row, the arrival credit
+   buffer             mirror at the tile, and only to this                      assertion and the tile of the
+                      column                                                    output port
+   row buffer to      a credit only for an entry that the tile    chain_row     chain_sub, the row credit assertion
+   row bus            holds
+   row buffer         the lists behave as per-VC FIFOs            chain_sub     vc_buf, vc_buf_vcs, vc_buf_full
+   row buffer         a write only under the credit rule, a read  vc_buf_*      chain_sub, a_write_credit and
+                      only of a valid head                                      a_read_valid of the FIFO model
+   subswitch to       a send only under the channel mirror, the   chain_col     chain_sub, the grant credit
+   column             flit a cycle later from a register                        assertion, and ``elh_sub_alloc``
+                                                                                registers its channel outputs
+   column to          a credit only for a flit that the column    chain_sub     chain_col, the credit assertion
+   subswitch          holds                                                     against the sender mirror
+   column buffer      the lists behave as per-VC FIFOs            chain_col     vc_buf, vc_buf_vcs, vc_buf_full
+   column buffer      a write only under the credit rule, a read  vc_buf_*      chain_col, a_write_credit and
+                      only of a valid head                                      a_read_valid of the FIFO model
+   column to egress   a grant only with room and a downstream     chain_egress  chain_col, p_grant_room
+   FIFO               credit
+   egress FIFO to     the output VC state follows the grants as   chain_col     chain_egress, p_held_view
+   column             the wrapper models it
+   egress FIFO to     a send only under the credit rule of the    link          chain_egress, p_link_rule
+   link               sender mirror
+   link to egress     a credit only for a flit that has left the  chain_egress  link, no credit returns to an
+   FIFO               FIFO and is held downstream                               empty sender count
+   link to input      a buffer read only of a held flit           link          not proved, a_free_held of the
+   buffer                                                                       input buffer mirror in simulation
+   =================  ==========================================  ============  ====================================
+
+The sender mirror of chain_col has the structure and inputs of the channel
+mirror inside ``elh_sub_alloc``, the tile-end mirror of chain_row those of
+the sender that chain_sub assumes, and the link-side count of chain_egress
+moves as the sender mirror of the link proof. So each of these pairs holds
+the same counts, and the assertion of one proof is the assumption of the
+other.
+
+The input port does not close. Its banks, free lists and VC queues
+(``elh_in_queue``, ``elh_in_free``, ``elh_in_read``) were not modelled, and
+``elh_in_row_credit`` takes a row credit at the pop, before the flit reaches
+the row bus, and gives the credit of a squashed flit back through a pending
+count. That its count never falls below the mirror that chain_row assumes is
+not proved. In simulation the row buffer write rule is checked by
+a_write_credit of ``elh_vc_buf`` and the pending count by a_restore_held, and
+the input buffer by a_list_total and a_occupancy_matches of ``elh_in_port``
+and the scoreboards of the in_port testbench and the top-level tests. The
+cable is a testbench model, so the link proof covers the credit loop and not
+the transport of the flit. The bounded path proof stays in the target,
+because it runs the real row and column buffers together with the allocator
+and arbiter that the chain proofs run with the FIFO model.
 
 7.5 Assertions in simulation
 ----------------------------
@@ -1025,11 +1181,33 @@ idle_sleep and sleep_race of the mid list.
                  a_no_flit_in_sleep
    route         a_min_vc_kept, a_cand_class_kept,                elh_route
                  a_cand_level_kept
+   chain_row     a_one_tile, a_hit_when_valid, a_early_ahead;     elh_row, sub_track in
+                 a_track_held, a_track_once, a_track_order        the subswitch testbench
+                 for the two bus stages. The bus credit loop
+                 only in the wrapper
+   chain_sub     a_prop_head_valid, a_prop_meta, a_read_live,     elh_sub_alloc, elh_sub,
+                 a_grant_credit, a_read_onehot; a_read_head;      elh_vc_buf, sub_track in
+                 a_write_credit, a_read_valid; a_track_*          the subswitch testbench
+                 for the tagged flit. The row loop equality
+                 only in the wrapper
+   chain_col     a_pick_head, a_view_held, a_grant_credit,        elh_col, elh_vc_buf
+                 a_grant_from_buffer; a_write_credit,
+                 a_read_valid. The tagged flit and the column
+                 loop equality only in the wrapper
+   chain_egress  a_fifo_fill_bound, a_fifo_head_first,            elh_out_port
+                 a_fifo_pointers, a_egress_hold, a_grant_room,
+                 a_grant_credit, a_credit_free_held. The tagged
+                 flit and the link-side rule only in the wrapper
    path          a_track_known, a_track_stream, a_track_once,     sub_track in the
                  a_track_order, a_track_not_passed,               subswitch testbench
                  a_track_intact, a_track_held,
                  a_track_one_copy, a_track_ahead
    ============  ===============================================  ========================
+
+The chain properties marked as only in the wrapper are immediate assertions
+of the formal wrappers, which no simulation runs. For them the scoreboards of
+the subswitch testbench, the output testbench and the top-level tests are the
+simulation check.
 
 The path properties run in simulation in ``sub_track``, which the subswitch
 testbench instantiates over its row bus and subswitches at the mid preset.
@@ -1132,7 +1310,25 @@ with a one-line fault. The faults and outcomes are listed below.
                                                                   step 3
    path (cover)  the column buffer fault above                    FAIL, c_behind_stream is not
                                                                   reached
+   chain_row     ``tile_valid_q`` set from ``bus_valid_q``, so    FAIL at step 3, the bus credit
+                 a flit goes to every tile                        loop, p_intact and p_latency
+   chain_sub     the row buffer read left out for head flits      FAIL at step 4, p_one_copy
+                 (``rd_valid_o`` of ``elh_sub_alloc``)
+   chain_col     the column buffer read left out for head flits   FAIL at step 6, the tag in its
+                 (``read_valid`` of ``elh_col``)                  list and p_one_copy
+   chain_egress  ``head_valid_q`` loaded from the grant alone,    FAIL at step 4, p_one_copy
+                 so a flit moving up from the spare entry is
+                 lost
+   chain_egress  ``spare_empty`` left out of ``load_grant``       PASS. A grant needs room, and
+                                                                  with the spare entry filled
+                                                                  the two-entry FIFO is full, so
+                                                                  a grant never meets a waiting
+                                                                  spare entry
    ============  ===============================================  ==============================
+
+The chain rows were run as bounded checks of ten cycles on bitwuzla. The
+induction of chain_sub and chain_col with the same faults ends UNKNOWN, with
+p_one_copy failing.
 
 The link, mirror_link and vc_buf_vcs rows were run after the change of engine,
 on bitwuzla, and the path cover row on yices. The mirror_row fault was run again on bitwuzla, and

@@ -1,0 +1,366 @@
+// ============================================================================
+// elh_formal_chain_sub.sv : subswitch link of the delivery chain
+// ============================================================================
+
+module elh_formal_chain_sub #(
+    parameter int unsigned DataBits = 3,
+    localparam elh_pkg::cfg_t Cfg = elh_pkg::CfgFormal,
+    localparam int unsigned T = Cfg.tiles_per_side,
+    localparam int unsigned IdxW = T > 1 ? $clog2(T) : 1,
+    localparam int unsigned FlitBits = elh_pkg::VcWidth + 3 + DataBits,
+    localparam int unsigned   InBits   = elh_pkg::AgeWidth + elh_pkg::PortWidth +
+                                         elh_pkg::VcWidth + FlitBits
+) (
+    input logic                        clk,
+    input logic                        gate_en,
+    input logic                        in_early [T],
+    input logic                        in_valid [T],
+    input logic [          InBits-1:0] in_bits  [T],
+    input logic [            IdxW-1:0] watch_in,
+    input logic                        tag,
+    input logic                        crd_valid[T],
+    input logic [elh_pkg::VcWidth-1:0] crd_vc   [T]
+);
+
+  import elh_pkg::*;
+
+  // Data bit 0 is the tag, the bits above it the source input
+  localparam int unsigned SrcLsb = 1;
+  localparam int unsigned Depth = Cfg.row_buf_depth;
+  localparam int unsigned CntW = $clog2(Depth + 1);
+  localparam int unsigned Slots = Depth - NumVcs + 1;
+  localparam int unsigned FlightW = 5;
+
+  typedef logic [VcWidth-1:0] vc_t;
+  typedef logic [IdxW-1:0] idx_t;
+
+  typedef struct packed {
+    logic [VcWidth-1:0]  vc;
+    logic                head;
+    logic                tail;
+    logic                poison;
+    logic [DataBits-1:0] data;
+  } flit_t;
+
+  typedef struct packed {
+    logic [AgeWidth-1:0]  age;
+    logic [PortWidth-1:0] out_port;
+    logic [VcWidth-1:0]   in_vc;
+    flit_t                flit;
+  } iflit_t;
+
+  // --------------------------------------------------------------------------
+  // Reset in the first cycle
+  // --------------------------------------------------------------------------
+  logic rst_n;
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) started_q <= 1'b1;
+  assign rst_n = started_q;
+
+  idx_t watch_in_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watch_in_q <= watch_in;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Row buffer inputs
+  // --------------------------------------------------------------------------
+  // Every input follows the credit rule of its row buffer, as the row credit
+  // mirror of elh_in_port does, and sends only to this column.
+  logic                tracked_q;
+  logic                delivered_q;
+  logic                write_tagged;
+  iflit_t              in_flit      [T];
+  crd_t                row_crd      [T];
+  logic   [NumVcs-1:0] row_ok       [T];
+  logic   [  CntW-1:0] row_occ      [T] [NumVcs];
+  logic   [  CntW-1:0] row_total    [T];
+
+  assign write_tagged = tag && !tracked_q && !delivered_q && in_valid[watch_in_q];
+
+  for (genvar i = 0; i < T; i++) begin : g_in
+    always_comb begin
+      in_flit[i] = iflit_t'(in_bits[i]);
+      in_flit[i].flit.data[0] = write_tagged && idx_t'(i) == watch_in_q;
+      in_flit[i].flit.data[SrcLsb+:IdxW] = idx_t'(i);
+    end
+
+    elh_credit_mirror #(
+        .Depth (Depth),
+        .NumVcs(NumVcs)
+    ) u_mirror (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .take_i     (in_valid[i]),
+        .take_vc_i  (in_flit[i].in_vc),
+        .free_i     (row_crd[i].valid),
+        .free_vc_i  (row_crd[i].vc),
+        .ok_o       (row_ok[i]),
+        .occupancy_o(row_occ[i]),
+        .total_o    (row_total[i])
+    );
+
+    elh_formal_mirror_check #(
+        .Depth (Depth),
+        .NumVcs(NumVcs)
+    ) u_mirror_check (
+        .rst_n      (rst_n),
+        .ok         (row_ok[i]),
+        .occupancy  (row_occ[i]),
+        .idle       (u_mirror.idle_q),
+        .total      (row_total[i]),
+        .shared_used(u_mirror.shared_used_q),
+        .shared_room(u_mirror.shared_room_q)
+    );
+
+    always_comb begin
+      if (rst_n && in_valid[i]) begin
+        assume (row_ok[i][in_flit[i].in_vc]);
+        assume (in_flit[i].out_port == PortWidth'(0) || in_flit[i].out_port == PortWidth'(2));
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Subswitch (0, 0)
+  // --------------------------------------------------------------------------
+  logic   ch_valid     [T];
+  iflit_t ch_flit      [T];
+  crd_t   ch_crd       [T];
+  logic   rowbuf_clk_on[T];
+
+  elh_sub #(
+      .Cfg    (Cfg),
+      .iflit_t(iflit_t),
+      .Col    (0)
+  ) u_sub (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .gate_en_i      (gate_en),
+      .in_valid_i     (in_valid),
+      .in_flit_i      (in_flit),
+      .in_early_i     (in_early),
+      .in_crd_o       (row_crd),
+      .ch_valid_o     (ch_valid),
+      .ch_flit_o      (ch_flit),
+      .ch_crd_i       (ch_crd),
+      .rowbuf_clk_on_o(rowbuf_clk_on)
+  );
+
+  // Each column returns a credit only for a flit that it holds (chain_col)
+  for (genvar j = 0; j < T; j++) begin : g_chan
+    assign ch_crd[j].valid = crd_valid[j];
+    assign ch_crd[j].vc    = crd_vc[j];
+
+    always_comb begin
+      if (rst_n && crd_valid[j]) begin
+        assume (u_sub.u_alloc.g_mirror[j].u_mirror.occupancy_q[crd_vc[j]] != '0);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Flits held in the subswitch
+  // --------------------------------------------------------------------------
+  // A flit is held from its row buffer write until it is on the channel
+  // output, in its list or in the channel register.
+  logic [    CntW-1:0] list_count [T][NumVcs];
+  logic                list_head  [T][NumVcs] [Slots];
+  logic                list_tail  [T][NumVcs] [Slots];
+  logic [    IdxW-1:0] list_chan  [T][NumVcs] [Slots];
+  logic [ VcWidth-1:0] list_outvc [T][NumVcs] [Slots];
+  logic [AgeWidth-1:0] list_age   [T][NumVcs] [Slots];
+  logic                list_poison[T][NumVcs] [Slots];
+  logic [DataBits-1:0] list_data  [T][NumVcs] [Slots];
+
+  for (genvar i = 0; i < T; i++) begin : g_list
+    always_comb begin
+      for (int v = 0; v < NumVcs; v++) begin
+        list_count[i][v] = u_sub.g_rowbuf[i].u_buf.count_q[v];
+        for (int s = 0; s < Slots; s++) begin
+          list_head[i][v][s]   = u_sub.g_rowbuf[i].u_buf.meta_q[v][s].head;
+          list_tail[i][v][s]   = u_sub.g_rowbuf[i].u_buf.meta_q[v][s].tail;
+          list_chan[i][v][s]   = u_sub.g_rowbuf[i].u_buf.meta_q[v][s].chan;
+          list_outvc[i][v][s]  = u_sub.g_rowbuf[i].u_buf.meta_q[v][s].out_vc;
+          list_age[i][v][s]    = u_sub.g_rowbuf[i].u_buf.meta_q[v][s].age;
+          list_poison[i][v][s] = u_sub.g_rowbuf[i].u_buf.data_q[v][s].poison;
+          list_data[i][v][s]   = u_sub.g_rowbuf[i].u_buf.data_q[v][s].data;
+        end
+      end
+    end
+  end
+
+  function automatic logic on_stream(iflit_t flit, idx_t src, vc_t vc);
+    return flit.in_vc == vc && flit.flit.data[SrcLsb+:IdxW] == src;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Tagged flit
+  // --------------------------------------------------------------------------
+  // A stream is one input and input VC. ahead_q counts the flits of the
+  // tagged stream that entered before the tagged flit and have not left.
+  logic                 stream_out;
+  logic                 tag_out;
+  logic   [FlightW-1:0] ahead_q;
+  iflit_t               tagged_q;
+  vc_t                  tagged_vc;
+  logic                 behind_q;
+  logic   [FlightW-1:0] held_tags;
+  logic   [FlightW-1:0] tag_place;
+  logic   [FlightW-1:0] out_count;
+
+  assign tagged_vc = tagged_q.in_vc;
+
+  always_comb begin
+    stream_out = 1'b0;
+    tag_out    = 1'b0;
+    out_count  = '0;
+    for (int j = 0; j < T; j++) begin
+      if (ch_valid[j] && on_stream(ch_flit[j], watch_in_q, tagged_vc)) begin
+        stream_out = 1'b1;
+        out_count += 1'b1;
+      end
+      if (ch_valid[j] && ch_flit[j].flit.data[0]) begin
+        tag_out = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tracked_q   <= 1'b0;
+      delivered_q <= 1'b0;
+      ahead_q     <= '0;
+      tagged_q    <= '0;
+      behind_q    <= 1'b0;
+    end else begin
+      if (write_tagged) begin
+        tracked_q <= 1'b1;
+        tagged_q  <= in_flit[watch_in_q];
+        ahead_q   <= FlightW'(list_count[watch_in_q][in_flit[watch_in_q].in_vc]);
+        behind_q  <= list_count[watch_in_q][in_flit[watch_in_q].in_vc] != '0;
+      end else if (tracked_q && stream_out && ahead_q != '0) begin
+        ahead_q <= ahead_q - 1'b1;
+      end
+      if (tracked_q && tag_out) begin
+        tracked_q   <= 1'b0;
+        delivered_q <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    held_tags = '0;
+    tag_place = '0;
+    for (int i = 0; i < T; i++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        for (int s = 0; s < Slots; s++) begin
+          if (CntW'(s) < list_count[i][v] && list_data[i][v][s][0]) begin
+            held_tags += 1'b1;
+            tag_place = FlightW'(s) + out_count;
+          end
+        end
+      end
+    end
+    for (int j = 0; j < T; j++) begin
+      if (ch_valid[j] && ch_flit[j].flit.data[0]) begin
+        held_tags += 1'b1;
+        tag_place = '0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Invariants
+  // --------------------------------------------------------------------------
+  // The row credit loop, the proposals against their list heads, the source
+  // of every listed flit and the place and fields of the tagged flit
+  always_comb begin
+    if (rst_n) begin
+      for (int i = 0; i < T; i++) begin
+        for (int v = 0; v < NumVcs; v++) begin
+          assert (row_occ[i][v] == list_count[i][v] +
+                  CntW'(u_sub.crd_q[i].valid && u_sub.crd_q[i].vc == vc_t'(v)));
+          for (int s = 0; s < Slots; s++) begin
+            if (CntW'(s) < list_count[i][v]) begin
+              assert (list_data[i][v][s][SrcLsb+:IdxW] == idx_t'(i));
+              if (list_data[i][v][s][0]) begin
+                assert (tracked_q && idx_t'(i) == watch_in_q && vc_t'(v) == tagged_vc);
+                assert (list_age[i][v][s] == tagged_q.age &&
+                        list_chan[i][v][s] == tagged_q.out_port[IdxW+:IdxW] &&
+                        list_outvc[i][v][s] == tagged_q.flit.vc &&
+                        list_head[i][v][s] == tagged_q.flit.head &&
+                        list_tail[i][v][s] == tagged_q.flit.tail &&
+                        list_poison[i][v][s] == tagged_q.flit.poison &&
+                        list_data[i][v][s] == tagged_q.flit.data);
+              end
+            end
+          end
+        end
+        if (u_sub.u_alloc.prop_valid_q[i]) begin
+          assert (list_count[i][u_sub.u_alloc.prop_vc_q[i]] != '0);
+          assert (list_chan[i][u_sub.u_alloc.prop_vc_q[i]][0] == u_sub.u_alloc.prop_chan_q[i]);
+          assert (list_outvc[i][u_sub.u_alloc.prop_vc_q[i]][0] == u_sub.u_alloc.prop_outvc_q[i]);
+          assert (list_head[i][u_sub.u_alloc.prop_vc_q[i]][0] == u_sub.u_alloc.prop_head_q[i]);
+          assert (list_tail[i][u_sub.u_alloc.prop_vc_q[i]][0] == u_sub.u_alloc.prop_tail_q[i]);
+          assert (list_age[i][u_sub.u_alloc.prop_vc_q[i]][0] == u_sub.u_alloc.prop_age_q[i]);
+        end
+      end
+      for (int j = 0; j < T; j++) begin
+        if (ch_valid[j]) begin
+          assert (ch_flit[j].out_port == PortWidth'(j * T));
+        end
+        if (ch_valid[j] && ch_flit[j].flit.data[0]) begin
+          assert (tracked_q && ch_flit[j].flit.data[SrcLsb+:IdxW] == watch_in_q);
+        end
+      end
+      if (tracked_q) begin
+        assert (tag_place == ahead_q);
+        assert (tagged_q.out_port == PortWidth'(0) || tagged_q.out_port == PortWidth'(2));
+        assert (tagged_q.flit.data[0] && tagged_q.flit.data[SrcLsb+:IdxW] == watch_in_q);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Properties
+  // --------------------------------------------------------------------------
+  // The tagged flit is held exactly once until it is on its channel, and
+  // leaves once, unchanged, after every flit of its stream that entered
+  // before it. Row credits return only for held entries, and every channel
+  // flit takes a column credit.
+  always_comb begin
+    if (rst_n) begin
+      p_one_copy : assert (held_tags == FlightW'(tracked_q));
+      p_once : assert (!tag_out || tracked_q);
+      p_order : assert (!tag_out || ahead_q == '0);
+      p_not_passed : assert (!(stream_out && tracked_q && ahead_q == '0) || tag_out);
+      p_one_out : assert (out_count <= FlightW'(1));
+      for (int j = 0; j < T; j++) begin
+        assert (!(ch_valid[j] && ch_flit[j].flit.data[0]) || ch_flit[j] == tagged_q);
+        assert (!u_sub.u_alloc.gnt_any[j] || u_sub.u_alloc.crd_ok[j][u_sub.u_alloc.gnt_outvc[j]]);
+      end
+      for (int i = 0; i < T; i++) begin
+        assert (!row_crd[i].valid || row_occ[i][row_crd[i].vc] != '0);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Covers
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    if (rst_n) begin
+      c_delivered : cover (tracked_q && tag_out);
+      c_delivered_behind : cover (tracked_q && tag_out && behind_q);
+      c_stall : cover (!row_ok[0][0] && list_count[0][0] != '0);
+      c_vc_full : cover (32'(list_count[0][0]) == Slots);
+    end
+  end
+
+endmodule

@@ -194,7 +194,7 @@ applied to the mid preset. The mid-preset figures are listed below.
 | Line coverage of the RTL                                | at least 90 %                                   | 2,082 of 2,082 points                                                                           | `make coverage`                           |
 | Branch coverage of the RTL                              | at least 90 %                                   | 580 of 586 (99.0 %)                                                                             | `make coverage`                           |
 | Cover points of the test plan                           | every one hit                                   | 19 of 19                                                                                        | `make coverage`                           |
-| Formal proofs, formal preset and smaller models         | every proof closed                              | 8 of 8 by induction, path bounded at depth 10, 9 of 9 cover tasks reached, each with a delivery | `make formal`                             |
+| Formal proofs, formal preset and smaller models         | every proof closed                              | 12 of 12 by induction, path bounded at depth 10, 13 of 13 covers reached, each with a delivery  | `make formal`                             |
 | Sleep handshake model                                   | no error, no deadlock                           | 506 states, no error                                                                            | `make model`                              |
 | Mutants killed                                          | every row, at most 2 waived                     | 51 killed, 2 waived of 53                                                                       | `make mutants`                            |
 | Waived mutant m013 equivalent                           | proved                                          | proved, 20 s                                                                                    | `make eqy`                                |
@@ -263,7 +263,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - The shed count of consolidation is not recomputed when PORT_CFG, PORT_FAR or OWN change, so a change of the wiring can leave fewer global ports unshed than the minimum until a busy window restores a class (specification, section 11.3). A boot that writes the port roles while shedding is allowed can do this.
 - A router with one congested port at a load below `shed_below` can shed and restore the same class on demand, at most once every three windows (specification, section 11.3).
 - The proof of the link credit mirror closes only with four VCs instead of eight (test plan, section 7).
-- Exactly-once delivery is proved per buffer by induction, and end to end only from the row buffers of one subswitch to the column output of one port, bounded at ten cycles after reset (`make formal`, task `path`). Ten cycles cover the first deliveries, which leave at cycle 8, but never fill a buffer. The input buffer, the row bus and the egress FIFO are in no end-to-end proof, and the column part of the path has no simulation counterpart of the proof (test plan, section 7).
+- Exactly-once delivery is proved by a chain of induction proofs from the row bus input through the subswitch, the column and the egress FIFO to the link credit loop, with the VC buffers as per-VC FIFOs that the vc_buf proofs justify (test plan, section 7.4). The input port is not in the chain. Its banks and VC queues are not modelled, and that the row credit mirror of `elh_in_port`, which takes at the pop and restores squashed flits, never counts less than the mirror that the row bus proof assumes is checked only in simulation. The egress proof runs with a far buffer of 10 entries instead of 24.
 - Coverage counts Verilator's coverage points, not source lines, and the missed branch of `elh_adapt` (the wake term of the cost function) is taken in the tests but not counted by Verilator (test plan, section 8).
 - CI leaves out `make lint-full-top` (part of `make lint`), the Verilator lint of the whole full-preset top, because it needs about 10 GB and 11 minutes of one core, which beside the top-level test models exhausts the memory of a 24 GB machine. It passes on this release's RTL (`make lint-full-top`, 10.2 GB). CI lints every unit of the full preset with Verilator and the whole full-preset top with slang.
 - `dv/top/tb_loss.svh` is formatted by hand, because Verible cannot parse its generate loops at file scope (`syn/format_waivers.txt`).
