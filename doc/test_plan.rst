@@ -1159,9 +1159,10 @@ and arbiter that the chain proofs run with the FIFO model.
 7.5 Assertions in simulation
 ----------------------------
 
-Each proved property is also a concurrent assertion in the RTL, run by the
-unit testbenches and the top-level tests with assertions on. They are listed
-below. The unit testbenches vc_buf, pwr, output, sub and in_port pass with
+Each proved property is also a concurrent assertion in the RTL or in a
+testbench checker, run by the unit testbenches and the top-level tests with
+assertions on, except the chain properties that are marked below as only in
+the wrapper. They are listed below. The unit testbenches vc_buf, pwr, output, sub and in_port pass with
 them, and so do the top-level tests random (seeds 3 and 4), deadlock,
 idle_sleep and sleep_race of the mid list.
 
@@ -1181,17 +1182,17 @@ idle_sleep and sleep_race of the mid list.
                  a_no_flit_in_sleep
    route         a_min_vc_kept, a_cand_class_kept,                elh_route
                  a_cand_level_kept
-   chain_row     a_one_tile, a_hit_when_valid, a_early_ahead;     elh_row, sub_track in
-                 a_track_held, a_track_once, a_track_order        the subswitch testbench
-                 for the two bus stages. The bus credit loop
-                 only in the wrapper
+   chain_row     a_one_tile, a_hit_when_valid and a_early_ahead,  elh_row, sub_track in
+                 and a_track_held, a_track_once and               the subswitch testbench
+                 a_track_order over the two bus stages. The bus
+                 credit loop only in the wrapper
    chain_sub     a_prop_head_valid, a_prop_meta, a_read_live,     elh_sub_alloc, elh_sub,
-                 a_grant_credit, a_read_onehot; a_read_head;      elh_vc_buf, sub_track in
-                 a_write_credit, a_read_valid; a_track_*          the subswitch testbench
+                 a_grant_credit, a_read_onehot, a_read_head,      elh_vc_buf, sub_track in
+                 a_write_credit and a_read_valid, and a_track_*   the subswitch testbench
                  for the tagged flit. The row loop equality
                  only in the wrapper
    chain_col     a_pick_head, a_view_held, a_grant_credit,        elh_col, elh_vc_buf
-                 a_grant_from_buffer; a_write_credit,
+                 a_grant_from_buffer, a_write_credit and
                  a_read_valid. The tagged flit and the column
                  loop equality only in the wrapper
    chain_egress  a_fifo_fill_bound, a_fifo_head_first,            elh_out_port
@@ -1226,35 +1227,47 @@ catches, because the checker watches one stream at a time.
 -----------
 
 Each task below was run by itself with ``dv/formal/run.sh``, at most two at a
-time, on a shared 8-core host. Time is the wall time that the script prints,
-and CPU is the user and system time of the task with its solvers. The
-eighteen tasks take 11.1 CPU minutes in all, of which the path prove task
-takes 7.0. The path prove row is from an earlier run, because neither its
-wrapper nor its RTL has changed since.
+time, on a shared 8-core host whose load average stayed near 16. Time is the
+wall time that the script prints, and CPU is the user and system time of the
+task with its solvers. On that load the wall times are one and a half to six
+times the CPU times. The 26 tasks take 14.9 CPU minutes in all, of which the
+path prove task takes 7.0 and the eight chain tasks 2.5. The other tasks took
+up to a third more CPU time than when they were last measured on a quieter
+host (vc_buf_full prove 133 s against 99 s), with unchanged models. The chain
+tasks use bitwuzla for induction and yices for covers, as most other proofs
+do, and were not run on the other engines.
 
 .. table:: Table 12. Formal results
 
    ============  ======  ===========================  ================  ========  =======
    Proof         Task    Result                       Engine            Time (s)  CPU (s)
    ============  ======  ===========================  ================  ========  =======
-   link          prove   PASS, induction depth 3      smtbmc bitwuzla   17        17
-   link          cover   PASS, 3 of 3 within 20       smtbmc yices      2         2
-   mirror_link   prove   PASS, induction depth 2      smtbmc bitwuzla   8         8
-   mirror_link   cover   PASS, 3 of 3 within 24       smtbmc bitwuzla   62        59
-   mirror_row    prove   PASS, induction depth 2      smtbmc bitwuzla   4         4
-   mirror_row    cover   PASS, 5 of 5 within 14       smtbmc yices      1         1
-   pwr           prove   PASS, induction depth 4      smtbmc yices      1         1
-   pwr           cover   PASS, 5 of 5 within 24       smtbmc yices      3         2
-   route         prove   PASS, induction depth 4      smtbmc yices      1         1
-   route         cover   PASS, 4 of 4 within 24       smtbmc yices      4         3
-   vc_buf        prove   PASS, induction depth 1      smtbmc bitwuzla   2         2
-   vc_buf        cover   PASS, 3 of 3 within 12       smtbmc yices      1         1
-   vc_buf_vcs    prove   PASS, induction depth 1      smtbmc bitwuzla   5         5
-   vc_buf_vcs    cover   PASS, 3 of 3 within 12       smtbmc yices      1         1
-   vc_buf_full   prove   PASS, induction depth 1      smtbmc bitwuzla   103       99
-   vc_buf_full   cover   PASS, 3 of 3 within 12       smtbmc bitwuzla   15        14
-   path          prove   PASS, bounded depth 10       smtbmc bitwuzla   443       419
-   path          cover   PASS, 3 of 3 within 10       smtbmc yices      23        24
+   link          prove   PASS, induction depth 3      smtbmc bitwuzla         44       22
+   link          cover   PASS, 3 of 3 within 20       smtbmc yices             5        3
+   mirror_link   prove   PASS, induction depth 2      smtbmc bitwuzla         20       11
+   mirror_link   cover   PASS, 3 of 3 within 24       smtbmc bitwuzla        126       80
+   mirror_row    prove   PASS, induction depth 2      smtbmc bitwuzla         10        6
+   mirror_row    cover   PASS, 5 of 5 within 14       smtbmc yices             3        2
+   pwr           prove   PASS, induction depth 4      smtbmc yices             3        1
+   pwr           cover   PASS, 5 of 5 within 24       smtbmc yices             5        2
+   route         prove   PASS, induction depth 4      smtbmc yices             3        1
+   route         cover   PASS, 4 of 4 within 24       smtbmc yices             6        3
+   vc_buf        prove   PASS, induction depth 1      smtbmc bitwuzla          4        2
+   vc_buf        cover   PASS, 3 of 3 within 12       smtbmc yices             2        1
+   vc_buf_vcs    prove   PASS, induction depth 1      smtbmc bitwuzla         24        8
+   vc_buf_vcs    cover   PASS, 3 of 3 within 12       smtbmc yices             5        2
+   vc_buf_full   prove   PASS, induction depth 1      smtbmc bitwuzla        331      133
+   vc_buf_full   cover   PASS, 3 of 3 within 12       smtbmc bitwuzla         55       19
+   chain_row     prove   PASS, induction depth 2      smtbmc bitwuzla        194       61
+   chain_row     cover   PASS, 3 of 3 within 12       smtbmc yices            17        4
+   chain_sub     prove   PASS, induction depth 2      smtbmc bitwuzla         87       23
+   chain_sub     cover   PASS, 4 of 4 within 12       smtbmc yices            29       11
+   chain_col     prove   PASS, induction depth 2      smtbmc bitwuzla        144       28
+   chain_col     cover   PASS, 4 of 4 within 12       smtbmc yices            82       15
+   chain_egress  prove   PASS, induction depth 2      smtbmc bitwuzla         39        7
+   chain_egress  cover   PASS, 4 of 4 within 12       smtbmc yices             8        1
+   path          prove   PASS, bounded depth 10       smtbmc bitwuzla        763      421
+   path          cover   PASS, 3 of 3 within 10       smtbmc yices            42       24
    ============  ======  ===========================  ================  ========  =======
 
 The engines were chosen by running the large tasks on the alternatives, with
