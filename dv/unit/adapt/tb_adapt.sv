@@ -17,6 +17,8 @@ module tb_adapt;
   localparam int OwnGroup = 100 % G;
   localparam int Bins = 8;
   localparam longint CycleLimit = 400000;
+  localparam int LimitReset = P * int'(Cfg.row_buf_depth) / 4;
+  localparam int CountMax = 65535;
 
   // --------------------------------------------------------------------------
   // Clock, reset and DUTs
@@ -44,11 +46,21 @@ module tb_adapt;
   port_cost_t                    route_cost        [P];
   logic        [          P-1:0] route_awake;
   sel_t                          no_sel            [P];
-  logic        [            7:0] no_col_flits      [P];
   logic        [  HintWidth-1:0] adapt_global_hint;
   logic        [  HintWidth-1:0] route_global_hint;
   logic        [            7:0] adapt_queue_flits [P];
   logic        [            7:0] route_queue_flits [P];
+
+  // Committed counts of the status unit in front of elh_adapt
+  sel_t                          adapt_commit      [P];
+  sel_t                          adapt_release     [P];
+  logic        [          P-1:0] adapt_granted;
+  logic        [           15:0] adapt_limit;
+  logic        [          P-1:0] adapt_read;
+  logic        [           15:0] adapt_count       [P];
+  logic        [           15:0] adapt_peak        [P];
+  logic        [           15:0] route_count       [P];
+  logic        [           15:0] route_peak        [P];
 
   // elh_route
   own_cfg_t                      own;
@@ -119,13 +131,12 @@ module tb_adapt;
       .eligible_o     (route_eligible)
   );
 
-  // No packet is routed through the status units, so their queue counts stay
-  // idle and only the status words reach the fields.
+  // The status unit in front of elh_route takes no commit, so its counts
+  // stay 0 and only the status words reach its fields.
   always_comb begin
     for (int p = 0; p < P; p++) begin
-      no_sel[p]       = '0;
-      no_col_flits[p] = '0;
-      route_awake[p]  = route_cost[p].awake;
+      no_sel[p]      = '0;
+      route_awake[p] = route_cost[p].awake;
     end
   end
 
@@ -136,12 +147,16 @@ module tb_adapt;
       .rst_n         (rst_n),
       .port_cfg_i    (port_cfg),
       .status_i      (adapt_status),
-      .sel_i         (no_sel),
-      .head_granted_i('0),
-      .col_flits_i   (no_col_flits),
+      .commit_i      (adapt_commit),
+      .release_i     (adapt_release),
+      .flit_granted_i(adapt_granted),
       .adapt_cfg_i   (adapt_cfg),
+      .commit_limit_i(adapt_limit),
+      .commit_read_i (adapt_read),
       .cost_o        (adapt_cost),
       .global_hint_o (adapt_global_hint),
+      .count_o       (adapt_count),
+      .peak_o        (adapt_peak),
       .queue_flits_o (adapt_queue_flits)
   );
 
@@ -152,12 +167,16 @@ module tb_adapt;
       .rst_n         (rst_n),
       .port_cfg_i    (port_cfg),
       .status_i      (route_status),
-      .sel_i         (no_sel),
-      .head_granted_i('0),
-      .col_flits_i   (no_col_flits),
+      .commit_i      (no_sel),
+      .release_i     (no_sel),
+      .flit_granted_i('0),
       .adapt_cfg_i   (AdaptCfgReset),
+      .commit_limit_i(16'(LimitReset)),
+      .commit_read_i ('0),
       .cost_o        (route_cost),
       .global_hint_o (route_global_hint),
+      .count_o       (route_count),
+      .peak_o        (route_peak),
       .queue_flits_o (route_queue_flits)
   );
 
@@ -202,6 +221,11 @@ module tb_adapt;
     bit divert;
     bit pick;
     bit over;
+    bit held;
+    bit limit;
+    bit cheap_pick;
+    bit hold_pick;
+    bit limit_pick;
     bit release_hold;
     bit restore;
   } choice_t;
@@ -220,6 +244,11 @@ module tb_adapt;
 
   bit         adapt_hold                [P];
   bit         restore_expect = 1'b0;
+  int         limit_divert_count = 0;
+  int         limit_pick_count = 0;
+  int         limit_blocked_count = 0;
+  int         limit_first_count = 0;
+  int         limit_hold_count = 0;
   int         divert_count = 0;
   int         pick_count = 0;
   int         hold_divert_count = 0;
@@ -328,10 +357,106 @@ module tb_adapt;
     adapt_second_cfg = adapt_cfg;
   endfunction
 
+  // --------------------------------------------------------------------------
+  // Committed-count model
+  // --------------------------------------------------------------------------
+  // count_model is count_o of the running cycle, count_stage the commits less
+  // the releases taken at the last edge, which count_o holds from the next
+  // one. full_model is the full bit of the running cycle's broadcast.
+  int count_model [P];
+  int count_stage [P];
+  int peak_model  [P];
+  bit full_model  [P];
+  int count_checks = 0;
+  int busy_checks = 0;
+  int reads_seen = 0;
+  int full_seen = 0;
+  int peak_restarts = 0;
+
+  function automatic void reset_counts();
+    for (int p = 0; p < P; p++) begin
+      count_model[p] = 0;
+      count_stage[p] = 0;
+      peak_model[p]  = 0;
+      full_model[p]  = 1'b0;
+    end
+  endfunction
+
+  function automatic int larger(int first, int second);
+    return first > second ? first : second;
+  endfunction
+
+  function automatic void check_counts();
+    for (int p = 0; p < P; p++) begin
+      if ($isunknown(adapt_count[p]) || int'(adapt_count[p]) != count_model[p]) begin
+        fail($sformatf("cycle %0d: count_o[%0d] %0d, expected %0d", cycle, p, adapt_count[p],
+                       count_model[p]));
+      end
+      if ($isunknown(adapt_queue_flits[p]) ||
+          int'(adapt_queue_flits[p]) != (count_model[p] > 255 ? 255 : count_model[p])) begin
+        fail($sformatf("cycle %0d: queue_flits_o[%0d] %0d with count %0d", cycle, p,
+                       adapt_queue_flits[p], count_model[p]));
+      end
+      if ($isunknown(adapt_peak[p]) || int'(adapt_peak[p]) != peak_model[p]) begin
+        fail($sformatf("cycle %0d: peak_o[%0d] %0d, expected %0d", cycle, p, adapt_peak[p],
+                       peak_model[p]));
+      end
+      if (adapt_cost[p].full !== full_model[p]) begin
+        fail($sformatf("cycle %0d: full bit of port %0d %b, expected %b (count %0d, limit %0d)",
+                       cycle, p, adapt_cost[p].full, full_model[p], count_model[p], adapt_limit));
+      end
+      if (route_count[p] !== '0 || route_peak[p] !== '0 || route_queue_flits[p] !== '0 ||
+          route_cost[p].full !== 1'b0) begin
+        fail($sformatf("cycle %0d: status unit without commits shows a count on port %0d", cycle,
+                       p));
+      end
+    end
+    count_checks++;
+    for (int p = 0; p < P; p++) begin
+      if (count_model[p] != 0) begin
+        busy_checks++;
+        break;
+      end
+    end
+  endfunction
+
+  // Commits and releases of cycle c are added in c + 1 and counted from
+  // c + 2, a grant of cycle c counts from c + 1, and the full bit of c + 1
+  // compares the count of c with the limit of c.
+  function automatic void advance_counts();
+    int next;
+    int stage_next[P];
+    if (!rst_n) begin
+      reset_counts();
+      return;
+    end
+    for (int p = 0; p < P; p++) stage_next[p] = 0;
+    for (int i = 0; i < P; i++) begin
+      if (adapt_commit[i].valid) stage_next[int'(adapt_commit[i].port)]++;
+      if (adapt_release[i].valid) stage_next[int'(adapt_release[i].port)]--;
+    end
+    for (int p = 0; p < P; p++) begin
+      next = count_model[p] + count_stage[p] - int'(adapt_granted[p]);
+      if (next < 0 || next > CountMax) fail($sformatf("testbench: count of port %0d at %0d", p, next));
+      full_model[p] = count_model[p] >= int'(adapt_limit);
+      if (full_model[p]) full_seen++;
+      if (adapt_read[p]) begin
+        if (peak_model[p] > larger(count_model[p], next)) peak_restarts++;
+        peak_model[p] = larger(count_model[p], next);
+        reads_seen++;
+      end else begin
+        peak_model[p] = larger(peak_model[p], next);
+      end
+      count_model[p] = next;
+      count_stage[p] = stage_next[p];
+    end
+  endfunction
+
   // The rules of the adaptive choice on the status words and ADAPT
   function automatic choice_t rule_choice(status_t min_status, status_t cand_status[2],
                                           bit offered[2], bit hold, bit ordered, bit eligible,
-                                          bit bad, adapt_cfg_t cfg);
+                                          bit bad, adapt_cfg_t cfg, bit min_full,
+                                          bit cand_full[2]);
     choice_t choice;
     int      min_queue;
     int      min_cost;
@@ -342,6 +467,7 @@ module tb_adapt;
     bit      hold_ok    [2];
     bit      hold_pick;
     bit      held;
+    bit      below      [2];
     min_queue = queue_of(min_status, cfg);
     min_cost  = min_queue + wake_of(min_status, cfg);
     for (int k = 0; k < 2; k++) begin
@@ -361,10 +487,22 @@ module tb_adapt;
     held = hold && awake_of(min_status) && min_queue >= int'(cfg.return_threshold) &&
         (hold_ok[0] || hold_ok[1]);
 
-    choice.divert = any && !ordered && !bad && (choice.over || held);
-    choice.pick = choice.over ? cheap_pick : hold_pick;
+    // A full minimal port goes to the cheaper candidate below its own limit,
+    // whatever that candidate costs
+    for (int k = 0; k < 2; k++) below[k] = offered[k] && !cand_full[k];
+    choice.limit = min_full && (below[0] || below[1]);
+    choice.limit_pick = below[1] && (!below[0] || cost[1] < cost[0]);
+
+    choice.held = held;
+    choice.cheap_pick = cheap_pick;
+    choice.hold_pick = hold_pick;
+    choice.divert = any && !ordered && !bad && (choice.over || held || choice.limit);
+    choice.pick = choice.over ? cheap_pick : held ? hold_pick : choice.limit_pick;
     choice.release_hold = min_queue < int'(cfg.return_threshold) || !awake_of(min_status);
-    choice.restore = eligible && !bad && !choice.divert &&
+
+    // A packet moved by the limit rule alone requests a restore as one that
+    // stays minimal
+    choice.restore = eligible && !bad && (!choice.divert || (!choice.over && !held)) &&
         min_cost > int'(cfg.wake_cost) + int'(cfg.divert_threshold);
     return choice;
   endfunction
@@ -372,7 +510,7 @@ module tb_adapt;
   // The same choice as compares of the broadcast fields
   function automatic choice_t field_choice(fields_t min_fields, fields_t cand_fields[2],
                                            bit offered[2], bit hold, bit ordered, bit eligible,
-                                           bit bad);
+                                           bit bad, bit min_full, bit cand_full[2]);
     choice_t choice;
     bit      first      [2];
     bit      qualify    [2];
@@ -380,6 +518,7 @@ module tb_adapt;
     bit      cheap_pick;
     bit      hold_pick;
     bit      held;
+    bit      below      [2];
     for (int k = 0; k < 2; k++) begin
       first[k]   = offered[k] && min_fields.cost > cand_fields[k].divert_limit;
       qualify[k] = offered[k] && min_fields.cost > cand_fields[k].hold_limit;
@@ -391,10 +530,18 @@ module tb_adapt;
     hold_pick = qualify[1] &&
         (!qualify[0] || cand_fields[1].hold_limit < cand_fields[0].hold_limit);
     held = hold && !min_fields.hold_clear && (qualify[0] || qualify[1]);
-    choice.divert = any && !ordered && !bad && (choice.over || held);
-    choice.pick = choice.over ? cheap_pick : hold_pick;
+    for (int k = 0; k < 2; k++) below[k] = offered[k] && !cand_full[k];
+    choice.limit = min_full && (below[0] || below[1]);
+    choice.limit_pick = below[1] &&
+        (!below[0] || cand_fields[1].divert_limit < cand_fields[0].divert_limit);
+    choice.held = held;
+    choice.cheap_pick = cheap_pick;
+    choice.hold_pick = hold_pick;
+    choice.divert = any && !ordered && !bad && (choice.over || held || choice.limit);
+    choice.pick = choice.over ? cheap_pick : held ? hold_pick : choice.limit_pick;
     choice.release_hold = min_fields.hold_clear;
-    choice.restore = eligible && !bad && !choice.divert && min_fields.restore;
+    choice.restore = eligible && !bad && (!choice.divert || (!choice.over && !held)) &&
+        min_fields.restore;
     return choice;
   endfunction
 
@@ -409,6 +556,8 @@ module tb_adapt;
     fields_t min_fields;
     status_t cand_status[2];
     fields_t cand_fields[2];
+    bit      min_full;
+    bit      cand_full  [2];
     choice_t rule;
     choice_t compare;
 
@@ -423,10 +572,12 @@ module tb_adapt;
     hold       = min_idx < P && adapt_hold[min_idx];
     min_status = min_idx < P ? adapt_second[min_idx] : '0;
     min_fields = fields_of(min_status, adapt_second_cfg);
+    min_full   = min_idx < P ? full_model[min_idx] : 1'b0;
     for (int k = 0; k < 2; k++) begin
       offered[k]     = adapt_cand[k].valid;
       cand_status[k] = adapt_second[int'(adapt_cand[k].port)];
       cand_fields[k] = fields_of(cand_status[k], adapt_second_cfg);
+      cand_full[k]   = full_model[int'(adapt_cand[k].port)];
     end
     rule = rule_choice(
         min_status,
@@ -436,10 +587,12 @@ module tb_adapt;
         adapt_ordered,
         adapt_eligible,
         adapt_min_bad,
-        adapt_second_cfg
+        adapt_second_cfg,
+        min_full,
+        cand_full
     );
     compare = field_choice(min_fields, cand_fields, offered, hold, adapt_ordered, adapt_eligible,
-                           adapt_min_bad);
+                           adapt_min_bad, min_full, cand_full);
     if (rule.divert != compare.divert || (rule.divert && rule.pick != compare.pick) ||
         rule.restore != compare.restore ||
         (!adapt_min_bad && rule.release_hold != compare.release_hold)) begin
@@ -448,20 +601,46 @@ module tb_adapt;
 
     if (adapt_divert !== rule.divert) begin
       fail($sformatf(
-           "divert %b, expected %b (min port %0d cost %0d, hold %b, ordered %b, bad %b)",
+           "divert %b, expected %b (min port %0d cost %0d full %b, hold %b, ordered %b, bad %b, candidates offered %b%b full %b%b)",
            adapt_divert,
            rule.divert,
            min_idx,
            min_fields.cost,
+           min_full,
            hold,
            adapt_ordered,
-           adapt_min_bad
+           adapt_min_bad,
+           offered[0],
+           offered[1],
+           cand_full[0],
+           cand_full[1]
            ));
     end
     if (rule.divert && adapt_pick !== rule.pick) begin
-      fail($sformatf("pick %b, expected %b", adapt_pick, rule.pick));
+      fail($sformatf(
+           "pick %b, expected %b (first rule %b, hold rule %b, limit rule %b, candidates full %b%b)",
+           adapt_pick,
+           rule.pick,
+           rule.over,
+           rule.held,
+           rule.limit,
+           cand_full[0],
+           cand_full[1]
+           ));
     end
     checks++;
+
+    // Limit rule alone, blocked, and beside the other two rules
+    if (!adapt_ordered && !adapt_min_bad && (offered[0] || offered[1])) begin
+      if (rule.limit && !rule.over && !rule.held) begin
+        limit_divert_count++;
+        if (rule.limit_pick) limit_pick_count++;
+      end
+      if (min_full && !rule.limit) limit_blocked_count++;
+      if (rule.limit && rule.over && rule.cheap_pick != rule.limit_pick) limit_first_count++;
+      if (rule.limit && !rule.over && rule.held && rule.hold_pick != rule.limit_pick)
+        limit_hold_count++;
+    end
 
     // A held minimal port beside a candidate that pays no wake term but is
     // not awake, as with a wake cost of 0
@@ -1239,9 +1418,642 @@ module tb_adapt;
         for (int p = 0; p < P; p++) adapt_hold[p] = 1'b0;
         restore_expect = 1'b0;
         reset_stages();
+        reset_counts();
         after_reset = 1'b1;
       end
       @(negedge clk);
+    end
+  endtask
+
+  // ==========================================================================
+  // Committed counts and the limit rule
+  // ==========================================================================
+
+  // --------------------------------------------------------------------------
+  // Count stimulus
+  // --------------------------------------------------------------------------
+  // Drawn at the falling edge from the model of the running cycle. A port's
+  // owed count, count plus stage, is what count_o reaches once every event
+  // driven so far has landed. A grant takes a flit already in count_o, and a
+  // release a flit committed in an earlier cycle, as at the input ports.
+  function automatic void count_idle();
+    for (int i = 0; i < P; i++) begin
+      adapt_commit[i]  = '0;
+      adapt_release[i] = '0;
+    end
+    adapt_granted = '0;
+    adapt_read    = '0;
+  endfunction
+
+  function automatic int owed_of(int port);
+    return count_model[port] + count_stage[port];
+  endfunction
+
+  function automatic int grantable_of(int port);
+    return count_model[port] + (count_stage[port] < 0 ? count_stage[port] : 0);
+  endfunction
+
+  function automatic sel_t make_sel(int port);
+    sel_t value;
+    value.valid = 1'b1;
+    value.port  = PortWidth'(port);
+    return value;
+  endfunction
+
+  // One cycle of random events. Commits go to the ports of hot_mask with the
+  // given chance per input, grants and releases take from any port.
+  function automatic void random_count_cycle(int commit_pct, int grant_pct, int release_pct,
+                                             int read_pct, logic [P-1:0] hot_mask);
+    int room[P];
+    int hot [$];
+    for (int p = 0; p < P; p++) if (hot_mask[p]) hot.push_back(p);
+    count_idle();
+    for (int p = 0; p < P; p++) begin
+      room[p] = owed_of(p);
+      if (grantable_of(p) > 0 && chance(grant_pct)) begin
+        adapt_granted[p] = 1'b1;
+        room[p]--;
+      end
+      adapt_read[p] = chance(read_pct);
+    end
+    for (int i = 0; i < P; i++) begin
+      int port;
+      if (chance(release_pct)) begin
+        port = rand_below(P);
+        if (room[port] > 0) begin
+          adapt_release[i] = make_sel(port);
+          room[port]--;
+        end
+      end
+      if (hot.size() > 0 && chance(commit_pct)) begin
+        port = chance(90) ? hot[rand_below(hot.size())] : rand_below(P);
+        if (room[port] < CountMax) begin
+          adapt_commit[i] = make_sel(port);
+          room[port]++;
+        end
+      end
+    end
+  endfunction
+
+  // Drives commits, releases and grants until every owed count equals its
+  // target, then waits until the counts and the full bits show them.
+  task automatic set_counts(int target[P]);
+    bit done;
+    forever begin
+      int inputs_free;
+      int releases_free;
+      @(negedge clk);
+      count_idle();
+      done          = 1'b1;
+      inputs_free   = P;
+      releases_free = P;
+      for (int p = 0; p < P; p++) begin
+        int delta;
+        delta = target[p] - owed_of(p);
+        if (delta != 0) done = 1'b0;
+        if (delta < 0 && grantable_of(p) > 0) begin
+          adapt_granted[p] = 1'b1;
+          delta++;
+        end
+        while (delta > 0 && inputs_free > 0) begin
+          adapt_commit[P-inputs_free] = make_sel(p);
+          inputs_free--;
+          delta--;
+        end
+        while (delta < 0 && releases_free > 0) begin
+          adapt_release[P-releases_free] = make_sel(p);
+          releases_free--;
+          delta++;
+        end
+      end
+      if (done) break;
+    end
+    repeat (3) @(negedge clk);
+  endtask
+
+  // Hand-written values of one port in the running cycle
+  function automatic void expect_count(string label, int port, int count, int peak, int full);
+    if (int'(adapt_count[port]) != count || int'(adapt_peak[port]) != peak ||
+        (full >= 0 && adapt_cost[port].full !== 1'(full))) begin
+      fail($sformatf(
+           "case %s: port %0d count %0d peak %0d full %b, expected %0d %0d %0d",
+           label,
+           port,
+           adapt_count[port],
+           adapt_peak[port],
+           adapt_cost[port].full,
+           count,
+           peak,
+           full
+           ));
+    end
+    checks++;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Count tests
+  // --------------------------------------------------------------------------
+  // Timing, many inputs in one cycle, grants beside commits, the peak and
+  // its restart, and the queue_flits limit of 255
+  task automatic test_count_directed();
+    int target[P];
+    for (int p = 0; p < P; p++) target[p] = 0;
+    adapt_limit = 16'(P);
+
+    // Every input commits to port 5 in one cycle c
+    @(negedge clk);
+    for (int i = 0; i < P; i++) adapt_commit[i] = make_sel(5);
+    expect_count("all inputs, cycle c", 5, 0, 0, 0);
+    @(negedge clk);
+    count_idle();
+    expect_count("all inputs, c + 1", 5, 0, 0, 0);
+    @(negedge clk);
+    expect_count("all inputs, c + 2", 5, P, P, 0);
+    @(negedge clk);
+    expect_count("all inputs, c + 3", 5, P, P, 1);
+
+    // A grant in cycle g counts from g + 1 and clears the full bit in g + 2
+    adapt_granted[5] = 1'b1;
+    expect_count("grant, cycle g", 5, P, P, 1);
+    @(negedge clk);
+    count_idle();
+    expect_count("grant, g + 1", 5, P - 1, P, 1);
+    @(negedge clk);
+    expect_count("grant, g + 2", 5, P - 1, P, 0);
+
+    // A commit and a grant of the same port in one cycle
+    adapt_commit[3]  = make_sel(5);
+    adapt_granted[5] = 1'b1;
+    @(negedge clk);
+    count_idle();
+    expect_count("commit and grant, c + 1", 5, P - 2, P, 0);
+    @(negedge clk);
+    expect_count("commit and grant, c + 2", 5, P - 1, P, 0);
+
+    // A commit and a release from one input, and releases of two inputs
+    adapt_commit[7]  = make_sel(5);
+    adapt_release[7] = make_sel(5);
+    adapt_release[8] = make_sel(5);
+    adapt_release[9] = make_sel(5);
+    adapt_commit[9]  = make_sel(6);
+    @(negedge clk);
+    count_idle();
+    expect_count("commit beside releases, c + 1", 5, P - 1, P, 0);
+    expect_count("commit to port 6, c + 1", 6, 0, 0, 0);
+    @(negedge clk);
+    expect_count("commit beside releases, c + 2", 5, P - 3, P, 0);
+    expect_count("commit to port 6, c + 2", 6, 1, 1, 0);
+
+    // A read in cycle r returns the peak of r, and the peak of r + 1 starts
+    // from the count of r
+    adapt_read[5] = 1'b1;
+    expect_count("read, cycle r", 5, P - 3, P, 0);
+    @(negedge clk);
+    count_idle();
+    expect_count("read, r + 1", 5, P - 3, P - 3, 0);
+
+    // A read beside a grant keeps the count of its own cycle in the peak
+    adapt_granted[5] = 1'b1;
+    adapt_read[5]    = 1'b1;
+    @(negedge clk);
+    count_idle();
+    expect_count("read beside a grant, r + 2", 5, P - 4, P - 3, 0);
+    adapt_read[5] = 1'b1;
+    @(negedge clk);
+    count_idle();
+    expect_count("read at the lower count, r + 3", 5, P - 4, P - 4, 0);
+
+    // Two commits and a grant raise a new peak after the read
+    adapt_commit[0] = make_sel(5);
+    adapt_commit[1] = make_sel(5);
+    @(negedge clk);
+    count_idle();
+    adapt_granted[5] = 1'b1;
+    expect_count("before the commits land", 5, P - 4, P - 4, 0);
+    @(negedge clk);
+    count_idle();
+    expect_count("new peak after a read", 5, P - 3, P - 3, 0);
+    @(negedge clk);
+    expect_count("new peak, one cycle on", 5, P - 3, P - 3, 0);
+    adapt_read[6] = 1'b1;
+    @(negedge clk);
+    count_idle();
+    expect_count("read of port 6 leaves port 5", 5, P - 3, P - 3, 0);
+    expect_count("read of port 6", 6, 1, 1, 0);
+
+    // queue_flits_o stops at 255
+    foreach (target[p]) target[p] = 0;
+    target[5] = 300;
+    target[6] = 255;
+    target[7] = 254;
+    set_counts(target);
+    if (adapt_queue_flits[5] !== 8'd255 || adapt_queue_flits[6] !== 8'd255 ||
+        adapt_queue_flits[7] !== 8'd254) begin
+      fail($sformatf("queue_flits_o %0d %0d %0d for counts 300, 255 and 254",
+                     adapt_queue_flits[5], adapt_queue_flits[6], adapt_queue_flits[7]));
+    end
+    foreach (target[p]) target[p] = 0;
+    set_counts(target);
+    for (int p = 0; p < P; p++) begin
+      if (adapt_count[p] !== '0 || adapt_queue_flits[p] !== '0)
+        fail($sformatf("port %0d did not drain to 0", p));
+    end
+  endtask
+
+  // Random events on all inputs, with reads of the peak and limit writes.
+  // The phases alternate between build-up and drain. With with_reset set, a
+  // core reset falls in every phase, with the counts away from 0.
+  task automatic test_count_random(int cycles, bit with_reset);
+    logic [P-1:0] hot;
+    int           commit_pct;
+    int           grant_pct;
+    int           resets = 0;
+    int           high = 0;
+    for (int n = 0; n < cycles; n++) begin
+      if (n % 400 == 0) begin
+        hot = '0;
+        for (int k = 0; k < 1 + rand_below(4); k++) hot[rand_below(P)] = 1'b1;
+        commit_pct = (n / 400) % 2 == 0 ? 5 + rand_below(30) : rand_below(4);
+        grant_pct  = (n / 400) % 2 == 0 ? rand_below(60) : 50 + rand_below(51);
+      end
+      @(negedge clk);
+      if (with_reset && n % 400 == 250 + (n / 400) % 7) begin
+        rst_n = 1'b0;
+        #1;
+        rst_n = 1'b1;
+        reset_counts();
+        reset_stages();
+        for (int p = 0; p < P; p++) adapt_hold[p] = 1'b0;
+        restore_expect = 1'b0;
+        resets++;
+      end
+      if (chance(2)) adapt_limit = 16'(chance(10) ? 0 : chance(10) ? CountMax : rand_below(300));
+      random_count_cycle(commit_pct, grant_pct, 3, 2, hot);
+      for (int p = 0; p < P; p++) if (count_model[p] > high) high = count_model[p];
+    end
+    @(negedge clk);
+    count_idle();
+    $display("count_random: highest count %0d, %0d reads, %0d peak restarts, %0d full port-cycles, %0d resets",
+             high, reads_seen, peak_restarts, full_seen, resets);
+    if (high < 256 || reads_seen == 0 || peak_restarts == 0 || full_seen == 0)
+      fail("count traffic not exercised");
+    if (with_reset && resets == 0) fail("no reset fell in the traffic");
+  endtask
+
+  // A core reset with counts, peaks and full bits set: everything reads 0
+  // in the first cycle after it, and the counts start again from 0
+  task automatic test_count_reset();
+    int target[P];
+    for (int p = 0; p < P; p++) target[p] = 3 * p + 1;
+    adapt_limit = 16'd10;
+    set_counts(target);
+    adapt_read[3] = 1'b1;
+    @(negedge clk);
+    count_idle();
+    target[3] = 0;
+    set_counts(target);
+
+    // The reset falls while commits and releases sit in the added stage
+    @(negedge clk);
+    for (int i = 0; i < P; i++) adapt_commit[i] = make_sel(i % 3);
+    adapt_release[0] = make_sel(P - 1);
+    adapt_granted = '1;
+    adapt_granted[3] = 1'b0;
+    @(negedge clk);
+    count_idle();
+    if (count_model[P-1] == 0 || peak_model[3] == 0 || !full_model[P-1])
+      fail("testbench: nothing to clear at the reset");
+    rst_n = 1'b0;
+    #1;
+    rst_n = 1'b1;
+    reset_counts();
+    reset_stages();
+    for (int p = 0; p < P; p++) adapt_hold[p] = 1'b0;
+    restore_expect = 1'b0;
+    count_idle();
+    for (int p = 0; p < P; p++) expect_count("first cycle after the reset", p, 0, 0, 0);
+
+    // A commit in the first cycle after the reset counts as usual
+    adapt_commit[2] = make_sel(4);
+    @(negedge clk);
+    count_idle();
+    expect_count("commit after the reset, c + 1", 4, 0, 0, 0);
+    @(negedge clk);
+    expect_count("commit after the reset, c + 2", 4, 1, 1, 0);
+    for (int p = 0; p < P; p++) if (p != 4) expect_count("other ports after the reset", p, 0, 0, 0);
+    for (int p = 0; p < P; p++) target[p] = 0;
+    set_counts(target);
+    test_count_random(12000, 1'b1);
+  endtask
+
+  // The largest count: ADAPT_LIMIT 65535 sets the full bit at 65535 only
+  task automatic test_count_max();
+    int target[P];
+    for (int p = 0; p < P; p++) target[p] = 0;
+    adapt_cfg   = AdaptCfgReset;
+    adapt_limit = 16'hFFFF;
+    target[0]   = CountMax - 1;
+    set_counts(target);
+    expect_count("one below 65535", 0, CountMax - 1, CountMax - 1, 0);
+    adapt_case("minimal port at 65534, limit 65535", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0, 0);
+    target[0] = CountMax;
+    set_counts(target);
+    expect_count("at 65535", 0, CountMax, CountMax, 1);
+    if (adapt_queue_flits[0] !== 8'd255) fail("queue_flits_o below 255 at count 65535");
+    adapt_case("minimal port at 65535, limit 65535", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0, 0);
+    target[0] = 1000;
+    set_counts(target);
+    expect_count("after the drain", 0, 1000, CountMax, 0);
+    adapt_read[0] = 1'b1;
+    @(negedge clk);
+    count_idle();
+    expect_count("peak after a read", 0, 1000, 1000, 0);
+    target[0] = 0;
+    set_counts(target);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Limit rule
+  // --------------------------------------------------------------------------
+  // Port 0 or another minimal port against candidates on ports 1 and 2,
+  // with the reset ADAPT value and a limit of 20. A port at 20 flits or more
+  // is full.
+  task automatic test_limit_directed();
+    int target[P];
+    for (int p = 0; p < P; p++) target[p] = 0;
+    adapt_cfg   = AdaptCfgReset;
+    adapt_limit = 16'd20;
+
+    // The minimal port at the limit - 1, the limit and the limit + 1
+    target[0] = 19;
+    set_counts(target);
+    adapt_case("minimal port at 19", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0, 0);
+    target[0] = 20;
+    set_counts(target);
+    adapt_case("minimal port at 20, candidates tie", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0, 0);
+    target[0] = 21;
+    set_counts(target);
+    adapt_case("minimal port at 21", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0, 0);
+
+    // Candidates at their own limits
+    target[1] = 20;
+    target[2] = 25;
+    set_counts(target);
+    adapt_case("both candidates full", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0, 0);
+    target[2] = 19;
+    set_counts(target);
+    adapt_case("candidate 1 full", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1, 0);
+    adapt_case("candidate 1 full and offered alone", 0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 0);
+    adapt_case("candidate 2 below and offered alone", 0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 0);
+    target[1] = 0;
+    target[2] = 20;
+    set_counts(target);
+    adapt_case("candidate 2 full", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0, 0);
+    adapt_case("candidate 2 full and offered alone", 0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 0);
+
+    // Both below: the cheaper by c, candidate 1 on a tie
+    target[2] = 0;
+    set_counts(target);
+    adapt_status[1] = make_status(2, 0, SleepAwake, 1'b0);
+    adapt_status[2] = make_status(1, 0, SleepAwake, 1'b0);
+    adapt_case("candidate 2 cheaper", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1, 0);
+    adapt_status[1] = make_status(1, 0, SleepAwake, 1'b0);
+    adapt_case("candidates tie at 3", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0, 0);
+    adapt_status[2] = make_status(0, 1, SleepAwake, 1'b0);
+    adapt_case("candidate 1 cheaper than a hinted 2", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0, 0);
+
+    // Whatever it costs: a sleeping or shed candidate below its limit
+    adapt_status[1] = make_status(9, 7, SleepAsleep, 1'b0);
+    target[2] = 30;
+    set_counts(target);
+    adapt_case("sleeping candidate 1, 2 full", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0, 0);
+    adapt_status[1] = make_status(0, 0, SleepAwake, 1'b1);
+    adapt_case("shed candidate 1, 2 full", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0, 0);
+    adapt_status[1] = make_status(0, 0, SleepAwake, 1'b0);
+    target[2] = 0;
+    set_counts(target);
+
+    // Packets that never divert
+    adapt_case("ordered", 0, 1'b1, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0, 0);
+    adapt_case("route miss", 0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0, 0);
+    adapt_case("ineligible, no candidate", 0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 0, 1'b0);
+    adapt_case("eligible, no candidate offered", 0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 0);
+
+    // The first rule takes its own candidate: m 12 against candidate 1 at
+    // divert limit 1, full, and candidate 2 at 7, below its limit
+    adapt_status[1] = make_status(0, 0, SleepAwake, 1'b0);
+    adapt_status[2] = make_status(3, 0, SleepAwake, 1'b0);
+    adapt_status[3] = make_status(12, 0, SleepAwake, 1'b0);
+    target[1] = 20;
+    target[3] = 20;
+    set_counts(target);
+    adapt_case("first rule before the limit rule", 3, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0, 0);
+
+    // The hold rule takes its own candidate: port 4 held at m 4, candidate
+    // 1 qualifies with h 2, and the limit rule would take candidate 2
+    adapt_status[1] = make_status(0, 0, SleepAwake, 1'b0);
+    adapt_status[4] = make_status(15, 0, SleepAwake, 1'b0);
+    target[1] = 0;
+    set_counts(target);
+    adapt_case("hold set on port 4", 4, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0, 0);
+    adapt_status[1] = make_status(2, 0, SleepAwake, 1'b0);
+    adapt_status[2] = make_status(3, 0, SleepAwake, 1'b0);
+    adapt_status[4] = make_status(4, 0, SleepAwake, 1'b0);
+    target[1] = 20;
+    target[4] = 20;
+    set_counts(target);
+    adapt_case("hold rule before the limit rule", 4, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0, 0);
+    adapt_status[6] = make_status(4, 0, SleepAwake, 1'b0);
+    target[6] = 20;
+    set_counts(target);
+    adapt_case("same costs, port 6 not held", 6, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1, 0);
+
+    // A divert under the limit rule alone raises the restore request as a
+    // packet that stays minimal: m 8 against candidates at divert limit 11
+    adapt_status[1] = make_status(5, 0, SleepAwake, 1'b0);
+    adapt_status[2] = make_status(5, 0, SleepAwake, 1'b0);
+    adapt_status[7] = make_status(8, 0, SleepAwake, 1'b0);
+    target[1] = 0;
+    target[7] = 19;
+    set_counts(target);
+    adapt_case("m 8 below the limit requests a restore", 7, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0, 1);
+    target[7] = 20;
+    set_counts(target);
+    adapt_case("m 8 at the limit diverts and requests a restore", 7, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1,
+               1'b0, 1);
+    adapt_case("m 8 at the limit, ordered, requests nothing", 7, 1'b1, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0,
+               0);
+    adapt_status[1] = make_status(0, 0, SleepAwake, 1'b0);
+    adapt_case("m 8 under the first rule requests nothing", 7, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0,
+               0);
+    adapt_status[1] = make_status(5, 0, SleepAwake, 1'b0);
+    adapt_case("m 8 held at the limit requests nothing", 7, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0, 0);
+
+    // A minimal port that is not awake at its limit: the limit rule applies
+    // and the hold rule does not. Port 10 waking costs 6 against divert
+    // limit 7 of candidate 1, and port 11 sleeps with its hold bit set.
+    adapt_status[1]  = make_status(3, 0, SleepAwake, 1'b0);
+    adapt_status[2]  = make_status(4, 0, SleepAwake, 1'b0);
+    adapt_status[10] = make_status(0, 0, SleepWaking, 1'b0);
+    target[10] = 20;
+    set_counts(target);
+    adapt_case("waking minimal port at the limit", 10, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0, 0);
+    adapt_status[1]  = make_status(0, 0, SleepAwake, 1'b0);
+    adapt_status[11] = make_status(15, 0, SleepAwake, 1'b0);
+    adapt_case("hold set on port 11", 11, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0, 0);
+    adapt_status[1]  = make_status(4, 0, SleepAwake, 1'b0);
+    adapt_status[11] = make_status(2, 0, SleepAsleep, 1'b0);
+    adapt_case("sleeping port 11 below the limit, not held", 11, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0,
+               1);
+    adapt_case("sleeping port 11 again", 11, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0, 1);
+    target[11] = 20;
+    target[1]  = 20;
+    set_counts(target);
+    adapt_case("sleeping port 11 at the limit", 11, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1, 1);
+    target[1] = 0;
+    set_counts(target);
+
+    // A divert under the limit rule sets the hold bit of its minimal port:
+    // port 8 at m 3 against candidates of h 1
+    adapt_status[1] = make_status(1, 0, SleepAwake, 1'b0);
+    adapt_status[2] = make_status(1, 0, SleepAwake, 1'b0);
+    adapt_status[8] = make_status(3, 0, SleepAwake, 1'b0);
+    adapt_status[9] = make_status(3, 0, SleepAwake, 1'b0);
+    target[8] = 20;
+    set_counts(target);
+    adapt_case("port 8 at the limit", 8, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0, 0);
+    target[8] = 0;
+    set_counts(target);
+    adapt_case("port 8 below the limit, held", 8, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0, 0);
+    adapt_case("port 9 never full, not held", 9, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0, 0);
+
+    // Limit 0: every port is full, so no candidate is below its limit
+    for (int p = 0; p < P; p++) target[p] = 0;
+    set_counts(target);
+    for (int p = 0; p < P; p++) adapt_status[p] = make_status(0, 0, SleepAwake, 1'b0);
+    adapt_limit = 16'd0;
+    adapt_case("limit 0, every port full", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0, 0);
+    for (int p = 0; p < P; p++) begin
+      if (adapt_cost[p].full !== 1'b1) fail($sformatf("port %0d not full under limit 0", p));
+    end
+    adapt_limit = 16'd1;
+    target[0] = 1;
+    set_counts(target);
+    adapt_case("limit 1, count 1", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0, 0);
+    target[0] = 0;
+    set_counts(target);
+    adapt_case("limit 1, count 0", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0, 0);
+  endtask
+
+  // Choices in every cycle around a limit write, a commit and a grant. A
+  // change in cycle s is first seen by the choice in cycle s + lag.
+  task automatic limit_timing_case(string label, int lag, bit old_divert, bit new_divert,
+                                   int kind, int limit_new);
+    repeat (3) @(negedge clk);
+    adapt_valid    = 1'b1;
+    adapt_ordered  = 1'b0;
+    adapt_eligible = 1'b1;
+    adapt_min_bad  = 1'b0;
+    adapt_min_port = '0;
+    adapt_cand[0]  = make_cand(1'b1, 1);
+    adapt_cand[1]  = make_cand(1'b0, 2);
+    for (int n = -2; n <= 5; n++) begin
+      bit expected;
+      count_idle();
+      if (n == 0) begin
+        case (kind)
+          0:       adapt_limit = 16'(limit_new);
+          1:       adapt_commit[P-1] = make_sel(0);
+          default: adapt_granted[0] = 1'b1;
+        endcase
+      end
+      #1;
+      expected = n >= lag ? new_divert : old_divert;
+      if (adapt_divert !== expected) begin
+        fail($sformatf(
+             "case %s: divert %b in cycle s %s %0d, expected %b",
+             label,
+             adapt_divert,
+             n < 0 ? "-" : "+",
+             n < 0 ? -n : n,
+             expected
+             ));
+      end
+      @(negedge clk);
+    end
+    count_idle();
+    adapt_valid    = 1'b0;
+    adapt_eligible = 1'b0;
+  endtask
+
+  task automatic test_limit_timing();
+    int target[P];
+    for (int p = 0; p < P; p++) target[p] = 0;
+    adapt_cfg   = AdaptCfgReset;
+    adapt_limit = 16'd40;
+    target[0]   = 30;
+    set_counts(target);
+    limit_timing_case("limit written to 30", 1, 1'b0, 1'b1, 0, 30);
+    limit_timing_case("limit written to 31", 1, 1'b1, 1'b0, 0, 31);
+    limit_timing_case("commit to the limit", 3, 1'b0, 1'b1, 1, 0);
+    limit_timing_case("grant below the limit", 2, 1'b1, 1'b0, 2, 0);
+
+    // The limit changes in every cycle, the count stays at 30
+    repeat (3) @(negedge clk);
+    adapt_valid    = 1'b1;
+    adapt_eligible = 1'b1;
+    adapt_min_port = '0;
+    adapt_cand[0]  = make_cand(1'b1, 1);
+    adapt_cand[1]  = make_cand(1'b1, 2);
+    for (int n = 0; n < 400; n++) begin
+      int previous;
+      previous    = int'(adapt_limit);
+      adapt_limit = 16'(n < 16 ? (n % 2 == 0 ? 20 : 40) : 25 + rand_below(11));
+      #1;
+      if (adapt_divert !== (previous <= 30)) begin
+        fail($sformatf("cycle %0d: divert %b with limit %0d written the cycle before", n,
+                       adapt_divert, previous));
+      end
+      @(negedge clk);
+    end
+    adapt_valid    = 1'b0;
+    adapt_eligible = 1'b0;
+  endtask
+
+  // Choices on random status words, settings and limits, with counts that
+  // rise and fall around the limit on the ports the choices use
+  task automatic test_limit_random(int cycles);
+    logic [P-1:0] hot;
+    int           commit_pct;
+    int           grant_pct;
+    hot = P'(8'h3F);
+    for (int n = 0; n < cycles; n++) begin
+      if (n % 300 == 0) begin
+        commit_pct = (n / 300) % 2 == 0 ? 10 + rand_below(20) : rand_below(3);
+        grant_pct  = (n / 300) % 2 == 0 ? rand_below(50) : 60 + rand_below(41);
+        adapt_limit = 16'(chance(10) ? 0 : 5 + rand_below(40));
+      end
+      if (n % 1000 == 0 || (n % 1000 >= 800 && chance(50))) adapt_cfg = random_adapt_cfg();
+      if (chance(3)) adapt_limit = 16'(rand_below(45));
+      if (n % 8 == 0) for (int p = 0; p < P; p++) adapt_status[p] = random_status();
+      else if (chance(20)) adapt_status[rand_below(P)] = random_status();
+      random_count_cycle(commit_pct, grant_pct, 2, 1, hot);
+      adapt_valid    = chance(80);
+      adapt_ordered  = chance(8);
+      adapt_min_bad  = chance(5);
+      adapt_min_port = PortWidth'(rand_below(6));
+      for (int k = 0; k < 2; k++) adapt_cand[k] = make_cand(chance(80), rand_below(6));
+      adapt_eligible = !adapt_ordered && (adapt_cand[0].valid || adapt_cand[1].valid || chance(60));
+      @(negedge clk);
+    end
+    count_idle();
+    adapt_valid = 1'b0;
+    $display("limit_random: %0d limit diverts, %0d to candidate 2, %0d blocked, %0d beside the first rule, %0d beside the hold rule",
+             limit_divert_count, limit_pick_count, limit_blocked_count, limit_first_count,
+             limit_hold_count);
+    if (limit_divert_count == 0 || limit_pick_count == 0 || limit_blocked_count == 0 ||
+        limit_first_count == 0 || limit_hold_count == 0) begin
+      fail("limit rule not exercised");
     end
   endtask
 
@@ -1439,9 +2251,11 @@ module tb_adapt;
     if (rst_n) begin
       check_costs();
       check_adapt();
+      check_counts();
     end
     check_route();
     advance_stages();
+    advance_counts();
   end
 
   // --------------------------------------------------------------------------
@@ -1884,6 +2698,9 @@ module tb_adapt;
     if (rng_state == 0) rng_state = 1;
 
     adapt_idle();
+    count_idle();
+    reset_counts();
+    adapt_limit  = 16'(LimitReset);
     adapt_cfg    = AdaptCfgReset;
     tbl_wr       = '0;
     tbl_swap     = 1'b0;
@@ -1898,7 +2715,7 @@ module tb_adapt;
 
     if (PortCostReset.cost != '0 || PortCostReset.divert_limit != CostSumWidth'(1) ||
         PortCostReset.hold_limit != CostSumWidth'(1) || !PortCostReset.hold_clear ||
-        PortCostReset.restore || !PortCostReset.awake) begin
+        PortCostReset.restore || !PortCostReset.awake || PortCostReset.full) begin
       fail("PortCostReset differs from the fields of a status word of 0");
     end
 
@@ -1928,10 +2745,17 @@ module tb_adapt;
       "route_swap":         test_route_swap();
       "route_busy":         test_route_busy();
       "route_levels":       test_route_levels();
+      "count_directed":     test_count_directed();
+      "count_random":       test_count_random(30000, 1'b0);
+      "count_reset":        test_count_reset();
+      "count_max":          test_count_max();
+      "limit_directed":     test_limit_directed();
+      "limit_timing":       test_limit_timing();
+      "limit_random":       test_limit_random(40000);
       default:              fail("unknown test");
     endcase
 
-    if (checks == 0) fail("nothing checked");
+    if (checks == 0 && busy_checks == 0) fail("nothing checked");
     if (test_name == "adapt_random" || test_name == "adapt_reset") begin
       if (divert_count == 0 || pick_count == 0 || hold_divert_count == 0 || clear_count == 0 ||
           restore_count == 0 || offered_restore_count == 0 || asleep_refused_count == 0) begin

@@ -15,14 +15,15 @@ int regs_header_offset(int id)
 {
   switch (id) {
     case 0:  return (int)ELH_ADAPT_OFFSET;
-    case 1:  return (int)ELH_PWR_IDLE_OFFSET;
-    case 2:  return (int)ELH_PWR_WINDOW_OFFSET;
-    case 3:  return (int)ELH_PWR_SHED_OFFSET;
-    case 4:  return (int)ELH_PWR_AWAKE_OFFSET;
-    case 5:  return (int)ELH_PWR_CLOCK_OFFSET;
-    case 6:  return (int)ELH_ERR_RESERVED_BASE;
-    case 7:  return (int)ELH_ERR_LAST;
-    case 8:  return (int)ELH_COUNTER_OFFSET(0, 0);
+    case 1:  return (int)ELH_ADAPT_LIMIT_OFFSET;
+    case 2:  return (int)ELH_PWR_IDLE_OFFSET;
+    case 3:  return (int)ELH_PWR_WINDOW_OFFSET;
+    case 4:  return (int)ELH_PWR_SHED_OFFSET;
+    case 5:  return (int)ELH_PWR_AWAKE_OFFSET;
+    case 6:  return (int)ELH_PWR_CLOCK_OFFSET;
+    case 7:  return (int)ELH_ERR_RESERVED_BASE;
+    case 8:  return (int)ELH_ERR_LAST;
+    case 9:  return (int)ELH_COUNTER_OFFSET(0, 0);
     default: return -1;
   }
 }
@@ -31,11 +32,11 @@ int regs_header_reset(int id)
 {
   switch (id) {
     case 0:  return (int)ELH_ADAPT_RESET;
-    case 1:  return (int)ELH_PWR_IDLE_RESET;
-    case 2:  return (int)ELH_PWR_WINDOW_RESET;
-    case 3:  return (int)ELH_PWR_SHED_RESET;
-    case 4:  return (int)ELH_PWR_AWAKE_RESET;
-    case 5:  return (int)ELH_PWR_CLOCK_RESET;
+    case 2:  return (int)ELH_PWR_IDLE_RESET;
+    case 3:  return (int)ELH_PWR_WINDOW_RESET;
+    case 4:  return (int)ELH_PWR_SHED_RESET;
+    case 5:  return (int)ELH_PWR_AWAKE_RESET;
+    case 6:  return (int)ELH_PWR_CLOCK_RESET;
     default: return 0;
   }
 }
@@ -47,13 +48,14 @@ int regs_header_shift(int id)
     case 1:  return (int)ELH_ADAPT_DIVERT_SHIFT;
     case 2:  return (int)ELH_ADAPT_RETURN_SHIFT;
     case 3:  return (int)ELH_ADAPT_WAKE_COST_SHIFT;
-    case 4:  return (int)ELH_PWR_IDLE_TIME_SHIFT;
-    case 5:  return (int)ELH_PWR_WINDOW_CYCLES_SHIFT;
-    case 6:  return (int)ELH_PWR_SHED_BELOW_SHIFT;
-    case 7:  return (int)ELH_PWR_SHED_RESTORE_SHIFT;
-    case 8:  return (int)ELH_PWR_AWAKE_GLOBAL_MIN_SHIFT;
-    case 9:  return (int)ELH_PWR_AWAKE_BANK_MARGIN_SHIFT;
-    case 10: return (int)ELH_PWR_CLOCK_FORCE_SHIFT;
+    case 4:  return (int)ELH_ADAPT_LIMIT_SHIFT;
+    case 5:  return (int)ELH_PWR_IDLE_TIME_SHIFT;
+    case 6:  return (int)ELH_PWR_WINDOW_CYCLES_SHIFT;
+    case 7:  return (int)ELH_PWR_SHED_BELOW_SHIFT;
+    case 8:  return (int)ELH_PWR_SHED_RESTORE_SHIFT;
+    case 9:  return (int)ELH_PWR_AWAKE_GLOBAL_MIN_SHIFT;
+    case 10: return (int)ELH_PWR_AWAKE_BANK_MARGIN_SHIFT;
+    case 11: return (int)ELH_PWR_CLOCK_FORCE_SHIFT;
     default: return -1;
   }
 }
@@ -65,13 +67,14 @@ int regs_header_mask(int id)
     case 1:  return (int)ELH_ADAPT_DIVERT_MASK;
     case 2:  return (int)ELH_ADAPT_RETURN_MASK;
     case 3:  return (int)ELH_ADAPT_WAKE_COST_MASK;
-    case 4:  return (int)ELH_PWR_IDLE_TIME_MASK;
-    case 5:  return (int)ELH_PWR_WINDOW_CYCLES_MASK;
-    case 6:  return (int)ELH_PWR_SHED_BELOW_MASK;
-    case 7:  return (int)ELH_PWR_SHED_RESTORE_MASK;
-    case 8:  return (int)ELH_PWR_AWAKE_GLOBAL_MIN_MASK;
-    case 9:  return (int)ELH_PWR_AWAKE_BANK_MARGIN_MASK;
-    case 10: return (int)ELH_PWR_CLOCK_FORCE_MASK;
+    case 4:  return (int)ELH_ADAPT_LIMIT_MASK;
+    case 5:  return (int)ELH_PWR_IDLE_TIME_MASK;
+    case 6:  return (int)ELH_PWR_WINDOW_CYCLES_MASK;
+    case 7:  return (int)ELH_PWR_SHED_BELOW_MASK;
+    case 8:  return (int)ELH_PWR_SHED_RESTORE_MASK;
+    case 9:  return (int)ELH_PWR_AWAKE_GLOBAL_MIN_MASK;
+    case 10: return (int)ELH_PWR_AWAKE_BANK_MARGIN_MASK;
+    case 11: return (int)ELH_PWR_CLOCK_FORCE_MASK;
     default: return 0;
   }
 }
@@ -170,6 +173,31 @@ int regs_counter_offset(int port, int counter, int high)
 int regs_counter_total(void)
 {
   return (int)ELH_NUM_COUNTERS;
+}
+
+/* Identifiers: 0 count, 1 peak */
+
+int regs_commit_offset(int port)
+{
+  return (int)ELH_COMMIT_OFFSET(port);
+}
+
+int regs_commit_shift(int id)
+{
+  switch (id) {
+    case 0:  return (int)ELH_COMMIT_COUNT_SHIFT;
+    case 1:  return (int)ELH_COMMIT_PEAK_SHIFT;
+    default: return -1;
+  }
+}
+
+int regs_commit_mask(int id)
+{
+  switch (id) {
+    case 0:  return (int)ELH_COMMIT_COUNT_MASK;
+    case 1:  return (int)ELH_COMMIT_PEAK_MASK;
+    default: return 0;
+  }
 }
 
 #ifdef __cplusplus

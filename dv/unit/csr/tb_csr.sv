@@ -52,10 +52,10 @@ module tb_csr;
       16'h001C,
       16'h0028,
       16'h002C,
-      16'h0034,
+      16'h0038,
       16'h0040,
       16'h00FC,
-      16'h0300,
+      16'h0044,
       16'h0400,
       16'h07FC,
       16'h0814,
@@ -88,6 +88,7 @@ module tb_csr;
   // Adaptive and power settings, in Table 10 order
   typedef enum int {
     SetAdapt,
+    SetAdaptLimit,
     SetPwrIdle,
     SetPwrWindow,
     SetPwrShed,
@@ -101,6 +102,7 @@ module tb_csr;
     FldDivert,
     FldReturn,
     FldWakeCost,
+    FldCommitLimit,
     FldIdleTime,
     FldWindow,
     FldShedBelow,
@@ -111,9 +113,22 @@ module tb_csr;
     NumSettingFields
   } setting_fld_e;
 
-  localparam int HeaderErrBase = 6;
-  localparam int HeaderErrLast = 7;
-  localparam int HeaderCounterBase = 8;
+  localparam int HeaderErrBase = 7;
+  localparam int HeaderErrLast = 8;
+  localparam int HeaderCounterBase = 9;
+
+  // Commit limit reset of P x R / 4, and the committed-count registers
+  localparam logic [31:0] ResetAdaptLimit = 32'(Cfg.num_ports * Cfg.row_buf_depth / 4);
+  localparam logic [15:0] RegCommit = 16'h0300;
+  localparam int unsigned CommitPorts = 64;
+  localparam logic [31:0] CommitLimitValues[6] = '{
+      32'h0000_0000,
+      32'h0000_FFFF,
+      32'hFFFF_FFFF,
+      32'h1234_0056,
+      32'h0000_8001,
+      32'h0000_0040
+  };
 
   // Error block registers and their fields, in Table 10 order
   typedef enum int {
@@ -190,6 +205,7 @@ module tb_csr;
 
   localparam logic [15:0] SpecSettingAddrs[NumSettings] = '{
       16'h0030,
+      16'h0034,
       16'h0800,
       16'h0804,
       16'h0808,
@@ -199,6 +215,7 @@ module tb_csr;
 
   localparam string SettingNames[NumSettings] = '{
       "ADAPT",
+      "ADAPT_LIMIT",
       "PWR_IDLE",
       "PWR_WINDOW",
       "PWR_SHED",
@@ -220,10 +237,14 @@ module tb_csr;
     input int high
   );
   import "DPI-C" function int regs_counter_total();
+  import "DPI-C" function int regs_commit_offset(input int port);
+  import "DPI-C" function int regs_commit_shift(input int id);
+  import "DPI-C" function int regs_commit_mask(input int id);
 
   function automatic setting_reg_e field_register(setting_fld_e field);
     case (field)
       FldHintWeight, FldDivert, FldReturn, FldWakeCost: return SetAdapt;
+      FldCommitLimit:                                   return SetAdaptLimit;
       FldIdleTime:                                      return SetPwrIdle;
       FldWindow:                                        return SetPwrWindow;
       FldShedBelow, FldRestoreAbove:                    return SetPwrShed;
@@ -315,6 +336,10 @@ module tb_csr;
   err_cfg_t                    err_cfg;
   logic        [NumCauses-1:0] err_clear;
   err_status_t                 err_status;
+  logic        [         15:0] commit_limit;
+  logic        [         15:0] commit_count [P];
+  logic        [         15:0] commit_peak  [P];
+  logic        [        P-1:0] commit_read;
 
   elh_csr #(
       .Cfg      (Cfg),
@@ -339,9 +364,13 @@ module tb_csr;
       .copy_busy_i (copy_busy),
       .sweep_busy_i(sweep_busy),
       .cnt_inc_i   (cnt_inc),
-      .err_cfg_o   (err_cfg),
-      .err_clear_o (err_clear),
-      .err_status_i(err_status)
+      .err_cfg_o     (err_cfg),
+      .err_clear_o   (err_clear),
+      .err_status_i  (err_status),
+      .commit_limit_o(commit_limit),
+      .commit_count_i(commit_count),
+      .commit_peak_i (commit_peak),
+      .commit_read_o (commit_read)
   );
 
   // --------------------------------------------------------------------------
@@ -578,6 +607,53 @@ module tb_csr;
   end
 
   // --------------------------------------------------------------------------
+  // Committed-count stand-in
+  // --------------------------------------------------------------------------
+  // Count and peak of every port change in every core cycle, unless held,
+  // so that a read shows which cycle it sampled. Every cycle with a
+  // commit_read bit set is logged with the values of that cycle. The values
+  // come from a generator of their own, which leaves the draws of the other
+  // tests unchanged.
+  typedef struct {
+    int          port;
+    logic [31:0] value;
+  } commit_pulse_t;
+
+  commit_pulse_t commit_pulses[$];
+  int unsigned   commit_state = 32'h2545_F491;
+  bit            commit_hold = 1'b0;
+  int unsigned   commit_reads = 0;
+
+  function automatic logic [15:0] commit_next();
+    commit_state ^= commit_state << 13;
+    commit_state ^= commit_state >> 17;
+    commit_state ^= commit_state << 5;
+    return commit_state[15:0];
+  endfunction
+
+  initial begin
+    for (int p = 0; p < P; p++) begin
+      commit_count[p] = '0;
+      commit_peak[p]  = '0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && $isunknown(commit_read)) fail("commit_read_o unknown");
+    for (int p = 0; p < P; p++) begin
+      if (commit_read[p] === 1'b1) begin
+        commit_pulses.push_back('{port: p, value: {commit_peak[p], commit_count[p]}});
+      end
+    end
+    if (!commit_hold) begin
+      for (int p = 0; p < P; p++) begin
+        commit_count[p] <= commit_next();
+        commit_peak[p]  <= commit_next();
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Reference register model
   // --------------------------------------------------------------------------
   logic        [31:0] ref_own;
@@ -589,6 +665,7 @@ module tb_csr;
   logic        [31:0] ref_wd_cfg;
   logic        [63:0] ref_snapshot;
   bit                 ref_active;
+  int                 ref_commit_port;
   logic        [ 7:0] ref_table       [          2] [3][MaxEntries];
   int unsigned        ref_wr_pulses;
   int unsigned        ref_swap_pulses;
@@ -603,6 +680,9 @@ module tb_csr;
     for (int r = 0; r < int'(NumSettings); r++) begin
       ref_setting[r] = 32'(regs_header_reset(r));
     end
+    // The commit limit resets to a value of the configuration, which the
+    // header does not carry
+    ref_setting[SetAdaptLimit] = ResetAdaptLimit;
     ref_irq_enable = '0;
     ref_wd_cfg = ResetWdCfg;
     ref_snapshot = '0;
@@ -635,8 +715,16 @@ module tb_csr;
     int index;
     int port;
     rdata = '0;
+    ref_commit_port = -1;
     if (addr[1:0] != 2'b00) return 1'b1;
     if (write && strb != 4'hF) return 1'b1;
+    if (addr >= RegCommit && addr < RegCommit + 16'(4 * CommitPorts)) begin
+      port = (int'(addr) - int'(RegCommit)) / 4;
+      if (write || port >= P) return 1'b1;
+      // The data are those of the sample cycle, checked against its pulse
+      ref_commit_port = port;
+      return 1'b0;
+    end
     if (addr >= 16'h0100 && addr < 16'h0300) begin
       port = (int'(addr) - 'h100) / 8;
       if (port >= P) return 1'b1;
@@ -822,12 +910,16 @@ module tb_csr;
     logic [31:0] exp_rdata;
     bit          err;
     bit          exp_err;
+    int          pulses_before;
+    pulses_before = commit_pulses.size();
     apb_raw(write, addr, wdata, strb, rdata, err);
     exp_err = ref_access(write, addr, wdata, strb, exp_rdata, 1'b1);
     if (err != exp_err) begin
       fail($sformatf(
            "%s 0x%04h: PSLVERR %0d, expected %0d", write ? "write" : "read", addr, err, exp_err));
     end
+    check_commit_read(addr, pulses_before, err ? -1 : ref_commit_port, rdata);
+    if (ref_commit_port >= 0) return;
     // copy-busy in STATUS is checked by the tests that time it
     if (!write && addr == RegStatus) begin
       rdata[1] = 1'b0;
@@ -841,9 +933,38 @@ module tb_csr;
                                   input logic [31:0] wdata, input logic [3:0] strb = 4'hF);
     logic [31:0] rdata;
     bit          err;
+    int          pulses_before;
+    pulses_before = commit_pulses.size();
     apb_raw(write, addr, wdata, strb, rdata, err);
     if (!err) begin
       fail($sformatf("%s 0x%04h: expected PSLVERR", write ? "write" : "read", addr));
+    end
+    check_commit_read(addr, pulses_before, -1, rdata);
+  endtask
+
+  // A COMMIT read pulses commit_read for its own port in exactly one cycle
+  // and returns the count and peak of that cycle. Every other access, and a
+  // COMMIT access with PSLVERR, pulses nothing.
+  task automatic check_commit_read(logic [15:0] addr, int pulses_before, int port,
+                                   logic [31:0] rdata);
+    int pulses;
+    pulses = commit_pulses.size() - pulses_before;
+    if (port < 0) begin
+      if (pulses != 0) begin
+        fail($sformatf("access to 0x%04h pulsed commit_read for port %0d", addr,
+                       commit_pulses[pulses_before].port));
+      end
+      return;
+    end
+    commit_reads++;
+    if (pulses != 1 || commit_pulses[pulses_before].port != port) begin
+      fail($sformatf("read of COMMIT[%0d]: %0d commit_read pulses%s", port, pulses,
+                     pulses > 0 ? $sformatf(", the first for port %0d",
+                                            commit_pulses[pulses_before].port) : ""));
+    end
+    if (rdata !== commit_pulses[pulses_before].value) begin
+      fail($sformatf("read of COMMIT[%0d]: 0x%08h, the sample cycle held 0x%08h", port, rdata,
+                     commit_pulses[pulses_before].value));
     end
   endtask
 
@@ -878,6 +999,10 @@ module tb_csr;
     end
     check_setting_outputs();
     check_err_outputs();
+    if (commit_pulses.size() != int'(commit_reads)) begin
+      fail($sformatf("%0d commit_read pulses for %0d COMMIT reads", commit_pulses.size(),
+                     commit_reads));
+    end
     if (wr_pulses != ref_wr_pulses) begin
       fail($sformatf("%0d table write pulses, expected %0d", wr_pulses, ref_wr_pulses));
     end
@@ -892,6 +1017,7 @@ module tb_csr;
       FldDivert:         return 32'(adapt_cfg.divert_threshold);
       FldReturn:         return 32'(adapt_cfg.return_threshold);
       FldWakeCost:       return 32'(adapt_cfg.wake_cost);
+      FldCommitLimit:    return 32'(commit_limit);
       FldIdleTime:       return 32'(pwr_cfg.idle_time);
       FldWindow:         return 32'(pwr_cfg.window);
       FldShedBelow:      return 32'(pwr_cfg.shed_below);
@@ -1023,6 +1149,7 @@ module tb_csr;
              ));
       end
     end
+    check_commit_header();
     if (regs_header_offset(
             HeaderErrBase
         ) != 'h0A24 || regs_header_offset(
@@ -1041,7 +1168,30 @@ module tb_csr;
     end
     rd(reg_counter(0, 0, 1'b1));
     rd(reg_counter(P - 1, SpecCounters - 1));
+    rd(RegCommit);
+    rd(RegCommit + 16'(4 * (P - 1)));
     check_outputs();
+  endtask
+
+  // COMMIT offsets and fields, and the ADAPT_LIMIT field and reset, against
+  // Table 10 and Section 8.9
+  task automatic check_commit_header();
+    for (int p = 0; p < int'(CommitPorts); p++) begin
+      if (regs_commit_offset(p) != int'(RegCommit) + 4 * p) begin
+        fail($sformatf("header places COMMIT[%0d] at 0x%04h", p, regs_commit_offset(p)));
+      end
+    end
+    if (regs_commit_shift(0) != 0 || 32'(regs_commit_mask(0)) != 32'h0000_FFFF ||
+        regs_commit_shift(1) != 16 || 32'(regs_commit_mask(1)) != 32'hFFFF_0000) begin
+      fail("header COMMIT fields differ from Table 10");
+    end
+    if (regs_header_shift(FldCommitLimit) != 0 || field_mask(FldCommitLimit) != 32'h0000_FFFF) begin
+      fail("header ADAPT_LIMIT field differs from Table 10");
+    end
+    if (!(P == 64 && ResetAdaptLimit == 256 || P == 16 && ResetAdaptLimit == 64 ||
+          P == 4 && ResetAdaptLimit == 10)) begin
+      fail($sformatf("commit limit reset %0d for %0d ports", ResetAdaptLimit, P));
+    end
   endtask
 
   // Header offsets, reset values and fields of the error block and counters
@@ -1972,6 +2122,71 @@ module tb_csr;
   endtask
 
   // --------------------------------------------------------------------------
+  // Committed counts and the commit limit
+  // --------------------------------------------------------------------------
+  function automatic logic [15:0] reg_commit(int p);
+    return RegCommit + 16'(4 * p);
+  endfunction
+
+  task automatic test_commit_regs();
+    logic [15:0] limit_addr;
+    limit_addr = setting_addr(SetAdaptLimit);
+
+    // Every port with values that change in every cycle, back to back on
+    // one port, and with the values held
+    for (int p = 0; p < P; p++) rd(reg_commit(p));
+    for (int n = 0; n < 40; n++) rd(reg_commit(draw(0, P - 1)));
+    for (int n = 0; n < 4; n++) rd(reg_commit(P - 1));
+    commit_hold = 1'b1;
+    for (int n = 0; n < 4; n++) rd(reg_commit(0));
+    commit_hold = 1'b0;
+
+    // Writes, partial and misaligned accesses, and ports beyond the build
+    for (int p = 0; p < P; p += (P > 8 ? 3 : 1)) begin
+      apb_expect_error(1'b1, reg_commit(p), 32'hFFFF_FFFF);
+      apb_expect_error(1'b1, reg_commit(p), 32'h0, 4'h3);
+      apb_expect_error(1'b0, reg_commit(p) + 16'h2, 32'h0);
+      apb_expect_error(1'b1, reg_commit(p) + 16'h1, 32'h0);
+    end
+    for (int p = P; p < int'(CommitPorts); p++) begin
+      apb_expect_error(1'b0, reg_commit(p), 32'h0);
+      apb_expect_error(1'b1, reg_commit(p), 32'h1);
+    end
+    rd(reg_commit(P - 1));
+
+    // The commit limit: reset value, its field alone, and writes between
+    // COMMIT reads
+    rd(limit_addr);
+    check_outputs();
+    foreach (CommitLimitValues[i]) begin
+      wr(limit_addr, CommitLimitValues[i]);
+      rd(limit_addr);
+      rd(reg_commit(draw(0, P - 1)));
+      check_outputs();
+    end
+
+    // An APB reset alone leaves the limit as written
+    wr(limit_addr, 32'h0000_0077);
+    apb_reset_during(1'b0, RegOwn, 32'h0, 2, 3);
+    rd(limit_addr);
+    rd(reg_commit(P - 1));
+    check_outputs();
+
+    // A core reset: COMMIT and ADAPT_LIMIT fail until the sweep ends, then
+    // the limit reads its reset value
+    wr(limit_addr, 32'h0000_0123);
+    core_reset_pulse(draw(3, 10));
+    apb_expect_error(1'b0, reg_commit(0), 32'h0);
+    apb_expect_error(1'b0, limit_addr, 32'h0);
+    apb_expect_error(1'b1, limit_addr, 32'h0000_0055);
+    wait_ready();
+    rd(reg_commit(1 % P));
+    rd(limit_addr);
+    check_outputs();
+    if (commit_reads < P) fail($sformatf("%0d COMMIT reads checked", commit_reads));
+  endtask
+
+  // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
   initial begin
@@ -2010,6 +2225,7 @@ module tb_csr;
       "counter_snapshot": test_counter_snapshot();
       "counter_live":     test_counter_live();
       "counter_reset":    test_counter_reset();
+      "commit_regs":      test_commit_regs();
       default:            fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -60,6 +60,8 @@ module tb_in_port;
   pwr_cfg_t                      pwr_cfg;
   logic        [GlobalSlots-1:0] class_awake;
   sel_t                          sel;
+  sel_t                          commit_sel;
+  sel_t                          release_sel;
   logic                          restore_req;
   logic                          row_valid;
   iflit_t                        row_flit;
@@ -94,6 +96,8 @@ module tb_in_port;
       .class_awake_i(class_awake),
       .bank_awake_o (bank_awake),
       .sel_o        (sel),
+      .commit_o     (commit_sel),
+      .release_o    (release_sel),
       .restore_o    (restore_req),
       .row_valid_o  (row_valid),
       .row_flit_o   (row_flit),
@@ -125,6 +129,7 @@ module tb_in_port;
   role_e port_role [P];
   int    status_backlog[P];
   bit    status_asleep[P];
+  bit    status_full[P];
   int    own_group;
   int    own_router;
 
@@ -146,7 +151,7 @@ module tb_in_port;
   // --------------------------------------------------------------------------
   // The status words pass the first stage of the status network, and the
   // second costs them with ADAPT of its own cycle.
-  function automatic port_cost_t cost_of(status_t word, adapt_cfg_t settings);
+  function automatic port_cost_t cost_of(status_t word, adapt_cfg_t settings, bit full);
     port_cost_t fields;
     int         queue;
     int         wake;
@@ -160,6 +165,7 @@ module tb_in_port;
     fields.hold_limit   = fields.awake ? CostSumWidth'(queue + margin) : '1;
     fields.hold_clear   = queue < int'(settings.return_threshold) || !fields.awake;
     fields.restore      = queue + wake > int'(settings.wake_cost) + margin;
+    fields.full         = full;
     return fields;
   endfunction
 
@@ -172,7 +178,7 @@ module tb_in_port;
     end else begin
       for (int p = 0; p < P; p++) begin
         status_first[p] <= status[p];
-        cost[p]         <= cost_of(status_first[p], adapt_cfg);
+        cost[p]         <= cost_of(status_first[p], adapt_cfg, status_full[p]);
       end
     end
   end
@@ -352,6 +358,29 @@ module tb_in_port;
   int                         offset_cut         [       4];
   int                         cut_squashed;
 
+  // Committed flits: commits due in ingress order, committed flits that
+  // the model expects to be dropped, and sums per output port since the
+  // last reset
+  typedef struct {
+    int     pkt;
+    int     index;
+    longint arrived;
+    longint cycle;
+  } release_seen_t;
+  commit_t                    commit_due         [       $];
+  commit_t                    drop_due           [       $];
+  release_seen_t              release_log        [       $];
+  int                         commit_port        [     int];
+  int                         route_port         [     int];
+  int                         route_alt          [     int];
+  bit                         route_open         [     int];
+  longint                     fail_row           [     int];
+  int                         commits_to         [       P];
+  int                         releases_to        [       P];
+  int                         row_to             [       P];
+  int                         commits_total;
+  int                         releases_total;
+
   // Eligible heads seen on the row bus while choice_watch is set
   typedef struct {
     longint taken;
@@ -516,9 +545,23 @@ module tb_in_port;
     item.data_any   = 1'b0;
     item.data       = data;
     item.taken      = vc_state[vc].taken;
+    item.arrived    = cycle;
     item.eligible   = vc_state[vc].eligible && head;
     item.rebuilt    = 1'b0;
+    item.failing    = 1'b0;
     expect_q[vc].push_back(item);
+  endfunction
+
+  // A flit of a routable packet reaches the link stage three cycles after
+  // ingress and shows on commit_o in the cycle after that.
+  function automatic void expect_commit(int vc, bit dropped);
+    commit_t item;
+    item.due     = cycle + 4;
+    item.pkt     = vc_state[vc].pkt;
+    item.index   = vc_state[vc].count - 1;
+    item.arrived = cycle;
+    commit_due.push_back(item);
+    if (dropped) drop_due.push_back(item);
   endfunction
 
   // A header taken up to three cycles before the swap edge may be routed by
@@ -557,6 +600,13 @@ module tb_in_port;
     vc_state[vc].taken    = cycle;
     vc_state[vc].eligible = route.kind == OutDeliver && divert_eligible(flit.data, flit.vc);
     vc_state[vc].discard  = route.kind != OutDeliver;
+    vc_state[vc].committed = route.kind == OutDeliver;
+    if (route.kind == OutDeliver) begin
+      route_port[next_packet] = route.port;
+      route_alt[next_packet]  = alt ? other.port : route.port;
+      route_open[next_packet] = vc_state[vc].eligible;
+      expect_commit(vc, 1'b0);
+    end
     next_packet++;
     case (route.kind)
       OutMalformed: events_expected[EvMalformed]++;
@@ -599,18 +649,24 @@ module tb_in_port;
     end
     vc_state[vc].count++;
     if (vc_state[vc].discard) begin
+      // The rest of a packet cut by a double-bit error is committed and
+      // dropped, up to its ninth flit.
+      if (vc_state[vc].committed && vc_state[vc].count <= int'(MaxPacketFlits))
+        expect_commit(vc, 1'b1);
       if (flit.tail) vc_state[vc].open = 1'b0;
       return;
     end
     if (vc_state[vc].count == MaxPacketFlits && !flit.tail) begin
       events_expected[EvOverlong]++;
       push_expect(vc, 1'b0, 1'b1, 1'b1, 1'b0, flit.data);
+      expect_commit(vc, 1'b0);
       vc_state[vc].overlong = 1'b1;
       return;
     end
     push_expect(vc, 1'b0, flit.tail,
                 flit.poison | (flit.tail & (vc_state[vc].poison_tail | vc_state[vc].tail_lost)),
                 1'b0, flit.data);
+    expect_commit(vc, 1'b0);
     if (flit.tail) vc_state[vc].open = 1'b0;
   endfunction
 
@@ -776,6 +832,18 @@ module tb_in_port;
     end
     port_flits[port]++;
     flits_out++;
+
+    // Every flit on the row bus was committed to the port it leaves for
+    if (!commit_port.exists(item.pkt)) begin
+      fail($sformatf("cycle %0d: packet %0d flit %0d on the row bus without a commit", cycle,
+                     item.pkt, item.index));
+    end
+    if (commit_port[item.pkt] != int'(seen.out_port)) begin
+      fail($sformatf("cycle %0d: packet %0d committed to port %0d, leaves for port %0d", cycle,
+                     item.pkt, commit_port[item.pkt], seen.out_port));
+    end
+    row_to[int'(seen.out_port)]++;
+    if (item.failing) fail_row[item.pkt] = cycle;
   endfunction
 
   function automatic void take_row_flit(iflit_t seen);
@@ -878,6 +946,21 @@ module tb_in_port;
     divert_port.delete();
     divert_vc.delete();
     sel_count.delete();
+    commit_due.delete();
+    drop_due.delete();
+    release_log.delete();
+    commit_port.delete();
+    route_port.delete();
+    route_alt.delete();
+    route_open.delete();
+    fail_row.delete();
+    commits_total  = 0;
+    releases_total = 0;
+    for (int p = 0; p < P; p++) begin
+      commits_to[p]  = 0;
+      releases_to[p] = 0;
+      row_to[p]      = 0;
+    end
     random_on  = 1'b0;
     paced_vc   = -1;
     awake_prev = bank_awake;
@@ -1086,6 +1169,91 @@ module tb_in_port;
     if (granted) grant_cycle = cycle;
   endfunction
 
+  // Commits in ingress order, one cycle after each flit's link stage. A
+  // head commits to its adaptive choice, which must be its minimal route
+  // when it was not eligible to divert, and the rest of the packet to the
+  // same port.
+  function automatic void check_commit();
+    commit_t item;
+    int      port;
+    if ($isunknown(commit_sel.valid)) fail("commit_o unknown");
+    if (commit_due.size() > 0 && commit_due[0].due < cycle) begin
+      fail($sformatf("cycle %0d: no commit for packet %0d flit %0d taken in cycle %0d", cycle,
+                     commit_due[0].pkt, commit_due[0].index, commit_due[0].arrived));
+    end
+    if (!commit_sel.valid) return;
+    if (commit_due.size() == 0 || commit_due[0].due != cycle) begin
+      fail($sformatf("cycle %0d: commit to port %0d without a committed flit in the link stage",
+                     cycle, commit_sel.port));
+    end
+    item = commit_due.pop_front();
+    port = int'(commit_sel.port);
+    if ($isunknown(commit_sel.port) || port >= int'(P))
+      fail($sformatf("cycle %0d: commit to port %0d", cycle, commit_sel.port));
+    if (item.index == 0) begin
+      if (!route_open[item.pkt] && port != route_port[item.pkt] && port != route_alt[item.pkt]) begin
+        fail($sformatf("cycle %0d: head of packet %0d committed to port %0d, its route is port %0d",
+                       cycle, item.pkt, port, route_port[item.pkt]));
+      end
+      commit_port[item.pkt] = port;
+    end else if (!commit_port.exists(item.pkt) || commit_port[item.pkt] != port) begin
+      fail($sformatf("cycle %0d: packet %0d flit %0d committed to port %0d, its head elsewhere",
+                     cycle, item.pkt, item.index, port));
+    end
+    commits_to[port]++;
+    commits_total++;
+  endfunction
+
+  // A release names the port of a committed flit that the model expects to
+  // be dropped. It comes no earlier than a squash in the decode stage of a
+  // flit that cut through, and after the failing flit of its packet has
+  // left on the row bus.
+  function automatic void check_release();
+    int port;
+    int found;
+    if ($isunknown(release_sel.valid)) fail("release_o unknown");
+    if (!release_sel.valid) return;
+    port  = int'(release_sel.port);
+    found = -1;
+    foreach (drop_due[i]) begin
+      if (found < 0 && commit_port.exists(drop_due[i].pkt) && commit_port[drop_due[i].pkt] == port)
+        found = i;
+    end
+    if (found < 0) begin
+      fail($sformatf("cycle %0d: release for port %0d with no committed flit to drop", cycle,
+                     release_sel.port));
+    end
+    if (cycle < drop_due[found].arrived + 5) begin
+      fail($sformatf("cycle %0d: release of packet %0d flit %0d taken in cycle %0d, before its decode stage",
+                     cycle, drop_due[found].pkt, drop_due[found].index, drop_due[found].arrived));
+    end
+    if (!fail_row.exists(drop_due[found].pkt) || cycle <= fail_row[drop_due[found].pkt]) begin
+      fail($sformatf("cycle %0d: release of packet %0d flit %0d before its failing flit left",
+                     cycle, drop_due[found].pkt, drop_due[found].index));
+    end
+    release_log.push_back('{pkt: drop_due[found].pkt, index: drop_due[found].index,
+                            arrived: drop_due[found].arrived, cycle: cycle});
+    drop_due.delete(found);
+    releases_to[port]++;
+    releases_total++;
+  endfunction
+
+  // Once the port has drained, commits less releases per port equal the
+  // flits that left toward it on the row bus.
+  function automatic void check_commit_sums();
+    if (commit_due.size() != 0) fail($sformatf("%0d commits never seen", commit_due.size()));
+    if (drop_due.size() != 0) begin
+      fail($sformatf("%0d committed flits never released, first packet %0d flit %0d",
+                     drop_due.size(), drop_due[0].pkt, drop_due[0].index));
+    end
+    for (int p = 0; p < P; p++) begin
+      if (commits_to[p] - releases_to[p] != row_to[p]) begin
+        fail($sformatf("port %0d: %0d commits less %0d releases, %0d flits on the row bus", p,
+                       commits_to[p], releases_to[p], row_to[p]));
+      end
+    end
+  endfunction
+
   always @(posedge clk) begin
     cycle++;
     if (cycle > cycle_limit) fail($sformatf("watchdog: cycle %0d", cycle));
@@ -1093,6 +1261,8 @@ module tb_in_port;
       if (in_ready !== 1'b0) fail("in_ready high in reset");
       if (row_valid !== 1'b0) fail("row_valid high in reset");
       if (crd.valid !== 1'b0) fail("credit returned in reset");
+      if (commit_sel.valid !== 1'b0 || release_sel.valid !== 1'b0)
+        fail("commit or release in reset");
       in_reset = 1'b1;
       clear_state();
       in_valid   <= 1'b0;
@@ -1152,7 +1322,9 @@ module tb_in_port;
         link_occ[crd.vc]--;
       end
 
-      // Row bus
+      // Commits, releases and the row bus
+      check_commit();
+      check_release();
       if (row_valid === 1'bx) fail("row_valid unknown");
       if (row_valid) take_row_flit(row_flit);
       for (int c = 0; c < T; c++) if (row_crd[c].valid) row_occ[c][row_crd[c].vc]--;
@@ -1363,9 +1535,11 @@ module tb_in_port;
   task automatic finish_test();
     drain();
     check_events();
+    check_commit_sums();
     probe_row_credits();
     drain();
     check_events();
+    check_commit_sums();
     if (ecc_bank_q.size() > 0) fail("injected single-bit error never reported");
     foreach (sel_count[port]) begin
       if (sel_count[port] != 0)
@@ -1377,6 +1551,7 @@ module tb_in_port;
                events_expected[kind]);
     end
     $display("flits in %0d, flits out %0d, sweep %0d cycles", flits_in, flits_out, sweep_cycles);
+    $display("%0d commits and %0d releases since the last reset", commits_total, releases_total);
     $display("PASS %s", test_name);
     $finish;
   endtask
@@ -1460,7 +1635,14 @@ module tb_in_port;
       expect_q[vc][index].data    = rebuild_head(expect_q[vc][index].data);
       expect_q[vc][index].rebuilt = 1'b1;
     end else expect_q[vc][index].data_any = 1'b1;
+    expect_q[vc][index].failing = 1'b1;
     while (index + 1 < expect_q[vc].size() && expect_q[vc][index+1].pkt == pkt) begin
+      commit_t dropped;
+      dropped.due     = expect_q[vc][index+1].arrived + 4;
+      dropped.pkt     = pkt;
+      dropped.index   = expect_q[vc][index+1].index;
+      dropped.arrived = expect_q[vc][index+1].arrived;
+      drop_due.push_back(dropped);
       expect_q[vc].delete(index + 1);
     end
     if (vc_state[vc].open && vc_state[vc].pkt == pkt) vc_state[vc].discard = 1'b1;
@@ -2485,6 +2667,89 @@ module tb_in_port;
     if (cut_squashed == 0) fail("no flit cut through behind a double-bit error");
   endtask
 
+  // A double-bit error on a buffered packet toward a held column, released
+  // once the error is in place. The flits behind the failing flit are
+  // released in consecutive cycles, from the cycle after it leaves when the
+  // next flit was read in its decode cycle and is squashed, or from the
+  // second cycle after for discards alone. Flits that arrive after the error
+  // are discarded at the front of their empty queue, granted in the cycle
+  // after their link stage and released six cycles after ingress.
+  task automatic release_case(string name, int length, int target, bit open_end);
+    flit_t  packet[$];
+    int     column;
+    int     vc;
+    int     pkt;
+    int     first;
+    int     payload;
+    int     expected;
+    longint row;
+    longint start;
+    release_seen_t seen[$];
+
+    column           = rand_below(int'(T));
+    vc               = rand_below(NumVcs);
+    payload          = HdrWidth + 3;
+    row_hold[column] = 1'b1;
+    queue_packet(vc, probe_head(column, vc), MaxPacketFlits);
+    queue_packet(vc, probe_head(column, vc), 1);
+    build_packet(vc, probe_head(column, vc), length, packet);
+    for (int i = 0; i < (open_end ? target + 1 : length); i++) queue_flit(packet[i]);
+    if (!open_end) queue_packet(vc, probe_head(column, vc), 3);
+    wait_sent();
+    wait_cycles(30);
+
+    pkt = -1;
+    foreach (expect_q[vc][i]) begin
+      if (expect_q[vc][i].data[DataW-1-:SerialW] == packet[0].data[DataW-1-:SerialW])
+        pkt = expect_q[vc][i].pkt;
+    end
+    if (pkt < 0) fail("testbench: packet under test not found");
+    first = release_log.size();
+    $display("cycle %0d: %s, packet %0d on VC %0d toward column %0d", cycle, name, pkt, vc, column);
+    flip_bits(packet[target].data, payload, payload + 6);
+    expect_cut(vc, packet[target].data);
+    row_hold[column] = 1'b0;
+    if (open_end) begin
+      while (expect_q[vc].size() > 0) @(posedge clk);
+      for (int i = target + 1; i < length; i++) queue_flit(packet[i]);
+      queue_packet(vc, probe_head(column, vc), 3);
+    end
+    drain();
+
+    for (int i = first; i < release_log.size(); i++) seen.push_back(release_log[i]);
+    expected = length - 1 - target;
+    if (!fail_row.exists(pkt)) fail($sformatf("%s: failing flit never left", name));
+    row = fail_row[pkt];
+    if (seen.size() != expected) begin
+      fail($sformatf("%s: %0d releases, expected %0d", name, seen.size(), expected));
+    end
+    start = (expected > 0 && seen[0].cycle == row + 1) ? row + 1 : row + 2;
+    foreach (seen[i]) begin
+      longint due;
+      due = open_end ? seen[i].arrived + 6 : start + longint'(i);
+      if (seen[i].pkt != pkt || seen[i].index != target + 1 + i || seen[i].cycle != due) begin
+        fail($sformatf(
+             "%s: release %0d for packet %0d flit %0d in cycle %0d, expected packet %0d flit %0d in cycle %0d (failing flit left in cycle %0d)",
+             name, i, seen[i].pkt, seen[i].index, seen[i].cycle, pkt, target + 1 + i, due, row));
+      end
+    end
+  endtask
+
+  task automatic test_release_dbe();
+    row_delay_min = 1;
+    row_delay_max = 3;
+    for (int round = 0; round < 4; round++) begin
+      release_case("double-bit error in a header", 4, 0, 1'b0);
+      release_case("double-bit error in a one-flit packet", 1, 0, 1'b0);
+      release_case("double-bit error in a second flit", MaxPacketFlits, 1, 1'b0);
+      release_case("double-bit error in a middle flit", 6, 2, 1'b0);
+      release_case("double-bit error in a last flit", 4, 3, 1'b0);
+      release_case("double-bit error before the rest arrives", 6, 2, 1'b1);
+      release_case("double-bit error in a header before the rest arrives", 5, 0, 1'b1);
+    end
+    if (releases_total == 0) fail("no release seen");
+  endtask
+
   // Core reset while trains cut through, with a head at each stage
   task automatic test_reset_train();
     for (int offset = 0; offset < 8; offset++) begin
@@ -2564,6 +2829,7 @@ module tb_in_port;
       port_role[p] = RoleLocal;
       status_backlog[p] = 0;
       status_asleep[p] = 1'b0;
+      status_full[p] = 1'b0;
       port_flits[p] = 0;
     end
     clear_state();
@@ -2607,6 +2873,7 @@ module tb_in_port;
       "cut_held":    test_cut_held();
       "status_lag":  test_status_lag();
       "reset_train": test_reset_train();
+      "release_dbe": test_release_dbe();
       default:       fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

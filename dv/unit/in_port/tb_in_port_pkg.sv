@@ -64,8 +64,10 @@ package tb_in_port_pkg;
     bit                 data_any;
     data_t              data;
     longint             taken;
+    longint             arrived;
     bit                 eligible;
     bit                 rebuilt;
+    bit                 failing;
   } expect_t;
 
   // Open-packet state of one link VC
@@ -84,7 +86,16 @@ package tb_in_port_pkg;
     logic [VcWidth-1:0] alt_vc;
     longint             taken;
     bit                 eligible;
+    bit                 committed;
   } vc_state_t;
+
+  // A flit whose commit is due, or a committed flit that must be dropped
+  typedef struct {
+    longint due;
+    int     pkt;
+    int     index;
+    longint arrived;
+  } commit_t;
 
   typedef enum int {
     EvMalformed,
