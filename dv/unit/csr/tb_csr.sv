@@ -118,7 +118,7 @@ module tb_csr;
   localparam int HeaderCounterBase = 9;
 
   // Commit limit reset of P x R / 4, and the committed-count registers
-  localparam logic [31:0] ResetAdaptLimit = 32'(Cfg.num_ports * Cfg.row_buf_depth / 4);
+  localparam logic [31:0] ResetAdaptLimit = 32'(int'(Cfg.num_ports) * int'(Cfg.row_buf_depth) / 4);
   localparam logic [15:0] RegCommit = 16'h0300;
   localparam int unsigned CommitPorts = 64;
   localparam logic [31:0] CommitLimitValues[6] = '{
