@@ -5,6 +5,33 @@
 
 #include "../../../sw/elh_regs.h"
 
+/* A name missing from the header reads as -1, so that the header checks
+ * fail on it and the other tests still build. */
+#ifndef ELH_ADAPT_LIMIT_OFFSET
+#define ELH_ADAPT_LIMIT_OFFSET -1
+#endif
+#ifndef ELH_ADAPT_LIMIT_SHIFT
+#define ELH_ADAPT_LIMIT_SHIFT -1
+#endif
+#ifndef ELH_ADAPT_LIMIT_MASK
+#define ELH_ADAPT_LIMIT_MASK 0
+#endif
+#ifndef ELH_COMMIT_OFFSET
+#define ELH_COMMIT_OFFSET(p) (-1)
+#endif
+#ifndef ELH_COMMIT_COUNT_SHIFT
+#define ELH_COMMIT_COUNT_SHIFT -1
+#endif
+#ifndef ELH_COMMIT_COUNT_MASK
+#define ELH_COMMIT_COUNT_MASK 0
+#endif
+#ifndef ELH_COMMIT_PEAK_SHIFT
+#define ELH_COMMIT_PEAK_SHIFT -1
+#endif
+#ifndef ELH_COMMIT_PEAK_MASK
+#define ELH_COMMIT_PEAK_MASK 0
+#endif
+
 /* Identifiers follow setting_reg_e and setting_fld_e in tb_csr.sv */
 
 #ifdef __cplusplus
