@@ -10,11 +10,14 @@
 #ifndef ELH_ADAPT_LIMIT_OFFSET
 #define ELH_ADAPT_LIMIT_OFFSET -1
 #endif
-#ifndef ELH_ADAPT_LIMIT_SHIFT
-#define ELH_ADAPT_LIMIT_SHIFT -1
+#ifndef ELH_ADAPT_LIMIT_FLITS_SHIFT
+#define ELH_ADAPT_LIMIT_FLITS_SHIFT -1
 #endif
-#ifndef ELH_ADAPT_LIMIT_MASK
-#define ELH_ADAPT_LIMIT_MASK 0
+#ifndef ELH_ADAPT_LIMIT_FLITS_MASK
+#define ELH_ADAPT_LIMIT_FLITS_MASK 0
+#endif
+#ifndef ELH_ADAPT_LIMIT_RESET
+#define ELH_ADAPT_LIMIT_RESET(ports, row_depth) (-1)
 #endif
 #ifndef ELH_COMMIT_OFFSET
 #define ELH_COMMIT_OFFSET(p) (-1)
@@ -75,7 +78,7 @@ int regs_header_shift(int id)
     case 1:  return (int)ELH_ADAPT_DIVERT_SHIFT;
     case 2:  return (int)ELH_ADAPT_RETURN_SHIFT;
     case 3:  return (int)ELH_ADAPT_WAKE_COST_SHIFT;
-    case 4:  return (int)ELH_ADAPT_LIMIT_SHIFT;
+    case 4:  return (int)ELH_ADAPT_LIMIT_FLITS_SHIFT;
     case 5:  return (int)ELH_PWR_IDLE_TIME_SHIFT;
     case 6:  return (int)ELH_PWR_WINDOW_CYCLES_SHIFT;
     case 7:  return (int)ELH_PWR_SHED_BELOW_SHIFT;
@@ -94,7 +97,7 @@ int regs_header_mask(int id)
     case 1:  return (int)ELH_ADAPT_DIVERT_MASK;
     case 2:  return (int)ELH_ADAPT_RETURN_MASK;
     case 3:  return (int)ELH_ADAPT_WAKE_COST_MASK;
-    case 4:  return (int)ELH_ADAPT_LIMIT_MASK;
+    case 4:  return (int)ELH_ADAPT_LIMIT_FLITS_MASK;
     case 5:  return (int)ELH_PWR_IDLE_TIME_MASK;
     case 6:  return (int)ELH_PWR_WINDOW_CYCLES_MASK;
     case 7:  return (int)ELH_PWR_SHED_BELOW_MASK;
@@ -200,6 +203,11 @@ int regs_counter_offset(int port, int counter, int high)
 int regs_counter_total(void)
 {
   return (int)ELH_NUM_COUNTERS;
+}
+
+int regs_adapt_limit_reset(int ports, int row_depth)
+{
+  return (int)ELH_ADAPT_LIMIT_RESET(ports, row_depth);
 }
 
 /* Identifiers: 0 count, 1 peak */

@@ -237,6 +237,10 @@ module tb_csr;
     input int high
   );
   import "DPI-C" function int regs_counter_total();
+  import "DPI-C" function int regs_adapt_limit_reset(
+    input int ports,
+    input int row_depth
+  );
   import "DPI-C" function int regs_commit_offset(input int port);
   import "DPI-C" function int regs_commit_shift(input int id);
   import "DPI-C" function int regs_commit_mask(input int id);
@@ -1191,6 +1195,11 @@ module tb_csr;
     if (!(P == 64 && ResetAdaptLimit == 256 || P == 16 && ResetAdaptLimit == 64 ||
           P == 4 && ResetAdaptLimit == 10)) begin
       fail($sformatf("commit limit reset %0d for %0d ports", ResetAdaptLimit, P));
+    end
+    if (32'(regs_adapt_limit_reset(int'(Cfg.num_ports), int'(Cfg.row_buf_depth))) != ResetAdaptLimit) begin
+      fail($sformatf("header resets ADAPT_LIMIT to %0d, specified %0d",
+                     regs_adapt_limit_reset(int'(Cfg.num_ports), int'(Cfg.row_buf_depth)),
+                     ResetAdaptLimit));
     end
   endtask
 
