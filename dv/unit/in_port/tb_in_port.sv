@@ -2724,6 +2724,10 @@ module tb_in_port;
       fail($sformatf("%s: %0d releases, expected %0d", name, seen.size(), expected));
     end
     start = (expected > 0 && seen[0].cycle == row + 1) ? row + 1 : row + 2;
+    if (expected > 0) begin
+      $display("%s: %0d releases from cycle %0d, the failing flit left in cycle %0d", name,
+               seen.size(), seen[0].cycle, row);
+    end
     foreach (seen[i]) begin
       longint due;
       due = open_end ? seen[i].arrived + 6 : start + longint'(i);
