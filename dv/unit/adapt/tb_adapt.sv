@@ -363,10 +363,10 @@ module tb_adapt;
   // count_model is count_o of the running cycle, count_stage the commits less
   // the releases taken at the last edge, which count_o holds from the next
   // one. full_model is the full bit of the running cycle's broadcast.
-  int count_model [P];
-  int count_stage [P];
-  int peak_model  [P];
-  bit full_model  [P];
+  int count_model[P];
+  int count_stage[P];
+  int peak_model[P];
+  bit full_model[P];
   int count_checks = 0;
   int busy_checks = 0;
   int reads_seen = 0;
@@ -389,26 +389,40 @@ module tb_adapt;
   function automatic void check_counts();
     for (int p = 0; p < P; p++) begin
       if ($isunknown(adapt_count[p]) || int'(adapt_count[p]) != count_model[p]) begin
-        fail($sformatf("cycle %0d: count_o[%0d] %0d, expected %0d", cycle, p, adapt_count[p],
-                       count_model[p]));
+        fail($sformatf(
+             "cycle %0d: count_o[%0d] %0d, expected %0d", cycle, p, adapt_count[p], count_model[p]
+             ));
       end
-      if ($isunknown(adapt_queue_flits[p]) ||
-          int'(adapt_queue_flits[p]) != (count_model[p] > 255 ? 255 : count_model[p])) begin
-        fail($sformatf("cycle %0d: queue_flits_o[%0d] %0d with count %0d", cycle, p,
-                       adapt_queue_flits[p], count_model[p]));
+      if ($isunknown(
+              adapt_queue_flits[p]
+          ) || int'(adapt_queue_flits[p]) != (count_model[p] > 255 ? 255 : count_model[p])) begin
+        fail($sformatf(
+             "cycle %0d: queue_flits_o[%0d] %0d with count %0d",
+             cycle,
+             p,
+             adapt_queue_flits[p],
+             count_model[p]
+             ));
       end
       if ($isunknown(adapt_peak[p]) || int'(adapt_peak[p]) != peak_model[p]) begin
-        fail($sformatf("cycle %0d: peak_o[%0d] %0d, expected %0d", cycle, p, adapt_peak[p],
-                       peak_model[p]));
+        fail($sformatf(
+             "cycle %0d: peak_o[%0d] %0d, expected %0d", cycle, p, adapt_peak[p], peak_model[p]));
       end
       if (adapt_cost[p].full !== full_model[p]) begin
-        fail($sformatf("cycle %0d: full bit of port %0d %b, expected %b (count %0d, limit %0d)",
-                       cycle, p, adapt_cost[p].full, full_model[p], count_model[p], adapt_limit));
+        fail($sformatf(
+             "cycle %0d: full bit of port %0d %b, expected %b (count %0d, limit %0d)",
+             cycle,
+             p,
+             adapt_cost[p].full,
+             full_model[p],
+             count_model[p],
+             adapt_limit
+             ));
       end
       if (route_count[p] !== '0 || route_peak[p] !== '0 || route_queue_flits[p] !== '0 ||
           route_cost[p].full !== 1'b0) begin
-        fail($sformatf("cycle %0d: status unit without commits shows a count on port %0d", cycle,
-                       p));
+        fail($sformatf("cycle %0d: status unit without commits shows a count on port %0d", cycle, p
+             ));
       end
     end
     count_checks++;
@@ -437,7 +451,8 @@ module tb_adapt;
     end
     for (int p = 0; p < P; p++) begin
       next = count_model[p] + count_stage[p] - int'(adapt_granted[p]);
-      if (next < 0 || next > CountMax) fail($sformatf("testbench: count of port %0d at %0d", p, next));
+      if (next < 0 || next > CountMax)
+        fail($sformatf("testbench: count of port %0d at %0d", p, next));
       full_model[p] = count_model[p] >= int'(adapt_limit);
       if (full_model[p]) full_seen++;
       if (adapt_read[p]) begin
@@ -455,8 +470,7 @@ module tb_adapt;
   // The rules of the adaptive choice on the status words and ADAPT
   function automatic choice_t rule_choice(status_t min_status, status_t cand_status[2],
                                           bit offered[2], bit hold, bit ordered, bit eligible,
-                                          bit bad, adapt_cfg_t cfg, bit min_full,
-                                          bit cand_full[2]);
+                                          bit bad, adapt_cfg_t cfg, bit min_full, bit cand_full[2]);
     choice_t choice;
     int      min_queue;
     int      min_cost;
@@ -591,8 +605,17 @@ module tb_adapt;
         min_full,
         cand_full
     );
-    compare = field_choice(min_fields, cand_fields, offered, hold, adapt_ordered, adapt_eligible,
-                           adapt_min_bad, min_full, cand_full);
+    compare = field_choice(
+        min_fields,
+        cand_fields,
+        offered,
+        hold,
+        adapt_ordered,
+        adapt_eligible,
+        adapt_min_bad,
+        min_full,
+        cand_full
+    );
     if (rule.divert != compare.divert || (rule.divert && rule.pick != compare.pick) ||
         rule.restore != compare.restore ||
         (!adapt_min_bad && rule.release_hold != compare.release_hold)) begin
@@ -1649,8 +1672,12 @@ module tb_adapt;
     set_counts(target);
     if (adapt_queue_flits[5] !== 8'd255 || adapt_queue_flits[6] !== 8'd255 ||
         adapt_queue_flits[7] !== 8'd254) begin
-      fail($sformatf("queue_flits_o %0d %0d %0d for counts 300, 255 and 254",
-                     adapt_queue_flits[5], adapt_queue_flits[6], adapt_queue_flits[7]));
+      fail($sformatf(
+           "queue_flits_o %0d %0d %0d for counts 300, 255 and 254",
+           adapt_queue_flits[5],
+           adapt_queue_flits[6],
+           adapt_queue_flits[7]
+           ));
     end
     foreach (target[p]) target[p] = 0;
     set_counts(target);
@@ -1693,8 +1720,9 @@ module tb_adapt;
     end
     @(negedge clk);
     count_idle();
-    $display("count_random: highest count %0d, %0d reads, %0d peak restarts, %0d full port-cycles, %0d resets",
-             high, reads_seen, peak_restarts, full_seen, resets);
+    $display(
+        "count_random: highest count %0d, %0d reads, %0d peak restarts, %0d full port-cycles, %0d resets",
+        high, reads_seen, peak_restarts, full_seen, resets);
     if (high < 256 || reads_seen == 0 || peak_restarts == 0 || full_seen == 0)
       fail("count traffic not exercised");
     if (with_reset && resets == 0) fail("no reset fell in the traffic");
@@ -1785,7 +1813,7 @@ module tb_adapt;
     adapt_limit = 16'd20;
 
     // The minimal port at the limit - 1, the limit and the limit + 1
-    target[0] = 19;
+    target[0]   = 19;
     set_counts(target);
     adapt_case("minimal port at 19", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0, 0);
     target[0] = 20;
@@ -1892,8 +1920,8 @@ module tb_adapt;
     // A minimal port that is not awake at its limit: the limit rule applies
     // and the hold rule does not. Port 10 waking costs 6 against divert
     // limit 7 of candidate 1, and port 11 sleeps with its hold bit set.
-    adapt_status[1]  = make_status(3, 0, SleepAwake, 1'b0);
-    adapt_status[2]  = make_status(4, 0, SleepAwake, 1'b0);
+    adapt_status[1] = make_status(3, 0, SleepAwake, 1'b0);
+    adapt_status[2] = make_status(4, 0, SleepAwake, 1'b0);
     adapt_status[10] = make_status(0, 0, SleepWaking, 1'b0);
     target[10] = 20;
     set_counts(target);
@@ -1937,7 +1965,7 @@ module tb_adapt;
       if (adapt_cost[p].full !== 1'b1) fail($sformatf("port %0d not full under limit 0", p));
     end
     adapt_limit = 16'd1;
-    target[0] = 1;
+    target[0]   = 1;
     set_counts(target);
     adapt_case("limit 1, count 1", 0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0, 0);
     target[0] = 0;
@@ -1947,8 +1975,8 @@ module tb_adapt;
 
   // Choices in every cycle around a limit write, a commit and a grant. A
   // change in cycle s is first seen by the choice in cycle s + lag.
-  task automatic limit_timing_case(string label, int lag, bit old_divert, bit new_divert,
-                                   int kind, int limit_new);
+  task automatic limit_timing_case(string label, int lag, bit old_divert, bit new_divert, int kind,
+                                   int limit_new);
     repeat (3) @(negedge clk);
     adapt_valid    = 1'b1;
     adapt_ordered  = 1'b0;
@@ -2011,8 +2039,12 @@ module tb_adapt;
       adapt_limit = 16'(n < 16 ? (n % 2 == 0 ? 20 : 40) : 25 + rand_below(11));
       #1;
       if (adapt_divert !== (previous <= 30)) begin
-        fail($sformatf("cycle %0d: divert %b with limit %0d written the cycle before", n,
-                       adapt_divert, previous));
+        fail($sformatf(
+             "cycle %0d: divert %b with limit %0d written the cycle before",
+             n,
+             adapt_divert,
+             previous
+             ));
       end
       @(negedge clk);
     end
@@ -2029,8 +2061,8 @@ module tb_adapt;
     hot = P'(8'h3F);
     for (int n = 0; n < cycles; n++) begin
       if (n % 300 == 0) begin
-        commit_pct = (n / 300) % 2 == 0 ? 10 + rand_below(20) : rand_below(3);
-        grant_pct  = (n / 300) % 2 == 0 ? rand_below(50) : 60 + rand_below(41);
+        commit_pct  = (n / 300) % 2 == 0 ? 10 + rand_below(20) : rand_below(3);
+        grant_pct   = (n / 300) % 2 == 0 ? rand_below(50) : 60 + rand_below(41);
         adapt_limit = 16'(chance(10) ? 0 : 5 + rand_below(40));
       end
       if (n % 1000 == 0 || (n % 1000 >= 800 && chance(50))) adapt_cfg = random_adapt_cfg();
@@ -2048,9 +2080,10 @@ module tb_adapt;
     end
     count_idle();
     adapt_valid = 1'b0;
-    $display("limit_random: %0d limit diverts, %0d to candidate 2, %0d blocked, %0d beside the first rule, %0d beside the hold rule",
-             limit_divert_count, limit_pick_count, limit_blocked_count, limit_first_count,
-             limit_hold_count);
+    $display(
+        "limit_random: %0d limit diverts, %0d to candidate 2, %0d blocked, %0d beside the first rule, %0d beside the hold rule",
+        limit_divert_count, limit_pick_count, limit_blocked_count, limit_first_count,
+        limit_hold_count);
     if (limit_divert_count == 0 || limit_pick_count == 0 || limit_blocked_count == 0 ||
         limit_first_count == 0 || limit_hold_count == 0) begin
       fail("limit rule not exercised");

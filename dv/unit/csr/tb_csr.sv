@@ -326,17 +326,17 @@ module tb_csr;
   apb_req_t                    apb_req;
   apb_rsp_t                    apb_rsp;
   own_cfg_t                    own;
-  port_cfg_t                   port_cfg   [P];
+  port_cfg_t                   port_cfg     [P];
   adapt_cfg_t                  adapt_cfg;
   pwr_cfg_t                    pwr_cfg;
   logic                        clk_force;
   tbl_wr_t                     tbl_wr;
   logic                        tbl_swap;
-  tbl_rd_req_t                 tbl_rd_req [P];
-  tbl_rd_rsp_t                 tbl_rd_rsp [P];
-  logic                        copy_busy  [P];
-  logic                        sweep_busy [P];
-  cnt_inc_t                    cnt_inc    [P];
+  tbl_rd_req_t                 tbl_rd_req   [P];
+  tbl_rd_rsp_t                 tbl_rd_rsp   [P];
+  logic                        copy_busy    [P];
+  logic                        sweep_busy   [P];
+  cnt_inc_t                    cnt_inc      [P];
   err_cfg_t                    err_cfg;
   logic        [NumCauses-1:0] err_clear;
   err_status_t                 err_status;
@@ -350,24 +350,24 @@ module tb_csr;
       .apb_req_t(apb_req_t),
       .apb_rsp_t(apb_rsp_t)
   ) u_dut (
-      .pclk        (pclk),
-      .presetn     (presetn),
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .apb_req_i   (apb_req),
-      .apb_rsp_o   (apb_rsp),
-      .own_o       (own),
-      .port_cfg_o  (port_cfg),
-      .adapt_cfg_o (adapt_cfg),
-      .pwr_cfg_o   (pwr_cfg),
-      .clk_force_o (clk_force),
-      .tbl_wr_o    (tbl_wr),
-      .tbl_swap_o  (tbl_swap),
-      .tbl_rd_req_o(tbl_rd_req),
-      .tbl_rd_rsp_i(tbl_rd_rsp),
-      .copy_busy_i (copy_busy),
-      .sweep_busy_i(sweep_busy),
-      .cnt_inc_i   (cnt_inc),
+      .pclk          (pclk),
+      .presetn       (presetn),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .apb_req_i     (apb_req),
+      .apb_rsp_o     (apb_rsp),
+      .own_o         (own),
+      .port_cfg_o    (port_cfg),
+      .adapt_cfg_o   (adapt_cfg),
+      .pwr_cfg_o     (pwr_cfg),
+      .clk_force_o   (clk_force),
+      .tbl_wr_o      (tbl_wr),
+      .tbl_swap_o    (tbl_swap),
+      .tbl_rd_req_o  (tbl_rd_req),
+      .tbl_rd_rsp_i  (tbl_rd_rsp),
+      .copy_busy_i   (copy_busy),
+      .sweep_busy_i  (sweep_busy),
+      .cnt_inc_i     (cnt_inc),
       .err_cfg_o     (err_cfg),
       .err_clear_o   (err_clear),
       .err_status_i  (err_status),
@@ -623,7 +623,7 @@ module tb_csr;
     logic [31:0] value;
   } commit_pulse_t;
 
-  commit_pulse_t commit_pulses[$];
+  commit_pulse_t commit_pulses                [$];
   int unsigned   commit_state = 32'h2545_F491;
   bit            commit_hold = 1'b0;
   int unsigned   commit_reads = 0;
@@ -955,20 +955,32 @@ module tb_csr;
     pulses = commit_pulses.size() - pulses_before;
     if (port < 0) begin
       if (pulses != 0) begin
-        fail($sformatf("access to 0x%04h pulsed commit_read for port %0d", addr,
-                       commit_pulses[pulses_before].port));
+        fail($sformatf(
+             "access to 0x%04h pulsed commit_read for port %0d",
+             addr,
+             commit_pulses[pulses_before].port
+             ));
       end
       return;
     end
     commit_reads++;
     if (pulses != 1 || commit_pulses[pulses_before].port != port) begin
-      fail($sformatf("read of COMMIT[%0d]: %0d commit_read pulses%s", port, pulses,
-                     pulses > 0 ? $sformatf(", the first for port %0d",
-                                            commit_pulses[pulses_before].port) : ""));
+      fail($sformatf(
+           "read of COMMIT[%0d]: %0d commit_read pulses%s",
+           port,
+           pulses,
+           pulses > 0 ? $sformatf(
+               ", the first for port %0d", commit_pulses[pulses_before].port
+           ) : ""
+           ));
     end
     if (rdata !== commit_pulses[pulses_before].value) begin
-      fail($sformatf("read of COMMIT[%0d]: 0x%08h, the sample cycle held 0x%08h", port, rdata,
-                     commit_pulses[pulses_before].value));
+      fail($sformatf(
+           "read of COMMIT[%0d]: 0x%08h, the sample cycle held 0x%08h",
+           port,
+           rdata,
+           commit_pulses[pulses_before].value
+           ));
     end
   endtask
 
@@ -1004,8 +1016,8 @@ module tb_csr;
     check_setting_outputs();
     check_err_outputs();
     if (commit_pulses.size() != int'(commit_reads)) begin
-      fail($sformatf("%0d commit_read pulses for %0d COMMIT reads", commit_pulses.size(),
-                     commit_reads));
+      fail($sformatf(
+           "%0d commit_read pulses for %0d COMMIT reads", commit_pulses.size(), commit_reads));
     end
     if (wr_pulses != ref_wr_pulses) begin
       fail($sformatf("%0d table write pulses, expected %0d", wr_pulses, ref_wr_pulses));
@@ -1185,8 +1197,15 @@ module tb_csr;
         fail($sformatf("header places COMMIT[%0d] at 0x%04h", p, regs_commit_offset(p)));
       end
     end
-    if (regs_commit_shift(0) != 0 || 32'(regs_commit_mask(0)) != 32'h0000_FFFF ||
-        regs_commit_shift(1) != 16 || 32'(regs_commit_mask(1)) != 32'hFFFF_0000) begin
+    if (regs_commit_shift(
+            0
+        ) != 0 || 32'(regs_commit_mask(
+            0
+        )) != 32'h0000_FFFF || regs_commit_shift(
+            1
+        ) != 16 || 32'(regs_commit_mask(
+            1
+        )) != 32'hFFFF_0000) begin
       fail("header COMMIT fields differ from Table 10");
     end
     if (regs_header_shift(FldCommitLimit) != 0 || field_mask(FldCommitLimit) != 32'h0000_FFFF) begin
@@ -1196,10 +1215,16 @@ module tb_csr;
           P == 4 && ResetAdaptLimit == 10)) begin
       fail($sformatf("commit limit reset %0d for %0d ports", ResetAdaptLimit, P));
     end
-    if (32'(regs_adapt_limit_reset(int'(Cfg.num_ports), int'(Cfg.row_buf_depth))) != ResetAdaptLimit) begin
-      fail($sformatf("header resets ADAPT_LIMIT to %0d, specified %0d",
-                     regs_adapt_limit_reset(int'(Cfg.num_ports), int'(Cfg.row_buf_depth)),
-                     ResetAdaptLimit));
+    if (32'(regs_adapt_limit_reset(
+            int'(Cfg.num_ports), int'(Cfg.row_buf_depth)
+        )) != ResetAdaptLimit) begin
+      fail($sformatf(
+           "header resets ADAPT_LIMIT to %0d, specified %0d",
+           regs_adapt_limit_reset(
+               int'(Cfg.num_ports), int'(Cfg.row_buf_depth)
+           ),
+           ResetAdaptLimit
+           ));
     end
   endtask
 

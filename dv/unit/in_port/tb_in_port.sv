@@ -367,19 +367,19 @@ module tb_in_port;
     longint arrived;
     longint cycle;
   } release_seen_t;
-  commit_t                    commit_due         [       $];
-  commit_t                    drop_due           [       $];
-  release_seen_t              release_log        [       $];
-  int                         commit_port        [     int];
-  int                         route_port         [     int];
-  int                         route_alt          [     int];
-  bit                         route_open         [     int];
-  longint                     fail_row           [     int];
-  int                         commits_to         [       P];
-  int                         releases_to        [       P];
-  int                         row_to             [       P];
-  int                         commits_total;
-  int                         releases_total;
+  commit_t       commit_due     [$];
+  commit_t       drop_due       [$];
+  release_seen_t release_log    [$];
+  int            commit_port    [int];
+  int            route_port     [int];
+  int            route_alt      [int];
+  bit            route_open     [int];
+  longint        fail_row       [int];
+  int            commits_to     [P];
+  int            releases_to    [P];
+  int            row_to         [P];
+  int            commits_total;
+  int            releases_total;
 
   // Eligible heads seen on the row bus while choice_watch is set
   typedef struct {
@@ -586,20 +586,20 @@ module tb_in_port;
     bit     alt;
     route_t route;
     route_t other;
-    vc                    = int'(flit.vc);
-    route                 = head_route(flit, alt, other);
-    vc_state[vc]          = '{default: 0};
-    vc_state[vc].open     = !flit.tail;
-    vc_state[vc].count    = 1;
-    vc_state[vc].pkt      = next_packet;
-    vc_state[vc].port     = route.port;
-    vc_state[vc].vc       = route.vc;
-    vc_state[vc].alt      = alt;
-    vc_state[vc].alt_port = other.port;
-    vc_state[vc].alt_vc   = other.vc;
-    vc_state[vc].taken    = cycle;
-    vc_state[vc].eligible = route.kind == OutDeliver && divert_eligible(flit.data, flit.vc);
-    vc_state[vc].discard  = route.kind != OutDeliver;
+    vc                     = int'(flit.vc);
+    route                  = head_route(flit, alt, other);
+    vc_state[vc]           = '{default: 0};
+    vc_state[vc].open      = !flit.tail;
+    vc_state[vc].count     = 1;
+    vc_state[vc].pkt       = next_packet;
+    vc_state[vc].port      = route.port;
+    vc_state[vc].vc        = route.vc;
+    vc_state[vc].alt       = alt;
+    vc_state[vc].alt_port  = other.port;
+    vc_state[vc].alt_vc    = other.vc;
+    vc_state[vc].taken     = cycle;
+    vc_state[vc].eligible  = route.kind == OutDeliver && divert_eligible(flit.data, flit.vc);
+    vc_state[vc].discard   = route.kind != OutDeliver;
     vc_state[vc].committed = route.kind == OutDeliver;
     if (route.kind == OutDeliver) begin
       route_port[next_packet] = route.port;
@@ -835,12 +835,21 @@ module tb_in_port;
 
     // Every flit on the row bus was committed to the port it leaves for
     if (!commit_port.exists(item.pkt)) begin
-      fail($sformatf("cycle %0d: packet %0d flit %0d on the row bus without a commit", cycle,
-                     item.pkt, item.index));
+      fail($sformatf(
+           "cycle %0d: packet %0d flit %0d on the row bus without a commit",
+           cycle,
+           item.pkt,
+           item.index
+           ));
     end
     if (commit_port[item.pkt] != int'(seen.out_port)) begin
-      fail($sformatf("cycle %0d: packet %0d committed to port %0d, leaves for port %0d", cycle,
-                     item.pkt, commit_port[item.pkt], seen.out_port));
+      fail($sformatf(
+           "cycle %0d: packet %0d committed to port %0d, leaves for port %0d",
+           cycle,
+           item.pkt,
+           commit_port[item.pkt],
+           seen.out_port
+           ));
     end
     row_to[int'(seen.out_port)]++;
     if (item.failing) fail_row[item.pkt] = cycle;
@@ -1178,13 +1187,21 @@ module tb_in_port;
     int      port;
     if ($isunknown(commit_sel.valid)) fail("commit_o unknown");
     if (commit_due.size() > 0 && commit_due[0].due < cycle) begin
-      fail($sformatf("cycle %0d: no commit for packet %0d flit %0d taken in cycle %0d", cycle,
-                     commit_due[0].pkt, commit_due[0].index, commit_due[0].arrived));
+      fail($sformatf(
+           "cycle %0d: no commit for packet %0d flit %0d taken in cycle %0d",
+           cycle,
+           commit_due[0].pkt,
+           commit_due[0].index,
+           commit_due[0].arrived
+           ));
     end
     if (!commit_sel.valid) return;
     if (commit_due.size() == 0 || commit_due[0].due != cycle) begin
-      fail($sformatf("cycle %0d: commit to port %0d without a committed flit in the link stage",
-                     cycle, commit_sel.port));
+      fail($sformatf(
+           "cycle %0d: commit to port %0d without a committed flit in the link stage",
+           cycle,
+           commit_sel.port
+           ));
     end
     item = commit_due.pop_front();
     port = int'(commit_sel.port);
@@ -1192,13 +1209,23 @@ module tb_in_port;
       fail($sformatf("cycle %0d: commit to port %0d", cycle, commit_sel.port));
     if (item.index == 0) begin
       if (!route_open[item.pkt] && port != route_port[item.pkt] && port != route_alt[item.pkt]) begin
-        fail($sformatf("cycle %0d: head of packet %0d committed to port %0d, its route is port %0d",
-                       cycle, item.pkt, port, route_port[item.pkt]));
+        fail($sformatf(
+             "cycle %0d: head of packet %0d committed to port %0d, its route is port %0d",
+             cycle,
+             item.pkt,
+             port,
+             route_port[item.pkt]
+             ));
       end
       commit_port[item.pkt] = port;
     end else if (!commit_port.exists(item.pkt) || commit_port[item.pkt] != port) begin
-      fail($sformatf("cycle %0d: packet %0d flit %0d committed to port %0d, its head elsewhere",
-                     cycle, item.pkt, item.index, port));
+      fail($sformatf(
+           "cycle %0d: packet %0d flit %0d committed to port %0d, its head elsewhere",
+           cycle,
+           item.pkt,
+           item.index,
+           port
+           ));
     end
     commits_to[port]++;
     commits_total++;
@@ -1220,19 +1247,29 @@ module tb_in_port;
         found = i;
     end
     if (found < 0) begin
-      fail($sformatf("cycle %0d: release for port %0d with no committed flit to drop", cycle,
-                     release_sel.port));
+      fail($sformatf(
+           "cycle %0d: release for port %0d with no committed flit to drop", cycle, release_sel.port
+           ));
     end
     if (cycle < drop_due[found].arrived + 5) begin
-      fail($sformatf("cycle %0d: release of packet %0d flit %0d taken in cycle %0d, before its decode stage",
-                     cycle, drop_due[found].pkt, drop_due[found].index, drop_due[found].arrived));
+      fail($sformatf(
+           "cycle %0d: release of packet %0d flit %0d taken in cycle %0d, before its decode stage",
+           cycle,
+           drop_due[found].pkt,
+           drop_due[found].index,
+           drop_due[found].arrived
+           ));
     end
     if (!fail_row.exists(drop_due[found].pkt) || cycle <= fail_row[drop_due[found].pkt]) begin
-      fail($sformatf("cycle %0d: release of packet %0d flit %0d before its failing flit left",
-                     cycle, drop_due[found].pkt, drop_due[found].index));
+      fail($sformatf(
+           "cycle %0d: release of packet %0d flit %0d before its failing flit left",
+           cycle,
+           drop_due[found].pkt,
+           drop_due[found].index
+           ));
     end
     release_log.push_back('{pkt: drop_due[found].pkt, index: drop_due[found].index,
-                            arrived: drop_due[found].arrived, cycle: cycle});
+                          arrived: drop_due[found].arrived, cycle: cycle});
     drop_due.delete(found);
     releases_to[port]++;
     releases_total++;
@@ -1243,13 +1280,22 @@ module tb_in_port;
   function automatic void check_commit_sums();
     if (commit_due.size() != 0) fail($sformatf("%0d commits never seen", commit_due.size()));
     if (drop_due.size() != 0) begin
-      fail($sformatf("%0d committed flits never released, first packet %0d flit %0d",
-                     drop_due.size(), drop_due[0].pkt, drop_due[0].index));
+      fail($sformatf(
+           "%0d committed flits never released, first packet %0d flit %0d",
+           drop_due.size(),
+           drop_due[0].pkt,
+           drop_due[0].index
+           ));
     end
     for (int p = 0; p < P; p++) begin
       if (commits_to[p] - releases_to[p] != row_to[p]) begin
-        fail($sformatf("port %0d: %0d commits less %0d releases, %0d flits on the row bus", p,
-                       commits_to[p], releases_to[p], row_to[p]));
+        fail($sformatf(
+             "port %0d: %0d commits less %0d releases, %0d flits on the row bus",
+             p,
+             commits_to[p],
+             releases_to[p],
+             row_to[p]
+             ));
       end
     end
   endfunction
@@ -2675,16 +2721,16 @@ module tb_in_port;
   // are discarded at the front of their empty queue, granted in the cycle
   // after their link stage and released six cycles after ingress.
   task automatic release_case(string name, int length, int target, bit open_end);
-    flit_t  packet[$];
-    int     column;
-    int     vc;
-    int     pkt;
-    int     first;
-    int     payload;
-    int     expected;
-    longint row;
-    longint start;
-    release_seen_t seen[$];
+    flit_t         packet   [$];
+    int            column;
+    int            vc;
+    int            pkt;
+    int            first;
+    int            payload;
+    int            expected;
+    longint        row;
+    longint        start;
+    release_seen_t seen     [$];
 
     column           = rand_below(int'(T));
     vc               = rand_below(NumVcs);
@@ -2734,7 +2780,16 @@ module tb_in_port;
       if (seen[i].pkt != pkt || seen[i].index != target + 1 + i || seen[i].cycle != due) begin
         fail($sformatf(
              "%s: release %0d for packet %0d flit %0d in cycle %0d, expected packet %0d flit %0d in cycle %0d (failing flit left in cycle %0d)",
-             name, i, seen[i].pkt, seen[i].index, seen[i].cycle, pkt, target + 1 + i, due, row));
+             name,
+             i,
+             seen[i].pkt,
+             seen[i].index,
+             seen[i].cycle,
+             pkt,
+             target + 1 + i,
+             due,
+             row
+             ));
       end
     end
   endtask
