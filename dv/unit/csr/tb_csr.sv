@@ -1189,8 +1189,7 @@ module tb_csr;
     check_outputs();
   endtask
 
-  // COMMIT offsets and fields, and the ADAPT_LIMIT field and reset, against
-  // Table 10 and Section 8.9
+  // COMMIT offsets and fields, ADAPT_LIMIT field and reset
   task automatic check_commit_header();
     for (int p = 0; p < int'(CommitPorts); p++) begin
       if (regs_commit_offset(p) != int'(RegCommit) + 4 * p) begin

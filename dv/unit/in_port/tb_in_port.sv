@@ -2285,6 +2285,41 @@ module tb_in_port;
     lag_heads += choice_q.size();
   endtask
 
+  // The limit rule inside the port: every port but the global ones shows
+  // its full bit at zero backlog, so eligible packets with such a minimal
+  // port divert and commit to their candidates. With every port full none
+  // diverts.
+  task automatic test_limit_divert();
+    int previous;
+    if (!Cfg.en_nonminimal) fail("non-minimal routing is not built");
+    row_delay_min = 1;
+    row_delay_max = 6;
+    for (int p = 0; p < P; p++) status_full[p] = port_role[p] != RoleGlobal;
+    wait_cycles(8);
+    diverted      = 0;
+    eligible_seen = 0;
+    start_random(600, 60, 1, MaxPacketFlits);
+    random_vc_mask = NumVcs'(8'b0001_0001);
+    wait_random_done();
+    drain();
+    random_vc_mask = '1;
+    $display("limit_divert: %0d of %0d eligible packets diverted", diverted, eligible_seen);
+    if (diverted * 2 < eligible_seen)
+      fail($sformatf("%0d of %0d eligible packets diverted", diverted, eligible_seen));
+
+    for (int p = 0; p < P; p++) status_full[p] = 1'b1;
+    wait_cycles(8);
+    previous = diverted;
+    start_random(300, 60, 1, MaxPacketFlits);
+    random_vc_mask = NumVcs'(8'b0001_0001);
+    wait_random_done();
+    drain();
+    random_vc_mask = '1;
+    if (diverted != previous)
+      fail($sformatf("%0d packets diverted with every port at its limit", diverted - previous));
+    for (int p = 0; p < P; p++) status_full[p] = 1'b0;
+  endtask
+
   task automatic test_status_lag();
     if (!Cfg.en_nonminimal) fail("non-minimal routing is not built");
     for (int i = int'(T); i < GroupEntries; i++) begin
@@ -2910,30 +2945,31 @@ module tb_in_port;
     fill_tables();
 
     case (test_name)
-      "latency":     test_latency();
-      "random":      test_random();
-      "errors":      test_errors();
-      "nocredit":    test_nocredit();
-      "onebank":     test_onebank();
-      "bankwake":    test_bankwake();
-      "bank_margin": test_bank_margin();
-      "bank_return": test_bank_return();
-      "bank_power":  test_bank_power();
-      "read_rate":   test_read_rate();
-      "divert":      test_divert();
-      "edge":        test_edge();
-      "ecc":         test_ecc();
-      "swap":        test_swap();
-      "sweep":       test_sweep();
-      "reset":       test_reset();
-      "cut_refill":  test_cut_refill();
-      "new_column":  test_new_column();
-      "dbe_cut":     test_dbe_cut();
-      "cut_held":    test_cut_held();
-      "status_lag":  test_status_lag();
-      "reset_train": test_reset_train();
-      "release_dbe": test_release_dbe();
-      default:       fail($sformatf("unknown test %s", test_name));
+      "latency":      test_latency();
+      "random":       test_random();
+      "errors":       test_errors();
+      "nocredit":     test_nocredit();
+      "onebank":      test_onebank();
+      "bankwake":     test_bankwake();
+      "bank_margin":  test_bank_margin();
+      "bank_return":  test_bank_return();
+      "bank_power":   test_bank_power();
+      "read_rate":    test_read_rate();
+      "divert":       test_divert();
+      "edge":         test_edge();
+      "ecc":          test_ecc();
+      "swap":         test_swap();
+      "sweep":        test_sweep();
+      "reset":        test_reset();
+      "cut_refill":   test_cut_refill();
+      "new_column":   test_new_column();
+      "dbe_cut":      test_dbe_cut();
+      "cut_held":     test_cut_held();
+      "status_lag":   test_status_lag();
+      "reset_train":  test_reset_train();
+      "release_dbe":  test_release_dbe();
+      "limit_divert": test_limit_divert();
+      default:        fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
   end
