@@ -2755,7 +2755,7 @@ module tb_in_port;
   // second cycle after for discards alone. Flits that arrive after the error
   // are discarded at the front of their empty queue, granted in the cycle
   // after their link stage and released six cycles after ingress.
-  task automatic release_case(string name, int length, int target, bit open_end);
+  task automatic release_case(string name, int length, int target, bit open_end, bit starve = 1'b0);
     flit_t         packet   [$];
     int            column;
     int            vc;
@@ -2789,6 +2789,17 @@ module tb_in_port;
     $display("cycle %0d: %s, packet %0d on VC %0d toward column %0d", cycle, name, pkt, vc, column);
     flip_bits(packet[target].data, payload, payload + 6);
     expect_cut(vc, packet[target].data);
+
+    // A starved case returns just the row credits that the reads up to the
+    // failing flit need, so the flit behind it cannot be read in the
+    // failing decode cycle and is discarded.
+    if (starve) begin
+      @(negedge clk);
+      row_hold[column] = 1'b0;
+      repeat (target + 2) @(negedge clk);
+      row_hold[column] = 1'b1;
+      wait_cycles(40);
+    end
     row_hold[column] = 1'b0;
     if (open_end) begin
       while (expect_q[vc].size() > 0) @(posedge clk);
@@ -2804,7 +2815,7 @@ module tb_in_port;
     if (seen.size() != expected) begin
       fail($sformatf("%s: %0d releases, expected %0d", name, seen.size(), expected));
     end
-    start = (expected > 0 && seen[0].cycle == row + 1) ? row + 1 : row + 2;
+    start = (expected > 0 && seen[0].cycle == row + 1 && !starve) ? row + 1 : row + 2;
     if (expected > 0) begin
       $display("%s: %0d releases from cycle %0d, the failing flit left in cycle %0d", name,
                seen.size(), seen[0].cycle, row);
@@ -2840,6 +2851,9 @@ module tb_in_port;
       release_case("double-bit error in a last flit", 4, 3, 1'b0);
       release_case("double-bit error before the rest arrives", 6, 2, 1'b1);
       release_case("double-bit error in a header before the rest arrives", 5, 0, 1'b1);
+      release_case("double-bit error in a header, next flit without a credit", 4, 0, 1'b0, 1'b1);
+      release_case("double-bit error in a middle flit, next flit without a credit", 6, 2, 1'b0,
+                   1'b1);
     end
     if (releases_total == 0) fail("no release seen");
   endtask
