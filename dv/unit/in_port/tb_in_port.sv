@@ -99,8 +99,6 @@ module tb_in_port;
       .commit_o     (commit_sel),
       .release_o    (release_sel),
       .restore_o    (restore_req),
-      .commit_o     (),
-      .release_o    (),
       .row_valid_o  (row_valid),
       .row_flit_o   (row_flit),
       .row_crd_i    (row_crd),
