@@ -22,6 +22,7 @@ module elh_csr_gate_tb;
   localparam logic [31:0] IdValue = 32'h454C_4801;
   localparam logic [31:0] PwrAwakeReset = 32'h0000_1808;
   localparam logic [15:0] CommitLimitReset = 16'd64;
+  localparam int unsigned CommitPort = 3;
 
   // Valid bits of a table write and of every table read request
   localparam logic [511:0] WrValid = 512'h1 << 20;
@@ -87,7 +88,7 @@ elh_csr u_dut (
     expect_bits("port_cfg_o", port_cfg, '0, '1);
     expect_bits("adapt_cfg_o", adapt_cfg, adapt_cfg, '1);
     expect_bits("commit_limit_o", commit_limit, CommitLimitReset, '1);
-    expect_bits("commit_read_o", commit_read, '0, '1);
+    expect_bits("commit_read_o", commit_read, '0, ~(CheckW'(1) << CommitPort));
     expect_bits("pwr_cfg_o", pwr_cfg, PwrReset, '1);
     expect_bits("clk_force_o", clk_force, '0, '1);
     expect_bits("tbl_wr_o valid", tbl_wr, '0, WrValid);
@@ -96,6 +97,20 @@ elh_csr u_dut (
     expect_bits("err_cfg_o", err_cfg, ErrCfgReset, '1);
     expect_bits("err_clear_o", err_clear, '0, '1);
   endtask
+
+  // The COMMIT read pulses its port's bit in exactly one core cycle
+  int commit_read_pulses = 0;
+
+  always @(negedge clk) begin
+    if (phase == "run") begin
+      if (commit_read[CommitPort] === 1'b1) begin
+        commit_read_pulses++;
+      end else if (commit_read[CommitPort] !== 1'b0) begin
+        errors++;
+        $display("run cycle %0d: commit_read_o[%0d] is unknown", cycle, CommitPort);
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // APB read
@@ -151,8 +166,12 @@ elh_csr u_dut (
     apb_read_expect("PWR_AWAKE", 16'h080C, PwrAwakeReset);
     apb_read_expect("PWR_CLOCK", 16'h0810, 32'h0);
     apb_read_expect("ADAPT_LIMIT", 16'h0034, 32'(CommitLimitReset));
-    apb_read_expect("COMMIT[3]", 16'h030C, 32'h0);
+    apb_read_expect("COMMIT[3]", 16'h0300 + 16'(4 * CommitPort), 32'h0);
     repeat (4) @(posedge clk);
+    if (commit_read_pulses != 1) begin
+      errors++;
+      $display("COMMIT[%0d] read: %0d sample pulses, expected 1", CommitPort, commit_read_pulses);
+    end
     verdict_holds--;
   end
 
