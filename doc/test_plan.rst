@@ -25,7 +25,10 @@ driver that takes its register offsets from the C register header, the
 transaction-level reference model and the scoreboard. At the end of every
 top-level test each packet has arrived exactly once, whole and uninterleaved
 on its VC, or has been dropped or poisoned as the model says, and every
-credit loop is back at its reset value.
+credit loop is back at its reset value. COMMIT of every used port must then
+read a count of 0, at the end of every test and at every point where a test
+waits for the router to drain, including the error tests, so a committed
+count that drifts is caught where it happens.
 
 The adaptive choice depends on backlogs and hints that the pins do not show,
 so the model checks legality rather than the port taken. For each head flit
@@ -313,7 +316,10 @@ measurements on the full preset in ``make measure``.
    ================  =========================================================================
    Test              Checks
    ================  =========================================================================
-   regs              register map against the C header, reset values, access errors
+   regs              register map against the C header, reset values, access errors.
+                     ADAPT_LIMIT resets to P x R / 4 with P from CONFIG and reads back
+                     its 16-bit field. COMMIT of every port reads 0, a write completes
+                     with PSLVERR and leaves it 0, and ports from P to 63 are refused
    pairs             one packet between every pair of port roles
    random            uniform traffic on every VC with backpressure and long cables, then
                      every counter of every port against the scoreboard
@@ -322,8 +328,11 @@ measurements on the full preset in ``make measure``.
    overlong          a ten-flit packet leaves as nine flits with a poisoned tail
    swap_flow         a table swap between two packets of one flow
    swap_traffic      two single-entry updates, each followed by a swap, under traffic
-   core_reset        core reset in mid-traffic, a packet in the first cycle after the sweep
-   apb_reset         APB reset in mid-access, an access in the first cycle after it
+   core_reset        core reset in mid-traffic, a packet in the first cycle after the sweep.
+                     ADAPT_LIMIT returns to its reset value, and COMMIT of every port
+                     reads a count and a peak of 0
+   apb_reset         APB reset in mid-access, an access in the first cycle after it. A
+                     written ADAPT_LIMIT is kept
    apb_reset_copy    APB reset while a table write waits for the background copy
    deadlock          the four-packet case of two input levels meeting on one output VC
    ecc               single-bit and double-bit errors on a header, a middle flit, a last flit,
@@ -360,7 +369,13 @@ measurements on the full preset in ``make measure``.
    throughput9       accepted throughput with 9-flit packets at line rate (make measure)
    throughput4_long  as throughput4 with 170-cycle cables (make measure)
    throughput9_long  as throughput9 with 170-cycle cables (make measure)
-   congestion        use case 2, after a warm-up and from a cold start (Section 5.1)
+   congestion        use case 2, after a warm-up and from a cold start, with the committed
+                     count of the slow port bounded (Section 5.1)
+   commit_peak       COMMIT count and peak, exact, against flits held at one port
+                     (Section 5.4)
+   commit_burst      a burst from every endpoint and local port toward one held port stays
+                     within the commit-limit bound and diverts only at the limit
+                     (Section 5.4)
    nonmin_full       every VC that a diverted packet could take is filled exactly to its
                      credit limit while the minimal port drains at a quarter of line rate.
                      Eligible packets leave on the minimal port or wait. After the drains
@@ -602,7 +617,9 @@ given below.
    other packets       uniform over the output ports other than the slow port. A packet
                        from a global port for a remote group is a transit packet with
                        nonmin set and the own group as its intermediate group
-   ordered share       1 % of all packets
+   ordered share       a third of the slow port's drain over the hot line rates, rounded
+                       to whole permille of all packets: 1.0 % on the mid preset and
+                       0.3 % on the full preset
    steady state        6,000 cycles of warm-up, then a window of 6,000 cycles
    cold start          ``+cold=1``: every used port is put to sleep with an idle time of 64,
                        the idle time returns to 4,000, and the 6,000-cycle window opens
@@ -613,8 +630,12 @@ With 12 endpoint and local ports among 16, the hot packets are 12 x 0.67 = 8
 of the 16 line rates offered, half of all packets. Ordered packets always take
 their minimal route, so the ordered hot traffic must fit in the slow port's
 quarter of line rate: 8 x s <= 0.25, an ordered share s of at most 3.1 %.
-With 1 % the ordered hot packets take 0.08 of line rate, a third of the slow
-port.
+Otherwise the slow port's queue grows whatever the route choice, and the
+ordered packets block the input VCs that carry them. The test sets s to a
+third of that drain: 1.0 % on the mid preset, where the ordered hot packets
+take 0.08 of line rate, and 0.3 % on the full preset, whose 48 endpoint and
+local ports give 32 hot line rates and 0.1 of line rate of ordered hot
+packets.
 
 The link model returns the hint that its far router would send. Its backlog
 toward the congested port is the far buffer's flit count beyond the cable
@@ -650,6 +671,27 @@ packets were delivered, and the scoreboard checks order and levels as in
 every test. For diagnosis it prints the flits taken and sent by every port
 in the window, in percent of line rate, and how many hot packets took the
 slow port and how many were diverted.
+
+The test reads COMMIT of the slow port when the traffic starts, at 2,000
+cycles, when the window opens and when it closes (the cold start opens the
+window with the traffic). Between two reads a and b the peak returned by b
+must stay within
+
+    max(c_a, H) + P x (4 + 8 x n) + X
+
+where c_a is the count returned by a, n = 2 because hot packets use the two
+level-0 VCs and the links interleave VCs, and X is the flits committed between
+the reads of the packets that the limit rule does not hold back. These are the
+ordered packets and other ineligible packets such as those from global
+ports, packets diverted onto the slow port, and eligible packets that took
+the slow port while its count was surely at the limit, which were offered no
+candidate below its own. The testbench knows the count only within bounds
+from the pins (Section 5.4), so H is L - 1, or the largest count that an
+eligible packet which took the slow port may have seen where that is
+higher. The peak must also lie within the bounds from the pins. Each
+interval prints its peak, its bound and the terms of X on a MEASURE line
+(``congestion_commit_peak``), and the peak of the window on
+``congestion_commit_window_peak``.
 
 5.2 Cost cases
 --------------
@@ -729,6 +771,54 @@ probe that takes the minimal port is taken, with one cycle either side for
 the sampling edge. The restored port must be awake within its W + 64 cycles. Every probe that saw the restored port
 awake, unshed and with its onward class awake over 8 cycles either side of
 its head entering must be diverted, and at least 20 probes must see it so.
+
+5.4 Committed count and commit limit
+------------------------------------
+
+The count of a port is known from the pins only within bounds. A flit taken
+at ingress in cycle i is in the count from cycle i + 6 (link stage i + 3,
+Table 6i of the specification), and a flit sent at egress in cycle e was
+granted, and left the count, by cycle e. The count of cycle c therefore lies
+between the flits taken up to c - 7 less those sent up to c + 1 less 8 for
+granted flits still in the egress FIFO, and the flits taken up to c - 5 less
+those sent up to c - 1. The extra cycle on each side covers the alignment of
+the pins to the stages. A choice in cycle t = i + 3 sees the count of cycle
+t - 1.
+
+commit_peak holds VC 0 of an endpoint port without far credits: the link
+model stops draining, and VC 0 receives its far-buffer share and 8 flits more.
+Every later flit on VC 0 to that port is committed and never granted, so the
+count is exactly the flits taken less the flits sent. In each of three rounds
+2 to 4 packets of 1 to 9 flits are sent to the port, and the test reads
+COMMIT four times, as listed below.
+
+.. table:: Table 6a. Reads of commit_peak in each round
+
+   ======================  ===============================================================
+   Read                    Expected
+   ======================  ===============================================================
+   while flits arrive      count within the flits taken up to the first cycle of the access
+                           less 7 and up to its last cycle less 5, peak equal to the count
+   settled                 count and peak exactly the held flits
+   after a few flits left  count exactly the held flits, peak the count of the read before
+   again                   count and peak exactly the count of the read before
+   ======================  ===============================================================
+
+commit_burst boots with every group row valid, ports kept awake and shedding
+off, and ADAPT with a divert threshold of 255, so that only the limit rule
+diverts. One global port is held with ``out_ready`` low. Every endpoint and
+local port sends 4 packets of 5 to 9 flits at one flit per cycle, unordered
+at level 0 to random routers of the held port's far group, and two of them
+send their second packet ordered. The links send packets whole, so n = 1, and
+the peak read after the burst must stay within L - 1 + P x (4 + 8 x n) plus
+the flits of the ordered packets and of any packet diverted onto the held
+port (255 plus those flits on the mid preset). The peak must also reach the
+limit and lie within the bounds from the pins. Every other port must stay
+below the limit by its upper bound throughout, as the bound of the
+specification requires a candidate below its limit, or the case fails as
+unfit. An eligible packet must not be diverted while the held port's count
+was surely below the limit at its choice, must be diverted while it was
+surely at the limit, and at least one must be diverted.
 
 6. Error Block Tests
 =====================

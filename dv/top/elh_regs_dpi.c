@@ -7,6 +7,28 @@
 
 /* Identifiers follow reg_id_e and fld_id_e in elh_tb_pkg.sv */
 
+/* A name missing from the header reads as -1 or 0, which the testbench
+ * reports against the specified map, so an incomplete header fails every
+ * test instead of stopping the build. */
+#ifndef ELH_ADAPT_LIMIT_OFFSET
+#define ELH_ADAPT_LIMIT_OFFSET    0xFFFFFFFFu
+#endif
+#ifndef ELH_COMMIT_OFFSET
+#define ELH_COMMIT_OFFSET(p)      (0xFFFFFFFFu + 0u * (unsigned)(p))
+#endif
+#ifndef ELH_ADAPT_LIMIT_SHIFT
+#define ELH_ADAPT_LIMIT_SHIFT     0xFFFFFFFFu
+#define ELH_ADAPT_LIMIT_MASK      0u
+#endif
+#ifndef ELH_COMMIT_COUNT_SHIFT
+#define ELH_COMMIT_COUNT_SHIFT    0xFFFFFFFFu
+#define ELH_COMMIT_COUNT_MASK     0u
+#endif
+#ifndef ELH_COMMIT_PEAK_SHIFT
+#define ELH_COMMIT_PEAK_SHIFT     0xFFFFFFFFu
+#define ELH_COMMIT_PEAK_MASK      0u
+#endif
+
 #ifdef __cplusplus
 extern "C" {
 #endif
@@ -33,6 +55,9 @@ int elh_regs_offset(int id)
     case 16: return (int)ELH_PWR_SHED_OFFSET;
     case 17: return (int)ELH_PWR_AWAKE_OFFSET;
     case 18: return (int)ELH_PWR_CLOCK_OFFSET;
+    case 19: return (int)ELH_ADAPT_LIMIT_OFFSET;
+    case 20: return (int)ELH_COMMIT_OFFSET(0);
+    case 21: return (int)(ELH_COMMIT_OFFSET(1) - ELH_COMMIT_OFFSET(0));
     default: return -1;
   }
 }
@@ -71,6 +96,9 @@ int elh_regs_field(int id)
     case 28: return (int)ELH_PWR_AWAKE_GLOBAL_MIN_SHIFT;
     case 29: return (int)ELH_PWR_AWAKE_BANK_MARGIN_SHIFT;
     case 30: return (int)ELH_PWR_CLOCK_FORCE_SHIFT;
+    case 31: return (int)ELH_ADAPT_LIMIT_SHIFT;
+    case 32: return (int)ELH_COMMIT_COUNT_SHIFT;
+    case 33: return (int)ELH_COMMIT_PEAK_SHIFT;
     default: return -1;
   }
 }
@@ -109,6 +137,9 @@ int elh_regs_mask(int id)
     case 28: return (int)ELH_PWR_AWAKE_GLOBAL_MIN_MASK;
     case 29: return (int)ELH_PWR_AWAKE_BANK_MARGIN_MASK;
     case 30: return (int)ELH_PWR_CLOCK_FORCE_MASK;
+    case 31: return (int)ELH_ADAPT_LIMIT_MASK;
+    case 32: return (int)ELH_COMMIT_COUNT_MASK;
+    case 33: return (int)ELH_COMMIT_PEAK_MASK;
     default: return 0;
   }
 }

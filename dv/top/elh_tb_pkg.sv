@@ -20,6 +20,11 @@ package elh_tb_pkg;
   localparam int FarDepth = Cfg.far_buf_depth;
   localparam int BankDepth = Cfg.bank_depth;
   localparam int DataW = DataWidthFull;
+`ifdef ELH_PRESET_FORMAL
+  localparam int RowDepth = 10;
+`else
+  localparam int RowDepth = 16;
+`endif
   localparam int WordW = DataW + 1 + secded_check_bits(DataW);
 
   localparam longint ClkPeriod = 3000;
@@ -71,6 +76,9 @@ package elh_tb_pkg;
     RegPwrShed,
     RegPwrAwake,
     RegPwrClock,
+    RegAdaptLimit,
+    RegCommit,
+    RegCommitStride,
     NumRegIds
   } reg_id_e;
 
@@ -106,6 +114,9 @@ package elh_tb_pkg;
     FldAwakeMin,
     FldBankMargin,
     FldClockForce,
+    FldCommitLimit,
+    FldCommitCount,
+    FldCommitPeak,
     NumFldIds
   } fld_id_e;
 
@@ -136,6 +147,9 @@ package elh_tb_pkg;
       RegPwrShed:         return 'h0808;
       RegPwrAwake:        return 'h080C;
       RegPwrClock:        return 'h0810;
+      RegAdaptLimit:      return 'h0034;
+      RegCommit:          return 'h0300;
+      RegCommitStride:    return 4;
       default:            return -1;
     endcase
   endfunction
@@ -174,6 +188,9 @@ package elh_tb_pkg;
       FldAwakeMin:      return 0;
       FldBankMargin:    return 8;
       FldClockForce:    return 0;
+      FldCommitLimit:   return 0;
+      FldCommitCount:   return 0;
+      FldCommitPeak:    return 16;
       default:          return -1;
     endcase
   endfunction
@@ -211,20 +228,25 @@ package elh_tb_pkg;
       FldAwakeMin:      return 32'h0000_003F;
       FldBankMargin:    return 32'h0000_FF00;
       FldClockForce:    return 32'h0000_0001;
+      FldCommitLimit:   return 32'h0000_FFFF;
+      FldCommitCount:   return 32'h0000_FFFF;
+      FldCommitPeak:    return 32'hFFFF_0000;
       default:          return 32'h0;
     endcase
   endfunction
 
-  // Reset values of the adaptive and power registers
+  // Reset values of the adaptive and power registers. The commit limit is a
+  // quarter of the row buffers of one tile column.
   function automatic logic [31:0] spec_reset(reg_id_e id);
     case (id)
-      RegAdapt:     return 32'h0602_0102;
-      RegPwrIdle:   return 32'h0000_0FA0;
-      RegPwrWindow: return 32'h0000_0400;
-      RegPwrShed:   return 32'h0A00_0600;
-      RegPwrAwake:  return 32'h0000_1808;
-      RegPwrClock:  return 32'h0000_0000;
-      default:      return 32'h0;
+      RegAdapt:      return 32'h0602_0102;
+      RegAdaptLimit: return 32'(P * RowDepth / 4);
+      RegPwrIdle:    return 32'h0000_0FA0;
+      RegPwrWindow:  return 32'h0000_0400;
+      RegPwrShed:    return 32'h0A00_0600;
+      RegPwrAwake:   return 32'h0000_1808;
+      RegPwrClock:   return 32'h0000_0000;
+      default:       return 32'h0;
     endcase
   endfunction
 
@@ -402,7 +424,7 @@ package elh_tb_pkg;
     int gen_len_min;
     int gen_len_max;
     int gen_nonmin_pct;
-    int gen_ordered_pct;
+    int gen_ordered_permille;
 
     // Hot-group traffic
     bit hot_mode;
@@ -480,7 +502,7 @@ package elh_tb_pkg;
       end
       gen_len_min = 1;
       gen_len_max = MaxPacketFlits;
-      gen_ordered_pct = -1;
+      gen_ordered_permille = -1;
       hot_pct = 67;
       nonmin_allowed = Cfg.en_nonminimal;
       order_all = 1'b1;
@@ -763,7 +785,8 @@ package elh_tb_pkg;
       hdr.group = GroupWidth'(dest.group);
       hdr.reserved = 1'($urandom);
       hdr.tclass = 1'(tclass);
-      hdr.ordered = gen_ordered_pct < 0 ? 1'($urandom) : 1'(rand_range(0, 99) < gen_ordered_pct);
+      hdr.ordered = gen_ordered_permille < 0 ? 1'($urandom) :
+          1'(rand_range(0, 999) < gen_ordered_permille);
       hdr.nonmin = dest.nonmin;
       hdr.inter_group = dest.nonmin ? GroupWidth'(dest.inter_group) : GroupWidth'($urandom);
       return DataW'(hdr);

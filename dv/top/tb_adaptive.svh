@@ -20,7 +20,6 @@ localparam int HintSettle = 16;
 localparam int AsleepLimit = 4000;
 localparam int ProbeLimit = 2000;
 
-localparam int HotOrderedPct = 1;
 localparam int CongestionWarmup = 6000;
 localparam int CongestionWindow = 6000;
 
@@ -646,6 +645,637 @@ task automatic test_restore_on_demand();
 endtask
 
 // ----------------------------------------------------------------------------
+// Committed counts seen from the pins
+// ----------------------------------------------------------------------------
+localparam int CommitIngressToCount = 6;
+localparam int CommitEgressSlack = 8;
+localparam int CommitSettle = 300;
+localparam int CommitSettleLimit = 20000;
+localparam int NoDivert = 255;
+
+bit     commit_watch;
+longint watch_start;
+longint watch_end;
+int     watch_in_id     [$];
+longint watch_in_cycle  [$];
+longint watch_out_cycle [P][$];
+
+always @(posedge clk) begin
+  if (env != null && commit_watch) begin
+    for (int p = 0; p < P; p++) begin
+      if (in_valid[p] && in_ready[p]) begin
+        watch_in_id.push_back(int'(in_flit[p].data[IdLsb+:32]));
+        watch_in_cycle.push_back($time / ClkPeriod);
+      end
+      if (out_valid[p] && out_ready[p]) watch_out_cycle[p].push_back($time / ClkPeriod);
+    end
+  end
+end
+
+task automatic watch_begin();
+  watch_in_id.delete();
+  watch_in_cycle.delete();
+  foreach (watch_out_cycle[p]) watch_out_cycle[p].delete();
+  watch_start  = $time / ClkPeriod;
+  commit_watch = 1'b1;
+endtask
+
+task automatic watch_finish();
+  commit_watch = 1'b0;
+  watch_end    = $time / ClkPeriod;
+endtask
+
+function automatic int watch_in_upto(longint cycle);
+  int count = 0;
+  foreach (watch_in_cycle[i]) if (watch_in_cycle[i] <= cycle) count++;
+  return count;
+endfunction
+
+// Running sums over the watched cycles for one port at a time: flits of the
+// delivered packets that left on the port, by their ingress cycle, and flits
+// that the port sent
+int sum_taken[$];
+int sum_sent [$];
+
+function automatic void watch_sums(int port);
+  int span;
+  int index;
+  int id;
+  span      = int'(watch_end - watch_start) + 1;
+  sum_taken.delete();
+  sum_sent.delete();
+  for (int k = 0; k < span; k++) begin
+    sum_taken.push_back(0);
+    sum_sent.push_back(0);
+  end
+  foreach (watch_in_cycle[i]) begin
+    id = watch_in_id[i];
+    if (!env.pkts.exists(id) || !env.pkts[id].delivered_head || env.pkts[id].out_port != port)
+      continue;
+    index = int'(watch_in_cycle[i] - watch_start);
+    if (index >= 0 && index < span) sum_taken[index]++;
+  end
+  foreach (watch_out_cycle[port][i]) begin
+    index = int'(watch_out_cycle[port][i] - watch_start);
+    if (index >= 0 && index < span) sum_sent[index]++;
+  end
+  for (int k = 1; k < span; k++) begin
+    sum_taken[k] += sum_taken[k-1];
+    sum_sent[k]  += sum_sent[k-1];
+  end
+endfunction
+
+function automatic int taken_upto(longint cycle);
+  longint index;
+  index = cycle - watch_start;
+  if (index < 0) return 0;
+  if (index >= longint'(sum_taken.size())) index = longint'(sum_taken.size()) - 1;
+  return sum_taken[index];
+endfunction
+
+function automatic int sent_upto(longint cycle);
+  longint index;
+  index = cycle - watch_start;
+  if (index < 0) return 0;
+  if (index >= longint'(sum_sent.size())) index = longint'(sum_sent.size()) - 1;
+  return sum_sent[index];
+endfunction
+
+// The count of cycle c holds the flits taken at ingress up to cycle c - 6,
+// less those granted up to c - 1, and a flit sent in cycle e was granted
+// before e. Both bounds allow one cycle either way for the alignment of the
+// pins to the stages, and the lower one allows granted flits still in the
+// egress FIFO.
+function automatic int count_upper(longint cycle);
+  return taken_upto(cycle - longint'(CommitIngressToCount) + 1) - sent_upto(cycle - 1);
+endfunction
+
+function automatic int count_lower(longint cycle);
+  return taken_upto(cycle - longint'(CommitIngressToCount) - 1) - sent_upto(cycle + 1) -
+      CommitEgressSlack;
+endfunction
+
+function automatic int seed_value();
+  int seed;
+  if (!$value$plusargs("seed=%d", seed)) seed = 1;
+  return seed;
+endfunction
+
+function automatic void commit_mismatch(int port, string access, longint first, longint last,
+                                        string expected, string seen);
+  env.fail($sformatf(
+           "seed %0d, %s of COMMIT[%0d] in cycles %0d to %0d: expected %s, seen %s",
+           seed_value(),
+           access,
+           port,
+           first,
+           last,
+           expected,
+           seen
+           ));
+endfunction
+
+// Count and peak of one read, each against a value or a range
+task automatic commit_check(int port, string access, int count_low, int count_high,
+                            int peak_low, int peak_high, output int count, output int peak);
+  longint first;
+  longint last;
+  commit_read(port, count, peak, first, last);
+  $display("%s: COMMIT[%0d] count %0d peak %0d in cycles %0d to %0d", access, port, count, peak,
+           first, last);
+  if (count < count_low || count > count_high || peak < peak_low || peak > peak_high)
+    commit_mismatch(port, access, first, last, $sformatf(
+                    "count %0d to %0d, peak %0d to %0d", count_low, count_high, peak_low, peak_high
+                    ), $sformatf("count %0d, peak %0d", count, peak));
+endtask
+
+// No flit queued, taken at ingress or sent by port for CommitSettle cycles
+task automatic commit_settle(int port);
+  int quiet;
+  int waited;
+  int taken;
+  int sent;
+  quiet  = 0;
+  waited = 0;
+  taken  = watch_in_cycle.size();
+  sent   = watch_out_cycle[port].size();
+  while (quiet < CommitSettle) begin
+    @(posedge clk);
+    waited++;
+    quiet++;
+    for (int p = 0; p < P; p++) if (env.queued_flits(p) != 0) quiet = 0;
+    if (watch_in_cycle.size() != taken || watch_out_cycle[port].size() != sent) quiet = 0;
+    taken = watch_in_cycle.size();
+    sent  = watch_out_cycle[port].size();
+    if (waited > CommitSettleLimit) env.fail($sformatf("traffic toward port %0d never settled", port));
+  end
+endtask
+
+// Ports stay awake and consolidation sheds nothing, so every global port and
+// every offset class is there for the candidates
+task automatic commit_boot(int fill);
+  int waited;
+  bit shed;
+  reset_all();
+  wait_core_ready();
+  read_build();
+  reg_write(reg_addr(RegPwrIdle), 32'hFFFF << fld(FldIdleTime));
+  reg_write(reg_addr(RegPwrShed), 32'h0);
+  program_router(-1, fill);
+  waited = 0;
+  do begin
+    shed = 1'b0;
+    for (int p = 0; p < P; p++) if (env.role[p] == RoleGlobal && port_shed(p)) shed = 1'b1;
+    for (int k = 0; k < GlobalSlots; k++) if (!class_up(k)) shed = 1'b1;
+    if (shed) run_cycles(16);
+    waited += 16;
+    if (waited > 5000) env.fail("a class or a global port is shed with shedding off");
+  end while (shed);
+endtask
+
+// ----------------------------------------------------------------------------
+// Count and peak against flits held at one port
+// ----------------------------------------------------------------------------
+// VC 0 of an endpoint port is filled in its far buffer, which stops draining,
+// so every later flit on VC 0 is committed to the port and never granted. The
+// count is then the flits taken less the flits sent, and the peak follows it
+// exactly. Each round adds held flits, reads once while they arrive and once
+// settled, lets a few leave, and reads twice more.
+localparam int PeakRounds = 3;
+localparam int PeakExtra = 8;
+
+task automatic test_commit_peak();
+  int endpoint_ports[$];
+  int sources[$];
+  int dst;
+  int flits;
+  int len;
+  int count;
+  int peak;
+  int held;
+  int settled;
+  int released;
+  int sent;
+  int low;
+  int high;
+  longint first;
+  longint last;
+  boot_awake();
+  ports_of(RoleEndpoint, endpoint_ports);
+  dst = endpoint_ports[$urandom%endpoint_ports.size()];
+  for (int p = 0; p < P; p++) begin
+    if (p != dst && (env.role[p] == RoleEndpoint || env.role[p] == RoleLocal)) sources.push_back(p);
+  end
+  env.interleave = 1'b1;
+  watch_begin();
+  commit_check(dst, "read after reset", 0, 0, 0, 0, count, peak);
+
+  // Far buffer share of VC 0 and a few flits more, two of which the stopped
+  // link model may still drain on saved tokens
+  env.drain_num[dst] = 0;
+  flits = FarDepth - NumVcs + 1 + PeakExtra;
+  while (flits > 0) begin
+    len = flits < MaxPacketFlits ? flits : MaxPacketFlits;
+    void'(fixed_packet(sources[$urandom%sources.size()], dst, 0, len));
+    flits -= len;
+  end
+  commit_settle(dst);
+  held = watch_in_cycle.size() - watch_out_cycle[dst].size();
+  $display("commit_peak: port %0d holds %0d flits on VC 0", dst, held);
+  if (held < 1) env.fail($sformatf("port %0d sent every flit with its far buffer stopped", dst));
+  commit_check(dst, "read after the fill", held, held, held, FarDepth + PeakExtra, count, peak);
+
+  for (int round = 0; round < PeakRounds; round++) begin
+    flits = 0;
+    for (int k = 0; k < 2 + round; k++) begin
+      len = env.rand_range(1, MaxPacketFlits);
+      void'(fixed_packet(sources[$urandom%sources.size()], dst, 0, len));
+      flits += len;
+    end
+
+    // While the flits arrive: nothing is granted, so the count is the flits
+    // taken by its sample cycle and the peak equals it
+    run_cycles(env.rand_range(3, 12));
+    sent = watch_out_cycle[dst].size();
+    commit_read(dst, count, peak, first, last);
+    low  = watch_in_upto(first - longint'(CommitIngressToCount) - 1) - sent;
+    high = watch_in_upto(last - longint'(CommitIngressToCount) + 1) - sent;
+    $display("round %0d: COMMIT[%0d] count %0d peak %0d in cycles %0d to %0d, range %0d to %0d",
+             round, dst, count, peak, first, last, low, high);
+    if (count < low || count > high || peak != count)
+      commit_mismatch(dst, $sformatf("round %0d read during %0d arriving flits", round, flits),
+                      first, last, $sformatf(
+                      "count %0d to %0d and the peak equal to it", low, high), $sformatf(
+                      "count %0d, peak %0d", count, peak));
+
+    // Settled and held
+    commit_settle(dst);
+    if (watch_out_cycle[dst].size() != sent)
+      env.fail($sformatf("port %0d sent a flit while VC 0 had no far credit", dst));
+    settled = watch_in_cycle.size() - watch_out_cycle[dst].size();
+    if (settled != held + flits)
+      env.fail($sformatf("%0d flits held after %0d more were sent, expected %0d", settled, flits,
+                         held + flits));
+    commit_check(dst, $sformatf("round %0d settled read", round), settled, settled, settled,
+                 settled, count, peak);
+
+    // A few flits leave; the peak is the count of the last read
+    env.drain_num[dst] = 1;
+    run_cycles(2 + round);
+    env.drain_num[dst] = 0;
+    commit_settle(dst);
+    released = watch_in_cycle.size() - watch_out_cycle[dst].size();
+    if (released >= settled || released < 1)
+      env.fail($sformatf("release left %0d of %0d held flits", released, settled));
+    commit_check(dst, $sformatf("round %0d read after a release", round), released, released,
+                 settled, settled, count, peak);
+
+    // The read restarted the peak from the count it returned
+    commit_check(dst, $sformatf("round %0d read again", round), released, released, released,
+                 released, count, peak);
+    held = released;
+  end
+
+  env.drain_num[dst] = 1;
+  wait_quiet(20000);
+  watch_finish();
+endtask
+
+// ----------------------------------------------------------------------------
+// Burst toward a held port under the commit limit
+// ----------------------------------------------------------------------------
+// Every endpoint and local port sends a burst of unordered level-0 packets to
+// the far group of one global port, whose out_ready is held low. The links
+// send each packet whole, so an input has at most n = 1 packet toward it open
+// at a time. ADAPT has a divert threshold of 255, which turns off the cost
+// and hold rules, so every diversion comes from the limit rule. Two inputs
+// also send one ordered packet each, which the rule never holds back. The
+// peak of the held port must stay within
+//
+//   L - 1 + P x (4 + 8 x n) + X
+//
+// with L the limit and X the flits of the ordered packets and of any packet
+// diverted onto the held port. The bound of Section 8.9 of the specification
+// needs every other port below its limit; the upper bounds of their counts
+// from the pins must show it, or the case fails as unfit.
+localparam int BurstPackets = 4;
+localparam int BurstLenMin = 5;
+localparam int BurstOpen = 1;
+localparam int BurstOrdered = 2;
+localparam int BurstSettle = 64;
+
+task automatic test_commit_burst();
+  int global_ports[$];
+  int sources[$];
+  int ordered_sources[$];
+  int slow;
+  int group;
+  int limit;
+  int bound;
+  int unheld;
+  int count;
+  int peak;
+  int peak_upper;
+  int peak_lower;
+  int other_upper;
+  int other_port;
+  int diverted;
+  int minimal;
+  longint choice;
+  int upper;
+  int lower;
+  int tclass;
+  int waited;
+  longint first[2];
+  longint last[2];
+  logic [31:0] data;
+  elh_tb_packet burst[$];
+  elh_tb_packet pkt;
+
+  commit_boot(GroupEntries);
+  reg_write(reg_addr(RegAdapt), (32'(AdaptWeight) << fld(FldHintWeight)) | (32'(NoDivert) << fld(
+            FldDivert)) | (32'(AdaptReturn) << fld(FldReturn)) | (32'(AdaptWake) << fld(FldWakeCost
+            )));
+  foreach (hint_force[p]) hint_force[p] = 0;
+  reg_read(reg_addr(RegAdaptLimit), data);
+  limit = int'((data & spec_mask(FldCommitLimit)) >> fld(FldCommitLimit));
+  if (data !== spec_reset(RegAdaptLimit))
+    env.fail($sformatf("ADAPT_LIMIT reads %08h, reset value %08h", data, spec_reset(RegAdaptLimit)));
+  bound = limit - 1 + P * (4 + (MaxPacketFlits - 1) * BurstOpen);
+
+  ports_of(RoleGlobal, global_ports);
+  slow  = global_ports[$urandom%global_ports.size()];
+  group = env.far_group[slow];
+  for (int p = 0; p < P; p++)
+    if (env.role[p] == RoleEndpoint || env.role[p] == RoleLocal) sources.push_back(p);
+  sources.shuffle();
+  for (int i = 0; i < BurstOrdered; i++) ordered_sources.push_back(sources[i]);
+  $display("commit_burst: port %0d to group %0d held, %0d sources, limit %0d, bound %0d", slow,
+           group, sources.size(), limit, bound);
+
+  env.interleave = 1'b0;
+  for (int p = 0; p < P; p++) begin
+    env.inject_num[p] = 1;
+    env.inject_den[p] = 1;
+  end
+  env.ready_hold[slow] = 1'b1;
+  run_cycles(16);
+  commit_read(slow, count, peak, first[0], last[0]);
+  if (count != 0) commit_mismatch(slow, "read before the burst", first[0], last[0], "count 0",
+                                  $sformatf("count %0d", count));
+
+  // The burst
+  watch_begin();
+  foreach (sources[i]) begin
+    for (int k = 0; k < BurstPackets; k++) begin
+      tclass = int'($urandom % 2);
+      if (k == 1 && i < BurstOrdered) begin
+        pkt = env.make_packet(sources[i], tclass * NumLevels, flow_header(
+                              group_dest(group), tclass, 1'b1), env.rand_range(
+                              BurstLenMin, MaxPacketFlits));
+      end else begin
+        pkt = env.make_packet(sources[i], tclass * NumLevels, flow_header(
+                              group_dest(group), tclass, 1'b0), env.rand_range(
+                              BurstLenMin, MaxPacketFlits));
+      end
+      burst.push_back(pkt);
+    end
+  end
+  waited = 0;
+  foreach (burst[i]) begin
+    while (burst[i].taken.size() != burst[i].sent.size()) begin
+      run_cycles(1);
+      waited++;
+      if (waited > 5000) env.fail($sformatf("burst packet %0d was not taken whole", burst[i].id));
+    end
+  end
+  run_cycles(BurstSettle);
+  commit_read(slow, count, peak, first[1], last[1]);
+  $display("commit_burst: COMMIT[%0d] count %0d peak %0d in cycles %0d to %0d", slow, count, peak,
+           first[1], last[1]);
+
+  // Release and drain, then bound the counts from the pins
+  env.ready_hold[slow] = 1'b0;
+  wait_quiet(20000);
+  watch_finish();
+
+  unheld   = 0;
+  diverted = 0;
+  minimal  = 0;
+  foreach (burst[i]) begin
+    if (burst[i].out_port != slow) continue;
+    if (burst[i].taken[0].data[HdrOrderedBit] || burst[i].diverted) unheld += burst[i].taken.size();
+  end
+
+  // Every other port below the limit throughout
+  other_upper = -1;
+  other_port  = -1;
+  for (int p = 0; p < P; p++) begin
+    if (p == slow || env.role[p] == RoleUnused) continue;
+    watch_sums(p);
+    for (longint t = watch_start; t <= last[1]; t++) begin
+      if (count_upper(t) > other_upper) begin
+        other_upper = count_upper(t);
+        other_port  = p;
+      end
+    end
+  end
+  $display("MEASURE commit_burst largest count bound of another port %0d (port %0d), limit %0d",
+           other_upper, other_port, limit);
+  if (other_upper >= limit)
+    env.fail($sformatf(
+             "seed %0d: case unfit, port %0d may have reached %0d committed flits against a limit of %0d",
+             seed_value(),
+             other_port,
+             other_upper,
+             limit
+             ));
+
+  // The held port: peak against the pins and against the bound
+  watch_sums(slow);
+  peak_upper = 0;
+  peak_lower = 0;
+  for (longint t = first[0]; t <= last[1]; t++) begin
+    if (count_upper(t) > peak_upper) peak_upper = count_upper(t);
+    if (t >= last[0] && t <= first[1] && count_lower(t) > peak_lower)
+      peak_lower = count_lower(t);
+  end
+  $display("MEASURE commit_burst peak %0d bound %0d (limit %0d, unheld flits %0d), pins %0d to %0d",
+           peak, bound + unheld, limit, unheld, peak_lower, peak_upper);
+  if (peak > bound + unheld)
+    commit_mismatch(slow, "read after the burst", first[1], last[1], $sformatf(
+                    "peak at most %0d", bound + unheld), $sformatf("peak %0d", peak));
+  if (peak < peak_lower || peak > peak_upper)
+    commit_mismatch(slow, "read after the burst", first[1], last[1], $sformatf(
+                    "peak %0d to %0d from the flits at the pins", peak_lower, peak_upper),
+                    $sformatf("peak %0d", peak));
+  if (peak < limit)
+    env.fail($sformatf("seed %0d: case unfit, the peak %0d never reached the limit %0d",
+                       seed_value(), peak, limit));
+
+  // Diversions only at the limit, and always once the limit is surely reached
+  foreach (burst[i]) begin
+    pkt = burst[i];
+    if (pkt.taken[0].data[HdrOrderedBit]) continue;
+    choice = pkt.t_in / ClkPeriod + longint'(ChoiceStage);
+    if (pkt.diverted) begin
+      diverted++;
+      upper = count_upper(choice - 1);
+      if (upper < limit)
+        env.fail(probe_text(pkt, $sformatf(
+                 "minimal port %0d, whose count was at most %0d in cycle %0d, below the limit %0d",
+                 slow,
+                 upper,
+                 choice - 1,
+                 limit
+                 )));
+    end else begin
+      minimal++;
+      lower = count_lower(choice - 1);
+      if (lower >= limit)
+        env.fail(probe_text(pkt, $sformatf(
+                 "a candidate below its limit, as port %0d held at least %0d flits in cycle %0d",
+                 slow,
+                 lower,
+                 choice - 1
+                 )));
+    end
+  end
+  $display("MEASURE commit_burst packets minimal %0d diverted %0d ordered %0d", minimal, diverted,
+           BurstOrdered);
+  if (diverted == 0) env.fail("no packet of the burst was diverted");
+  foreach (hint_force[p]) hint_force[p] = -1;
+endtask
+
+// ----------------------------------------------------------------------------
+// Committed count of the slow port under use case 2
+// ----------------------------------------------------------------------------
+// COMMIT of the slow port is read when the traffic starts, at 2,000 cycles, at
+// the window's start and at its end. Between two reads a and b, with count
+// c_a returned by a and peak p_b by b, the count stays within
+//
+//   max(c_a, H) + P x (4 + 8 x n) + X
+//
+// n is 2, as hot packets use the two level-0 VCs and the links interleave VCs.
+// X is the flits committed between the reads of the packets that the limit
+// rule does not hold back: ordered and other ineligible packets, such as
+// those from global ports, packets diverted onto the slow port, and eligible
+// packets that took it while its count was surely at the limit, which were
+// offered no candidate below its own. H is L - 1, or more where the pins
+// cannot tell whether an eligible packet that took the slow port saw the
+// count below the limit: the largest count such a packet may have seen.
+localparam int CommitEarly = 2000;
+localparam int CongestionOpen = 2;
+
+longint congestion_read_first[$];
+longint congestion_read_last [$];
+longint congestion_read_mark [$];
+int     congestion_read_count[$];
+int     congestion_read_peak [$];
+
+task automatic run_until(longint cycle);
+  while ($time / ClkPeriod < cycle) @(posedge clk);
+endtask
+
+task automatic congestion_read(int port, longint mark);
+  int count;
+  int peak;
+  longint first;
+  longint last;
+  commit_read(port, count, peak, first, last);
+  congestion_read_first.push_back(first);
+  congestion_read_last.push_back(last);
+  congestion_read_mark.push_back(mark);
+  congestion_read_count.push_back(count);
+  congestion_read_peak.push_back(peak);
+endtask
+
+task automatic congestion_commit_check(string name, int slow, int limit, int warmup);
+  int held_top;
+  int unheld[4];
+  int bound;
+  int upper;
+  int lower;
+  int kind;
+  int window_peak;
+  int window_bound;
+  longint choice;
+  longint first;
+  longint last;
+  elh_tb_packet pkt;
+  int packet_kind[int];
+  watch_sums(slow);
+
+  // Kind of every packet that left on the slow port: -1 held, else its category
+  foreach (env.pkts[id]) begin
+    pkt = env.pkts[id];
+    if (!pkt.delivered_head || pkt.out_port != slow || pkt.t_in / ClkPeriod < watch_start) continue;
+    choice = pkt.t_in / ClkPeriod + longint'(ChoiceStage);
+    if (pkt.taken[0].data[HdrOrderedBit]) kind = 0;
+    else if (env.role[pkt.src] == RoleGlobal) kind = 1;
+    else if (pkt.diverted) kind = 2;
+    else if (!env.eligible(pkt.src, pkt.in_vc, pkt.taken[0].data)) kind = 1;
+    else if (count_lower(choice - 1) >= limit) kind = 3;
+    else kind = -1;
+    packet_kind[id] = kind;
+  end
+
+  window_peak  = 0;
+  window_bound = 0;
+  for (int r = 1; r < congestion_read_peak.size(); r++) begin
+    first = congestion_read_first[r-1];
+    last  = congestion_read_last[r];
+    foreach (unheld[k]) unheld[k] = 0;
+    foreach (watch_in_cycle[i]) begin
+      if (!packet_kind.exists(watch_in_id[i]) || packet_kind[watch_in_id[i]] < 0) continue;
+      if (watch_in_cycle[i] + longint'(CommitIngressToCount) + 1 < first ||
+          watch_in_cycle[i] > last)
+        continue;
+      unheld[packet_kind[watch_in_id[i]]]++;
+    end
+    held_top = limit - 1;
+    foreach (packet_kind[id]) begin
+      if (packet_kind[id] >= 0) continue;
+      choice = env.pkts[id].t_in / ClkPeriod + longint'(ChoiceStage);
+      if (choice < first - 8 || choice > last) continue;
+      if (count_upper(choice - 1) > held_top)
+        held_top = count_upper(choice - 1);
+    end
+    bound = (congestion_read_count[r-1] > held_top ? congestion_read_count[r-1] : held_top) +
+        P * (4 + (MaxPacketFlits - 1) * CongestionOpen) + unheld[0] + unheld[1] + unheld[2] +
+        unheld[3];
+
+    // The peak also lies between the counts that the pins allow
+    upper = 0;
+    lower = 0;
+    for (longint t = first; t <= last; t++) begin
+      if (count_upper(t) > upper) upper = count_upper(t);
+      if (t >= congestion_read_last[r-1] && t <= congestion_read_first[r] &&
+          count_lower(t) > lower)
+        lower = count_lower(t);
+    end
+    $display(
+        "MEASURE %s_commit_peak cycles %0d to %0d peak %0d bound %0d (limit %0d, held top %0d, unheld flits: ordered %0d, ineligible %0d, diverted onto it %0d, minimal at the limit %0d), pins %0d to %0d",
+        name, congestion_read_mark[r-1], congestion_read_mark[r], congestion_read_peak[r], bound,
+        limit, held_top, unheld[0], unheld[1], unheld[2], unheld[3], lower, upper);
+    if (congestion_read_mark[r-1] >= longint'(warmup)) begin
+      if (congestion_read_peak[r] > window_peak) window_peak = congestion_read_peak[r];
+      if (bound > window_bound) window_bound = bound;
+    end
+    if (congestion_read_peak[r] > bound)
+      commit_mismatch(slow, $sformatf("read at cycle %0d of the traffic", congestion_read_mark[r]),
+                      congestion_read_first[r], congestion_read_last[r], $sformatf(
+                      "peak at most %0d", bound), $sformatf("peak %0d", congestion_read_peak[r]));
+    if (congestion_read_peak[r] < lower || congestion_read_peak[r] > upper)
+      commit_mismatch(slow, $sformatf("read at cycle %0d of the traffic", congestion_read_mark[r]),
+                      congestion_read_first[r], congestion_read_last[r], $sformatf(
+                      "peak %0d to %0d from the flits at the pins", lower, upper), $sformatf(
+                      "peak %0d", congestion_read_peak[r]));
+  end
+  $display("MEASURE %s_commit_window_peak %0d bound %0d", name, window_peak, window_bound);
+endtask
+
+// ----------------------------------------------------------------------------
 // Use case 2
 // ----------------------------------------------------------------------------
 longint window_in [P];
@@ -714,6 +1344,18 @@ function automatic real congestion_bound();
   return 100.0 * (uniform + carried) / real'(sources);
 endfunction
 
+// Ordered packets always take the slow port, so the hot ones must stay well
+// below its drain of a quarter of line rate, or its queue grows whatever the
+// adaptive stage does. The share of all packets, in permille, puts them at a
+// third of that drain.
+function automatic int ordered_share();
+  real hot;
+  int share;
+  hot   = real'(env.active_count() - global_count()) * real'(env.hot_pct) / 100.0;
+  share = int'(1000.0 * 0.25 / 3.0 / hot + 0.5);
+  return share < 1 ? 1 : share;
+endfunction
+
 // Half of the traffic to one remote group, whose global port drains at a
 // quarter of line rate. With +cold=1 every port starts asleep and the window
 // opens with the traffic.
@@ -731,6 +1373,13 @@ task automatic test_congestion(int target_permille);
   real hot_share;
   real hot_all;
   string name;
+  int limit;
+  int count;
+  int peak;
+  longint first;
+  longint last;
+  longint start;
+  logic [31:0] data;
   if (!$value$plusargs("fill=%d", fill)) fill = GroupEntries;
   if (!$value$plusargs("cold=%d", cold)) cold = 0;
   boot(-1, fill, RoleGlobal);
@@ -744,7 +1393,7 @@ task automatic test_congestion(int target_permille);
   env.interleave      = 1'b1;
   env.gen_len_min     = 4;
   env.gen_len_max     = 4;
-  env.gen_ordered_pct = HotOrderedPct;
+  env.gen_ordered_permille = ordered_share();
   env.far_hint        = 1'b1;
   set_line_rate();
   set_cables(170);
@@ -770,12 +1419,38 @@ task automatic test_congestion(int target_permille);
     window_in[p]  = 0;
     window_out[p] = 0;
   end
+  reg_read(reg_addr(RegAdaptLimit), data);
+  limit = int'((data & spec_mask(FldCommitLimit)) >> fld(FldCommitLimit));
+  if (data !== spec_reset(RegAdaptLimit))
+    env.fail($sformatf("ADAPT_LIMIT reads %08h, reset value %08h", data, spec_reset(RegAdaptLimit)));
+  commit_read(hot, count, peak, first, last);
+  if (count != 0)
+    commit_mismatch(hot, "read before the traffic", first, last, "count 0", $sformatf(
+                    "count %0d", count));
+
+  // COMMIT of the slow port read at the start, at 2,000 cycles and at both
+  // ends of the window
+  congestion_read_first.delete();
+  congestion_read_last.delete();
+  congestion_read_mark.delete();
+  congestion_read_count.delete();
+  congestion_read_peak.delete();
+  watch_begin();
+  start = $time / ClkPeriod;
   generate_all(1'b1);
-  run_cycles(warmup);
-  env.window_on = 1'b1;
-  run_cycles(CongestionWindow);
+  if (warmup == 0) env.window_on = 1'b1;
+  congestion_read(hot, 0);
+  run_until(start + longint'(CommitEarly));
+  congestion_read(hot, longint'(CommitEarly));
+  if (warmup > 0) begin
+    run_until(start + longint'(warmup));
+    env.window_on = 1'b1;
+    congestion_read(hot, longint'(warmup));
+  end
+  run_until(start + longint'(warmup) + longint'(CongestionWindow));
   env.window_on = 1'b0;
   generate_all(1'b0);
+  congestion_read(hot, longint'(warmup) + longint'(CongestionWindow));
   env.drain_num[hot] = 1;
   env.drain_den[hot] = 1;
   offered = real'(env.active_count()) * real'(CongestionWindow) * real'(ReadyNum) / real'(ReadyDen);
@@ -786,7 +1461,9 @@ task automatic test_congestion(int target_permille);
   $display("MEASURE %s_hot_share %0.1f of packets sent, %0.1f of endpoint and local packets", name,
            hot_all, hot_share);
   wait_quiet(60000);
+  watch_finish();
   print_congestion_ports(name);
+  congestion_commit_check(name, hot, limit, warmup);
 
   ordered_hot = 0;
   foreach (env.pkts[id]) begin
@@ -893,7 +1570,7 @@ task automatic test_backlog_hint();
 
   boot_awake();
   hint_mismatches = 0;
-  env.gen_ordered_pct = 100;
+  env.gen_ordered_permille = 1000;
   ports_of(RoleLocal, local_ports);
   ports_of(RoleGlobal, global_ports);
   ports_of(RoleEndpoint, endpoint_ports);
@@ -976,6 +1653,8 @@ task automatic run_adaptive_test(input string name, output bit found);
     "cost_wake":         test_cost_wake();
     "restore_on_demand": test_restore_on_demand();
     "backlog_hint":      test_backlog_hint();
+    "commit_peak":       test_commit_peak();
+    "commit_burst":      test_commit_burst();
     default:             found = 1'b0;
   endcase
 endtask

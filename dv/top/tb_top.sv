@@ -281,6 +281,46 @@ module tb_top;
       env.fail($sformatf("%s reads %08h, expected %08h", what, data, expected));
   endtask
 
+  // --------------------------------------------------------------------------
+  // Committed counts
+  // --------------------------------------------------------------------------
+  function automatic int commit_addr(int port);
+    return elh_regs_offset(int'(RegCommit)) + port * elh_regs_offset(int'(RegCommitStride));
+  endfunction
+
+  // COMMIT[port] with the core cycles at the start and the end of the access,
+  // between which the count was sampled
+  task automatic commit_read(input int port, output int count, output int peak,
+                             output longint first, output longint last);
+    logic [31:0] data;
+    first = $time / ClkPeriod;
+    reg_read(commit_addr(port), data);
+    last  = $time / ClkPeriod;
+    count = int'((data & spec_mask(FldCommitCount)) >> fld(FldCommitCount));
+    peak  = int'((data & spec_mask(FldCommitPeak)) >> fld(FldCommitPeak));
+  endtask
+
+  // Once traffic has drained every committed flit has been granted or dropped
+  task automatic check_commit_idle(string where);
+    int count;
+    int peak;
+    longint first;
+    longint last;
+    for (int p = 0; p < P; p++) begin
+      if (env.role[p] == RoleUnused) continue;
+      commit_read(p, count, peak, first, last);
+      if (count != 0)
+        env.fail($sformatf(
+                 "%s: COMMIT[%0d] count %0d with the router drained (read in cycles %0d to %0d)",
+                 where,
+                 p,
+                 count,
+                 first,
+                 last
+                 ));
+    end
+  endtask
+
   // Poll until accesses are accepted again after reset and sweep
   task automatic wait_core_ready();
     logic [31:0] data;
@@ -337,7 +377,9 @@ module tb_top;
                  )
                  ));
       end
-      if (id >= int'(RegAdapt) && 32'(elh_regs_reset(id)) != spec_reset(reg_id_e'(id))) begin
+      // The header gives no commit limit reset, which depends on the preset
+      if (id >= int'(RegAdapt) && id <= int'(RegPwrClock) &&
+          32'(elh_regs_reset(id)) != spec_reset(reg_id_e'(id))) begin
         env.fail($sformatf(
                  "register header reset value %0d is %08h, specified %08h",
                  id,
@@ -640,6 +682,7 @@ module tb_top;
       if (waited > limit) env.fail({"traffic did not drain:", env.describe_owed()});
     end
     repeat (16) @(posedge clk);
+    check_commit_idle("quiet point");
   endtask
 
   task automatic wait_done(elh_tb_packet pkt, int limit);
@@ -665,6 +708,7 @@ module tb_top;
     logic [31:0] data;
     logic [31:0] own_value;
     int port;
+    int ports;
     reset_all();
     wait_core_ready();
 
@@ -703,7 +747,7 @@ module tb_top;
     reg_read('h000C, data, 1'b1);
     reg_read('h001C, data, 1'b1);
     reg_read('h0028, data, 1'b1);
-    reg_read('h0034, data, 1'b1);
+    reg_read('h0038, data, 1'b1);
     reg_read('h0814, data, 1'b1);
     reg_read('h09FC, data, 1'b1);
     reg_read(reg_addr(RegPortCfg, P), data, 1'b1);
@@ -746,6 +790,37 @@ module tb_top;
     reg_write(reg_addr(RegPwrAwake), data);
     reg_expect(reg_addr(RegPwrAwake), data & (spec_mask(FldAwakeMin) | spec_mask(FldBankMargin)),
                "PWR_AWAKE");
+
+    // Commit limit: a quarter of one tile column's row buffers, by CONFIG
+    reg_read(reg_addr(RegConfig), data);
+    ports = int'((data & spec_mask(FldCfgPorts)) >> fld(FldCfgPorts));
+    reg_expect(reg_addr(RegAdaptLimit), 32'(ports * RowDepth / 4), "ADAPT_LIMIT");
+    if (32'(ports * RowDepth / 4) != spec_reset(RegAdaptLimit))
+      env.fail($sformatf("CONFIG gives %0d ports, the build %0d", ports, P));
+    for (int round = 0; round < 4; round++) begin
+      data = round == 0 ? 32'hFFFF_FFFF : round == 1 ? 32'h0 : $urandom;
+      reg_write(reg_addr(RegAdaptLimit), data);
+      reg_expect(reg_addr(RegAdaptLimit), data & spec_mask(FldCommitLimit), "ADAPT_LIMIT");
+    end
+    reg_write(reg_addr(RegAdaptLimit), 32'h1234, 1'b1, 4'h3);
+    reg_write(reg_addr(RegAdaptLimit) + 2, 32'h1234, 1'b1);
+    reg_expect(reg_addr(RegAdaptLimit), data & spec_mask(FldCommitLimit),
+               "ADAPT_LIMIT after refused writes");
+
+    // Committed counts: zero at reset, read-only, none beyond the last port
+    for (int p = 0; p < P; p++) reg_expect(commit_addr(p), 32'h0, "COMMIT");
+    for (int round = 0; round < 3; round++) begin
+      port = round == 0 ? 0 : round == 1 ? P - 1 : env.rand_range(0, P - 1);
+      reg_write(commit_addr(port), 32'h0003_0003, 1'b1);
+      reg_write(commit_addr(port), $urandom, 1'b1);
+      reg_expect(commit_addr(port), 32'h0, "COMMIT after a refused write");
+    end
+    reg_read(commit_addr(0) + 1, data, 1'b1);
+    for (int p = P; p < 64; p++) begin
+      reg_read(commit_addr(p), data, 1'b1);
+      reg_write(commit_addr(p), 32'h1, 1'b1);
+    end
+    reg_read(commit_addr(64), data, 1'b1);
 
     // Table selects and indices out of range
     reg_write(reg_addr(RegTblIndex), 32'h3 << fld(FldTable));
@@ -1087,6 +1162,7 @@ module tb_top;
 
   task automatic test_core_reset();
     logic [31:0] data;
+    logic [31:0] limit;
     bit err;
     int src;
     int local_ports[$];
@@ -1095,6 +1171,8 @@ module tb_top;
     boot();
     env.interleave = 1'b1;
     set_line_rate();
+    limit = spec_reset(RegAdaptLimit) + 32'(env.rand_range(1, 1000));
+    reg_write(reg_addr(RegAdaptLimit), limit);
     generate_all(1'b1);
     run_cycles(1500);
     generate_all(1'b0);
@@ -1135,6 +1213,8 @@ module tb_top;
     reg_expect(reg_addr(RegOwn), 32'h0, "OWN after core reset");
     reg_expect(reg_addr(RegStatus), 32'h0, "STATUS after core reset");
     reg_expect(reg_addr(RegPortCfg, src), 32'h0, "PORT_CFG after core reset");
+    reg_expect(reg_addr(RegAdaptLimit), spec_reset(RegAdaptLimit), "ADAPT_LIMIT after core reset");
+    for (int p = 0; p < P; p++) reg_expect(commit_addr(p), 32'h0, "COMMIT after core reset");
 
     // Programmed again, traffic again
     program_router();
@@ -1146,6 +1226,7 @@ module tb_top;
 
   task automatic test_apb_reset();
     logic [31:0] data;
+    logic [31:0] limit;
     logic [31:0] old_value;
     logic [31:0] new_value;
     bit err;
@@ -1156,6 +1237,8 @@ module tb_top;
     env.interleave = 1'b1;
     set_line_rate();
     for (int p = 0; p < P; p++) env.inject_num[p] = 6;
+    limit = spec_reset(RegAdaptLimit) + 32'(env.rand_range(1, 1000));
+    reg_write(reg_addr(RegAdaptLimit), limit);
     generate_all(1'b1);
     run_cycles(500);
     for (int round = 0; round < 4; round++) begin
@@ -1204,6 +1287,7 @@ module tb_top;
         env.far_alt[port]   = env.far_group[port];
         env.far_group[port] = int'(data[9:0]);
       end
+      reg_expect(reg_addr(RegAdaptLimit), limit, "ADAPT_LIMIT after APB reset");
       run_cycles(200);
     end
     generate_all(1'b0);
@@ -1893,6 +1977,7 @@ module tb_top;
       end
     endcase
     env.final_check();
+    if (rst_n) check_commit_idle("end of test");
     env.pass();
     $finish;
   end
