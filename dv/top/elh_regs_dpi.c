@@ -18,14 +18,20 @@
 #endif
 #ifndef ELH_ADAPT_LIMIT_SHIFT
 #define ELH_ADAPT_LIMIT_SHIFT     0xFFFFFFFFu
+#endif
+#ifndef ELH_ADAPT_LIMIT_MASK
 #define ELH_ADAPT_LIMIT_MASK      0u
 #endif
 #ifndef ELH_COMMIT_COUNT_SHIFT
 #define ELH_COMMIT_COUNT_SHIFT    0xFFFFFFFFu
+#endif
+#ifndef ELH_COMMIT_COUNT_MASK
 #define ELH_COMMIT_COUNT_MASK     0u
 #endif
 #ifndef ELH_COMMIT_PEAK_SHIFT
 #define ELH_COMMIT_PEAK_SHIFT     0xFFFFFFFFu
+#endif
+#ifndef ELH_COMMIT_PEAK_MASK
 #define ELH_COMMIT_PEAK_MASK      0u
 #endif
 
