@@ -16,11 +16,14 @@
 #ifndef ELH_COMMIT_OFFSET
 #define ELH_COMMIT_OFFSET(p)      (0xFFFFFFFFu + 0u * (unsigned)(p))
 #endif
-#ifndef ELH_ADAPT_LIMIT_SHIFT
-#define ELH_ADAPT_LIMIT_SHIFT     0xFFFFFFFFu
+#ifndef ELH_ADAPT_LIMIT_FLITS_SHIFT
+#define ELH_ADAPT_LIMIT_FLITS_SHIFT 0xFFFFFFFFu
 #endif
-#ifndef ELH_ADAPT_LIMIT_MASK
-#define ELH_ADAPT_LIMIT_MASK      0u
+#ifndef ELH_ADAPT_LIMIT_FLITS_MASK
+#define ELH_ADAPT_LIMIT_FLITS_MASK 0u
+#endif
+#ifndef ELH_ADAPT_LIMIT_RESET
+#define ELH_ADAPT_LIMIT_RESET(ports, row_depth) (0xFFFFFFFFu + 0u * (unsigned)((ports) + (row_depth)))
 #endif
 #ifndef ELH_COMMIT_COUNT_SHIFT
 #define ELH_COMMIT_COUNT_SHIFT    0xFFFFFFFFu
@@ -102,7 +105,7 @@ int elh_regs_field(int id)
     case 28: return (int)ELH_PWR_AWAKE_GLOBAL_MIN_SHIFT;
     case 29: return (int)ELH_PWR_AWAKE_BANK_MARGIN_SHIFT;
     case 30: return (int)ELH_PWR_CLOCK_FORCE_SHIFT;
-    case 31: return (int)ELH_ADAPT_LIMIT_SHIFT;
+    case 31: return (int)ELH_ADAPT_LIMIT_FLITS_SHIFT;
     case 32: return (int)ELH_COMMIT_COUNT_SHIFT;
     case 33: return (int)ELH_COMMIT_PEAK_SHIFT;
     default: return -1;
@@ -143,7 +146,7 @@ int elh_regs_mask(int id)
     case 28: return (int)ELH_PWR_AWAKE_GLOBAL_MIN_MASK;
     case 29: return (int)ELH_PWR_AWAKE_BANK_MARGIN_MASK;
     case 30: return (int)ELH_PWR_CLOCK_FORCE_MASK;
-    case 31: return (int)ELH_ADAPT_LIMIT_MASK;
+    case 31: return (int)ELH_ADAPT_LIMIT_FLITS_MASK;
     case 32: return (int)ELH_COMMIT_COUNT_MASK;
     case 33: return (int)ELH_COMMIT_PEAK_MASK;
     default: return 0;
@@ -167,6 +170,12 @@ int elh_regs_reset(int id)
     case 18: return (int)ELH_PWR_CLOCK_RESET;
     default: return 0;
   }
+}
+
+/* Commit limit reset, which depends on the preset */
+int elh_regs_limit_reset(int ports, int row_depth)
+{
+  return (int)ELH_ADAPT_LIMIT_RESET(ports, row_depth);
 }
 
 #ifdef __cplusplus

@@ -421,6 +421,9 @@ module tb_top;
       end
     end
     if (32'(elh_regs_id_value()) != IdValue) env.fail("register header ID value differs");
+    if (32'(elh_regs_limit_reset(P, RowDepth)) != spec_reset(RegAdaptLimit))
+      env.fail($sformatf("register header commit limit reset is %08h, specified %08h",
+                         elh_regs_limit_reset(P, RowDepth), spec_reset(RegAdaptLimit)));
   endtask
 
   // --------------------------------------------------------------------------
