@@ -958,7 +958,7 @@ endtask
 // diverted onto the held port. The bound of Section 8.9 of the specification
 // needs every other port below its limit; the upper bounds of their counts
 // from the pins must show it, or the case fails as unfit.
-localparam int BurstPackets = 4;
+localparam int BurstPackets = 3;
 localparam int BurstLenMin = 5;
 localparam int BurstOpen = 1;
 localparam int BurstOrdered = 2;
@@ -1167,6 +1167,7 @@ endtask
 localparam int CommitEarly = 2000;
 localparam int CongestionOpen = 2;
 
+int     others_upper         [$];
 longint congestion_read_first[$];
 longint congestion_read_last [$];
 longint congestion_read_mark [$];
@@ -1204,9 +1205,25 @@ task automatic congestion_commit_check(string name, int slow, int limit, int war
   longint last;
   elh_tb_packet pkt;
   int packet_kind[int];
+  int at_limit;
+  int below_limit;
+  // Largest upper bound on the counts of the other global ports, cycle by
+  // cycle, which tells whether a candidate 2 below its limit was there
+  others_upper.delete();
+  for (longint t = watch_start; t <= watch_end; t++) others_upper.push_back(0);
+  for (int p = 0; p < P; p++) begin
+    if (p == slow || env.role[p] != RoleGlobal) continue;
+    watch_sums(p);
+    for (longint t = watch_start; t <= watch_end; t++) begin
+      if (count_upper(t) > others_upper[t-watch_start])
+        others_upper[t-watch_start] = count_upper(t);
+    end
+  end
   watch_sums(slow);
 
   // Kind of every packet that left on the slow port: -1 held, else its category
+  at_limit    = 0;
+  below_limit = 0;
   foreach (env.pkts[id]) begin
     pkt = env.pkts[id];
     if (!pkt.delivered_head || pkt.out_port != slow || pkt.t_in / ClkPeriod < watch_start) continue;
@@ -1218,6 +1235,9 @@ task automatic congestion_commit_check(string name, int slow, int limit, int war
     else if (count_lower(choice - 1) >= limit) kind = 3;
     else kind = -1;
     packet_kind[id] = kind;
+    if (kind == 3) at_limit++;
+    if (kind == 3 && choice - 1 <= watch_end && others_upper[choice-1-watch_start] < limit)
+      below_limit++;
   end
 
   window_peak  = 0;
@@ -1273,6 +1293,9 @@ task automatic congestion_commit_check(string name, int slow, int limit, int war
                       "peak %0d", congestion_read_peak[r]));
   end
   $display("MEASURE %s_commit_window_peak %0d bound %0d", name, window_peak, window_bound);
+  $display(
+      "MEASURE %s_commit_minimal_at_limit packets %0d, with every other global port below its limit %0d",
+      name, at_limit, below_limit);
 endtask
 
 // ----------------------------------------------------------------------------
