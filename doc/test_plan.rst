@@ -691,7 +691,11 @@ eligible packet which took the slow port may have seen where that is
 higher. The peak must also lie within the bounds from the pins. Each
 interval prints its peak, its bound and the terms of X on a MEASURE line
 (``congestion_commit_peak``), and the peak of the window on
-``congestion_commit_window_peak``.
+``congestion_commit_window_peak``. For diagnosis the test also counts the
+eligible packets that took the slow port at the limit while every other
+global port was surely below its own (``congestion_commit_minimal_at_limit``).
+Such a packet breaks the limit rule if it was offered one of those ports as
+candidate 2, which the pins do not show.
 
 5.2 Cost cases
 --------------
@@ -807,7 +811,7 @@ COMMIT four times, as listed below.
 commit_burst boots with every group row valid, ports kept awake and shedding
 off, and ADAPT with a divert threshold of 255, so that only the limit rule
 diverts. One global port is held with ``out_ready`` low. Every endpoint and
-local port sends 4 packets of 5 to 9 flits at one flit per cycle, unordered
+local port sends 3 packets of 5 to 9 flits at one flit per cycle, unordered
 at level 0 to random routers of the held port's far group, and two of them
 send their second packet ordered. The links send packets whole, so n = 1, and
 the peak read after the burst must stay within L - 1 + P x (4 + 8 x n) plus
