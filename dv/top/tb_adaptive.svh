@@ -653,15 +653,25 @@ localparam int CommitSettle = 300;
 localparam int CommitSettleLimit = 20000;
 localparam int NoDivert = 255;
 
-bit     commit_watch;
-longint watch_start;
-longint watch_end;
-int     watch_in_id     [$];
-longint watch_in_cycle  [$];
-longint watch_out_cycle [P][$];
+bit                   commit_watch;
+longint               watch_start;
+longint               watch_end;
+int                   watch_in_id     [$];
+longint               watch_in_cycle  [$];
+longint               watch_out_cycle [P][$];
+logic [P-1:0]         watch_awake     [$];
+logic [GlobalSlots-1:0] watch_classes [$];
 
+// Flits at the pins, and the ports awake and unshed and the classes awake in
+// every cycle
 always @(posedge clk) begin
+  logic [P-1:0] awake;
+  logic [GlobalSlots-1:0] classes;
   if (env != null && commit_watch) begin
+    for (int p = 0; p < P; p++) awake[p] = lane_awake(p) && !port_shed(p);
+    for (int k = 0; k < GlobalSlots; k++) classes[k] = class_up(k);
+    watch_awake.push_back(awake);
+    watch_classes.push_back(classes);
     for (int p = 0; p < P; p++) begin
       if (in_valid[p] && in_ready[p]) begin
         watch_in_id.push_back(int'(in_flit[p].data[IdLsb+:32]));
@@ -675,6 +685,8 @@ end
 task automatic watch_begin();
   watch_in_id.delete();
   watch_in_cycle.delete();
+  watch_awake.delete();
+  watch_classes.delete();
   foreach (watch_out_cycle[p]) watch_out_cycle[p].delete();
   watch_start  = $time / ClkPeriod;
   commit_watch = 1'b1;
@@ -1167,7 +1179,7 @@ endtask
 localparam int CommitEarly = 2000;
 localparam int CongestionOpen = 2;
 
-int     others_upper         [$];
+int     global_upper         [P][$];
 longint congestion_read_first[$];
 longint congestion_read_last [$];
 longint congestion_read_mark [$];
@@ -1191,6 +1203,36 @@ task automatic congestion_read(int port, longint mark);
   congestion_read_peak.push_back(peak);
 endtask
 
+// A global port is offered as candidate 2 only while it passes the tests of
+// Section 8.3 of the specification, which read the state of a few cycles
+// before the choice. When every such port passes over the whole span and
+// each is below its limit, the packet was offered a candidate below its limit.
+function automatic bit candidate_below_limit(elh_tb_packet pkt, int slow, int limit);
+  longint ingress;
+  longint index;
+  int group;
+  int passing;
+  bit passes;
+  ingress = pkt.t_in / ClkPeriod;
+  group   = int'(pkt.taken[0].data[HdrGroupLsb+:GroupWidth]);
+  passing = 0;
+  for (int p = 0; p < P; p++) begin
+    if (p == slow || env.role[p] != RoleGlobal || env.far_group[p] == group) continue;
+    passes = 1'b1;
+    for (longint t = ingress - 4; t <= ingress + 2; t++) begin
+      index = t - watch_start;
+      if (index < 0 || index >= longint'(watch_awake.size()) || !watch_awake[index][p] ||
+          !watch_classes[index][onward_class(env.far_group[p], group)])
+        passes = 1'b0;
+    end
+    if (!passes) continue;
+    passing++;
+    index = ingress + longint'(ChoiceStage) - 1 - watch_start;
+    if (global_upper[p][index] >= limit) return 1'b0;
+  end
+  return passing > 0;
+endfunction
+
 task automatic congestion_commit_check(string name, int slow, int limit, int warmup);
   int held_top;
   int unheld[4];
@@ -1207,17 +1249,13 @@ task automatic congestion_commit_check(string name, int slow, int limit, int war
   int packet_kind[int];
   int at_limit;
   int below_limit;
-  // Largest upper bound on the counts of the other global ports, cycle by
-  // cycle, which tells whether a candidate 2 below its limit was there
-  others_upper.delete();
-  for (longint t = watch_start; t <= watch_end; t++) others_upper.push_back(0);
+  elh_tb_packet first_case;
+  // Upper bounds on the counts of the other global ports, cycle by cycle
   for (int p = 0; p < P; p++) begin
+    global_upper[p].delete();
     if (p == slow || env.role[p] != RoleGlobal) continue;
     watch_sums(p);
-    for (longint t = watch_start; t <= watch_end; t++) begin
-      if (count_upper(t) > others_upper[t-watch_start])
-        others_upper[t-watch_start] = count_upper(t);
-    end
+    for (longint t = watch_start; t <= watch_end; t++) global_upper[p].push_back(count_upper(t));
   end
   watch_sums(slow);
 
@@ -1235,9 +1273,13 @@ task automatic congestion_commit_check(string name, int slow, int limit, int war
     else if (count_lower(choice - 1) >= limit) kind = 3;
     else kind = -1;
     packet_kind[id] = kind;
-    if (kind == 3) at_limit++;
-    if (kind == 3 && choice - 1 <= watch_end && others_upper[choice-1-watch_start] < limit)
-      below_limit++;
+    if (kind == 3) begin
+      at_limit++;
+      if (candidate_below_limit(pkt, slow, limit)) begin
+        below_limit++;
+        if (first_case == null) first_case = pkt;
+      end
+    end
   end
 
   window_peak  = 0;
@@ -1293,9 +1335,14 @@ task automatic congestion_commit_check(string name, int slow, int limit, int war
                       "peak %0d", congestion_read_peak[r]));
   end
   $display("MEASURE %s_commit_window_peak %0d bound %0d", name, window_peak, window_bound);
-  $display(
-      "MEASURE %s_commit_minimal_at_limit packets %0d, with every other global port below its limit %0d",
-      name, at_limit, below_limit);
+  $display("MEASURE %s_commit_minimal_at_limit packets %0d, with candidate 2 below its limit %0d",
+           name, at_limit, below_limit);
+  if (first_case != null)
+    env.fail(probe_text(first_case, $sformatf(
+             "a diversion, port %0d being at its limit %0d and every candidate 2 below its own",
+             slow,
+             limit
+             )));
 endtask
 
 // ----------------------------------------------------------------------------
