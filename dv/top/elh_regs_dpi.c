@@ -7,37 +7,6 @@
 
 /* Identifiers follow reg_id_e and fld_id_e in elh_tb_pkg.sv */
 
-/* A name missing from the header reads as -1 or 0, which the testbench
- * reports against the specified map, so an incomplete header fails every
- * test instead of stopping the build. */
-#ifndef ELH_ADAPT_LIMIT_OFFSET
-#define ELH_ADAPT_LIMIT_OFFSET    0xFFFFFFFFu
-#endif
-#ifndef ELH_COMMIT_OFFSET
-#define ELH_COMMIT_OFFSET(p)      (0xFFFFFFFFu + 0u * (unsigned)(p))
-#endif
-#ifndef ELH_ADAPT_LIMIT_FLITS_SHIFT
-#define ELH_ADAPT_LIMIT_FLITS_SHIFT 0xFFFFFFFFu
-#endif
-#ifndef ELH_ADAPT_LIMIT_FLITS_MASK
-#define ELH_ADAPT_LIMIT_FLITS_MASK 0u
-#endif
-#ifndef ELH_ADAPT_LIMIT_RESET
-#define ELH_ADAPT_LIMIT_RESET(ports, row_depth) (0xFFFFFFFFu + 0u * (unsigned)((ports) + (row_depth)))
-#endif
-#ifndef ELH_COMMIT_COUNT_SHIFT
-#define ELH_COMMIT_COUNT_SHIFT    0xFFFFFFFFu
-#endif
-#ifndef ELH_COMMIT_COUNT_MASK
-#define ELH_COMMIT_COUNT_MASK     0u
-#endif
-#ifndef ELH_COMMIT_PEAK_SHIFT
-#define ELH_COMMIT_PEAK_SHIFT     0xFFFFFFFFu
-#endif
-#ifndef ELH_COMMIT_PEAK_MASK
-#define ELH_COMMIT_PEAK_MASK      0u
-#endif
-
 #ifdef __cplusplus
 extern "C" {
 #endif
