@@ -33,6 +33,9 @@ int elh_regs_offset(int id)
     case 16: return (int)ELH_PWR_SHED_OFFSET;
     case 17: return (int)ELH_PWR_AWAKE_OFFSET;
     case 18: return (int)ELH_PWR_CLOCK_OFFSET;
+    case 19: return (int)ELH_ADAPT_LIMIT_OFFSET;
+    case 20: return (int)ELH_COMMIT_OFFSET(0);
+    case 21: return (int)(ELH_COMMIT_OFFSET(1) - ELH_COMMIT_OFFSET(0));
     default: return -1;
   }
 }
@@ -71,6 +74,9 @@ int elh_regs_field(int id)
     case 28: return (int)ELH_PWR_AWAKE_GLOBAL_MIN_SHIFT;
     case 29: return (int)ELH_PWR_AWAKE_BANK_MARGIN_SHIFT;
     case 30: return (int)ELH_PWR_CLOCK_FORCE_SHIFT;
+    case 31: return (int)ELH_ADAPT_LIMIT_FLITS_SHIFT;
+    case 32: return (int)ELH_COMMIT_COUNT_SHIFT;
+    case 33: return (int)ELH_COMMIT_PEAK_SHIFT;
     default: return -1;
   }
 }
@@ -109,6 +115,9 @@ int elh_regs_mask(int id)
     case 28: return (int)ELH_PWR_AWAKE_GLOBAL_MIN_MASK;
     case 29: return (int)ELH_PWR_AWAKE_BANK_MARGIN_MASK;
     case 30: return (int)ELH_PWR_CLOCK_FORCE_MASK;
+    case 31: return (int)ELH_ADAPT_LIMIT_FLITS_MASK;
+    case 32: return (int)ELH_COMMIT_COUNT_MASK;
+    case 33: return (int)ELH_COMMIT_PEAK_MASK;
     default: return 0;
   }
 }
@@ -130,6 +139,12 @@ int elh_regs_reset(int id)
     case 18: return (int)ELH_PWR_CLOCK_RESET;
     default: return 0;
   }
+}
+
+/* Commit limit reset, which depends on the preset */
+int elh_regs_limit_reset(int ports, int row_depth)
+{
+  return (int)ELH_ADAPT_LIMIT_RESET(ports, row_depth);
 }
 
 #ifdef __cplusplus
