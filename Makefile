@@ -37,7 +37,7 @@ SYN_MODELS := syn/asap7_macros.sv syn/asap7_icg.sv
 # preset, so it is refused.
 check_build = $(if $(filter $(1),$(BUILDS)),,$(error unknown build '$(1)'))
 
-.PHONY: all lint lint-units lint-full-top lint-format elab test coverage measure mutants formal eqy model synth pnr clean
+.PHONY: all lint lint-units lint-full-top lint-format elab test coverage measure mutants formal eqy model synth pnr gate-top clean
 
 all: lint elab test
 
@@ -269,6 +269,7 @@ pnr:
 	  for unit in $(or $(UNIT),$(PNR_UNITS)); do \
 	    $(MAKE) --no-print-directory pnr-unit-$$unit || status=1; \
 	  done; \
+	  $(if $(UNIT),,$(MAKE) --no-print-directory gate-top || status=1;) \
 	  exit $$status
 
 pnr-unit-%:
@@ -293,6 +294,55 @@ pnr-unit-%:
 	    echo "$$netlist: $${verdict:-FAIL no verdict}"; \
 	    [[ $$verdict == PASS* ]] || exit 1; \
 	  done
+
+# ----------------------------------------------------------------------------
+# Netlist test of the whole top
+# ----------------------------------------------------------------------------
+
+# The whole top is synthesized at the formal preset from syn/config.mk through
+# elh_gate_top, which gives it the 256-bit flits of the top-level testbench.
+# One top-level test then runs on the netlist in Verilator, with the PDK's
+# models of the combinational cells and the project's own models of the
+# flops, latches, clock gates and macros. make pnr ends with it.
+GATE_WORK    = $(abspath $(BUILD))/gate_top
+GATE_NICK   := elh_gate_top_formal
+GATE_TEST   := +test=pairs +seed=1
+GATE_JOBS   ?= 2
+GATE_CELLS  := $(addprefix $(STDCELL_V)/asap7sc7p5t_,AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v \
+               OA_RVT_TT_201020.v SIMPLE_RVT_TT_201020.v) \
+               syn/asap7_seq.sv syn/asap7_icg.sv syn/asap7_macros.sv
+
+gate-top:
+	@echo "gate-top synthesis ($(GATE_WORK))"
+	@rm -rf $(GATE_WORK)
+	@mkdir -p $(GATE_WORK)
+	@start=$$(date +%s); \
+	  $(call orfs,elh_gate_top,formal) WORK_HOME=$(GATE_WORK) synth >$(GATE_WORK)/synth.log 2>&1 || \
+	  { tail -n 30 $(GATE_WORK)/synth.log; echo "gate-top: synthesis failed, see $(GATE_WORK)/synth.log"; exit 1; }; \
+	  echo "gate-top: synthesis $$(($$(date +%s) - start)) s"
+	@netlist=$(GATE_WORK)/results/asap7/$(GATE_NICK)/base/1_2_yosys.v; \
+	  test -s $$netlist || { echo "gate-top: no netlist $$netlist"; exit 1; }; \
+	  cells=$$(awk '/^ +[0-9]+ +[0-9.eE+-]+ +cells$$/ {print $$1; exit}' \
+	    $(GATE_WORK)/reports/asap7/$(GATE_NICK)/base/synth_stat.txt); \
+	  echo "gate-top: $${cells:?no cell count} cells"; \
+	  start=$$(date +%s); \
+	  verilator --cc --exe --main --assert --timing -j $(GATE_JOBS) --output-groups $$((4 * $(GATE_JOBS))) \
+	    --x-assign unique --x-initial unique --timescale-override 1ps/1ps \
+	    -Wno-fatal --Mdir $(GATE_WORK)/obj -o sim --top-module tb_top \
+	    +define+ELH_PRESET_FORMAL +define+ELH_TB_NETLIST syn/lint_waivers.vlt dv/common/shared_code.vlt \
+	    rtl/elh_pkg.sv syn/gate_top.sv $$netlist $(GATE_CELLS) $$(grep -v '^-f rtl/elh.f$$' dv/top/tb.f) \
+	    >$(GATE_WORK)/build.log 2>&1 && \
+	  make -C $(GATE_WORK)/obj -j $(GATE_JOBS) -f Vtb_top.mk OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 sim \
+	    >>$(GATE_WORK)/build.log 2>&1 || \
+	  { tail -n 30 $(GATE_WORK)/build.log; echo "gate-top: model build failed, see $(GATE_WORK)/build.log"; exit 1; }; \
+	  echo "gate-top: model build $$(($$(date +%s) - start)) s"
+	@start=$$(date +%s); \
+	  status=0; \
+	  timeout -k 10 3600 $(GATE_WORK)/obj/sim +verilator+seed+1 +verilator+rand+reset+2 $(GATE_TEST) \
+	    >$(GATE_WORK)/test.log 2>&1 </dev/null || status=$$?; \
+	  verdicts=$$(grep -E '^(PASS|FAIL)([ :]|$$)' $(GATE_WORK)/test.log || true); \
+	  echo "gate-top: $(GATE_TEST): $${verdicts:-FAIL no verdict}, exit status $$status, $$(($$(date +%s) - start)) s"; \
+	  [[ $$(grep -cE '^(PASS|FAIL)([ :]|$$)' $(GATE_WORK)/test.log) == 1 && $$verdicts == PASS* && $$status == 0 ]]
 
 # ----------------------------------------------------------------------------
 # Formal proofs

@@ -390,6 +390,9 @@ measurements on the full preset in ``make measure``.
                      allowance of the global one steps to each side of every quantization
                      boundary and past the credits in use, the endpoint one counts only once
                      made global, and no global port gives 0
+   pairs, netlist    pairs with seed 1 on the synthesized netlist of the whole top at the
+                     formal preset with 256-bit flits (``make gate-top``). The testbench is
+                     built without its reads of design internals, which pairs does not use
    ================  =========================================================================
 
 The counters are compared with counts kept by the testbench: the flits and

@@ -27,7 +27,10 @@ export DESIGN_NICKNAME = $(UNIT)_$(PRESET)
 # The file lists nest one level deep, with paths relative to the repository.
 ELH_FILE_LIST := $(shell cd $(ELH_ROOT) && awk '/^-f /{while ((getline line < $$2) > 0) print line; next} {print}' rtl/elh.f)
 
-export VERILOG_FILES      = $(addprefix $(ELH_ROOT)/,$(ELH_FILE_LIST))
+# The whole-top netlist test synthesizes a wrapper of elh_top (make gate-top)
+ELH_EXTRA_FILES_elh_gate_top = $(ELH_SYN_DIR)/elh_gate_top.sv
+
+export VERILOG_FILES      = $(addprefix $(ELH_ROOT)/,$(ELH_FILE_LIST)) $(ELH_EXTRA_FILES_$(UNIT))
 ELH_PRESET_DEFINE_full   = -D ELH_PRESET_FULL
 ELH_PRESET_DEFINE_formal = -D ELH_PRESET_FORMAL
 

@@ -70,7 +70,7 @@ endfunction
 // ----------------------------------------------------------------------------
 // Power state through the test hooks
 // ----------------------------------------------------------------------------
-`ifndef ELH_TB_NO_DUT
+`ifndef ELH_TB_NO_PEEK
 function automatic bit class_up(int k);
   return u_dut.class_awake[k];
 endfunction

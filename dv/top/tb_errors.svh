@@ -77,7 +77,7 @@ always @(posedge clk) begin
         last_out_cycle[p][out_flit[p].vc] = $time / ClkPeriod;
         vc_out_count[p][out_flit[p].vc]++;
       end
-`ifndef ELH_TB_NO_DUT
+`ifndef ELH_TB_NO_PEEK
       if (u_dut.port_sleep[p] == SleepAsleep) begin
         mon_count[p][CntCyclesAsleep]++;
         if (sleep_last[p] != SleepAsleep) mon_count[p][CntSleepEntries]++;

@@ -81,7 +81,7 @@ function automatic elh_tb_packet eligible_packet(int src, int minimal, int len);
   );
 endfunction
 
-`ifndef ELH_TB_NO_DUT
+`ifndef ELH_TB_NO_PEEK
 function automatic int banks_awake(int port);
   return $countones(u_dut.bank_awake[port]);
 endfunction

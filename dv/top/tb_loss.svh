@@ -88,7 +88,7 @@ task automatic loss_start();
   loss_out_full    = 0;
 endtask
 
-`ifndef ELH_TB_NO_DUT
+`ifndef ELH_TB_NO_PEEK
 // ----------------------------------------------------------------------------
 // Taps into the design
 // ----------------------------------------------------------------------------

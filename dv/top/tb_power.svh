@@ -234,7 +234,7 @@ always @(posedge clk) begin
 end
 
 // Input-buffer banks and row-buffer clock enables through the power state signals
-`ifndef ELH_TB_NO_DUT
+`ifndef ELH_TB_NO_PEEK
 always @(posedge clk) begin
   if (env != null && power_window_on) begin
     for (int p = 0; p < P; p++) begin
@@ -286,7 +286,7 @@ longint      gate_off;
 longint      gate_errors;
 string       gate_first_error;
 
-`ifndef ELH_TB_NO_DUT
+`ifndef ELH_TB_NO_PEEK
 // The enables are read at the clock-gate instances, because the clock
 // enables among the power state signals show activity only
 logic row_gate_en[T][T] [T];

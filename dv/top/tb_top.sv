@@ -2,12 +2,21 @@
 // tb_top.sv : router top-level testbench
 // ============================================================================
 
+// The router netlist test (ELH_TB_NETLIST) and the testbench alone
+// (ELH_TB_NO_DUT) have no design internals to read.
+`ifdef ELH_TB_NETLIST
+`define ELH_TB_NO_PEEK
+`endif
+`ifdef ELH_TB_NO_DUT
+`define ELH_TB_NO_PEEK
+`endif
+
 module tb_top;
 
   import elh_pkg::*;
   import elh_tb_pkg::*;
 
-  typedef iflit_default_t iflit_t;
+  typedef elh_pkg::iflit_t iflit_t;
 
   localparam int ReadyNum = 10;
   localparam int ReadyDen = 17;
@@ -178,7 +187,7 @@ module tb_top;
 
   initial hook_go = 1'b0;
 
-`ifndef ELH_TB_NO_DUT
+`ifndef ELH_TB_NO_PEEK
   for (genvar p = 0; p < P; p++) begin : g_hook_port
     for (genvar b = 0; b < NumBanks; b++) begin : g_hook_bank
       always @(posedge clk) begin
@@ -539,9 +548,10 @@ module tb_top;
       valid++;
     end
 
-    // Misses: a valid entry toward the spare port and one beyond the last port
-    table_write(0, 5, entry_of(P - 1));
-    if (P < 64) table_write(0, 102, entry_of(P + 3));
+    // Misses: a valid entry toward the spare port and one beyond the last port,
+    // where the group table has those indices
+    if (GroupEntries > 5) table_write(0, 5, entry_of(P - 1));
+    if (P < 64 && GroupEntries > 102) table_write(0, 102, entry_of(P + 3));
     swap();
     env.build_dests();
 
@@ -549,9 +559,9 @@ module tb_top;
     table_read(env.rand_range(0, P - 1), 2, 3, 1'b1, data);
     if (data !== 32'(env.versions[$].endpoint_entry[3]))
       env.fail($sformatf("endpoint entry 3 reads %08h", data));
-    table_read(env.rand_range(0, P - 1), 0, 5, 1'b1, data);
-    if (data !== 32'(env.versions[$].group_entry[5]))
-      env.fail($sformatf("group entry 5 reads %08h", data));
+    table_read(env.rand_range(0, P - 1), 0, 5 % GroupEntries, 1'b1, data);
+    if (data !== 32'(env.versions[$].group_entry[5%GroupEntries]))
+      env.fail($sformatf("group entry %0d reads %08h", 5 % GroupEntries, data));
   endtask
 
   // BUILD decides whether the model allows non-minimal routes; +expect_minimal forbids them
