@@ -425,6 +425,13 @@ its cycle bound, or whose simulation runs past 10 minutes, fails. For each
 unit a copy of the test with one expected value changed fails on the
 synthesized netlist, so the tests can fail.
 
+`make gate-top`, which `make pnr` runs last, synthesizes the whole top at the
+formal preset with 256-bit flits (`syn/elh_gate_top.sv`) and runs the
+top-level test `pairs` with seed 1 on its netlist in Verilator. Synthesis gave
+672,862 cells in 67 minutes on the shared machine, but the Verilator build of
+the netlist model had not finished after 27 minutes, nor after 16 minutes with
+its gate and DFG optimizations off, so the test has not yet run on the netlist.
+
 Hold is repaired twice. The clock tree stage repairs it to zero slack, and
 the repair on global-route parasitics keeps a margin of 10 ps
 (`ELH_GRT_HOLD_MARGIN` in `syn/config.mk`, applied by `syn/grt_hold.tcl`).
