@@ -126,7 +126,7 @@ function automatic bit loss_candidate(int port);
       (env.role[port] == RoleLocal || env.role[port] == RoleGlobal);
 endfunction
 
-`ifndef ELH_TB_NO_DUT
+`ifndef ELH_TB_NO_PEEK
 // ----------------------------------------------------------------------------
 // Taps into the design
 // ----------------------------------------------------------------------------
