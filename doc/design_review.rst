@@ -652,7 +652,7 @@ specification holds the fixes.
      - Each rule names its candidate, the precedence is first rule, hold
        rule, limit rule, and a port that is not awake is judged by the first
        rule and the limit rule.
-     - adapt limit tests
+     - adapt limit_directed, limit_random
    * - K4
      - B was given once in flits and once in backlog steps.
      - Minor
@@ -663,7 +663,7 @@ specification holds the fixes.
        another.
      - Minor
      - The table is named as giving the cycle in which the count changes.
-     - adapt count timing tests
+     - adapt count_directed, limit_timing
    * - K6
      - Flits waiting behind another port's head count for their own port,
        so an idle port can show a count and be passed over as a candidate.
@@ -677,7 +677,7 @@ specification holds the fixes.
      - Minor
      - A packet diverted by the limit rule alone raises the restore request
        as one that takes its minimal port.
-     - adapt restore tests
+     - adapt limit_directed
    * - K8
      - The sample cycle of a COMMIT read and the window of its peak were
        given two ways, the drop of a head with a double-bit error and other
@@ -687,4 +687,4 @@ specification holds the fixes.
      - One sample cycle per read, peaks that share the sample cycle, a head
        with a double-bit error sent as a poisoned packet, no other drop path,
        and the reset outcomes are stated.
-     - top commit_peak, regs; csr tests
+     - top commit_peak, regs, core_reset; csr commit_regs

@@ -251,6 +251,11 @@ those of Table 7 and the pwr tests are described in Section 4.
                 (26), dbe_cut (27),
                 reset_train (28), cut_held (29)
                 status_lag (30)                  Table 1c
+                release_dbe (31, 32)             commits of every routable flit and releases of the flits
+                                                 squashed or discarded behind double-bit errors on a header,
+                                                 a second, a middle and a last flit, each at its cycle, and
+                                                 commits less releases equal to the flits sent per port
+                limit_divert (33)                the limit rule through the input port
    sub          latency                          zero-load latency from the row bus to the column channel
                 dr1 (1, 2)                       review case DR1, two inputs whose packets meet on one output
                                                  VC level
@@ -280,6 +285,16 @@ those of Table 7 and the pwr tests are described in Section 4.
                 route_swap (9, 19)               no packet routed by an entry of the other copy
                 route_busy (10)                  back-to-back heads, no lost result and no stale entry
                 route_levels (11)                output levels of candidates from endpoint and local ports
+                count_directed (31),             committed count, peak, queue_flits and full bit against a
+                count_random (32, 33),           model with the timing of the specification: every input
+                count_reset (34), count_max (35) committing to one port in one cycle, commits and grants in
+                                                 one cycle, limit writes under traffic, core resets with
+                                                 non-zero counts, and limits of 0 and 65535
+                limit_directed (36),             the limit rule at limit - 1, limit and limit + 1, one or
+                limit_timing (37),               both candidates full, ties, sleeping and shed candidates,
+                limit_random (38, 39)            ordered, route-miss and ineligible packets, the precedence
+                                                 of the first and hold rules, restore requests, and the
+                                                 latency from a commit or grant to the choice
    pwr          idle, race (1), entry (2), held  Section 4
                 (3), parallel (4), burst (5),
                 shed (6), saturate (7), restore
@@ -298,6 +313,9 @@ those of Table 7 and the pwr tests are described in Section 4.
                 (10)                             write that waits for the copy (review cases DR11 and R6)
                 random (11, 12)                  random accesses against a register model
                 err_regs (15)                    error registers and their fields
+                commit_regs (20, 21)             ADAPT_LIMIT reset and read back, COMMIT reads with one
+                                                 sample pulse for the port read, refused writes and ports,
+                                                 and both resets
                 counters (16), counter_snapshot  every counter of every port, the snapshot rule, carries and
                 (17), counter_live (18),         wrap, reads while counting, and core and APB resets with
                 counter_reset (19)               the counters running
