@@ -60,7 +60,9 @@ The features below are in the RTL and covered by `make test`.
 - Adaptive routing: a prefetched intermediate group and an awake global port
   as non-minimal candidates, a UGAL choice on backlog and neighbour hints in
   one unit of 32 flits, with a sleeping or shed port costed at its wake time
-  and with hysteresis, VC levels that rise at every global hop, and ordered
+  and with hysteresis, an exact count of the flits committed to every output
+  with a commit limit (ADAPT_LIMIT) past which eligible packets leave for a
+  candidate below its own limit, readable with its peak in COMMIT[p], VC levels that rise at every global hop, and ordered
   packets kept on their minimal route.
 - Port sleep with drain before sleep, withdrawal of a request when traffic
   returns, wake started by the route result, and consolidation of global
@@ -170,10 +172,12 @@ applied to the mid preset. The mid-preset figures are listed below.
 | Zero-load latency, diverted, every pair                 | at most 20 cycles                               | 14 cycles (132 pairs)                                                                           | `make test` (top latency_nonmin)          |
 | Latency at line rate, one bank awake                    | 18 and 20 cycles                                | 14 and 14 cycles                                                                                | `make test` (top latency_paced)           |
 | Header through one input port, line rate, one bank      | at most 5 cycles (zero-load)                    | 5 cycles, queue at most 4 flits                                                                 | `make test` (in_port bank_return)         |
-| Throughput, 4-flit                                      | at least 95 % (full)                            | 95.15 % mean (93.93 to 96.30), 2 of 4 seeds missed                                              | `dv/run_tests.sh --figures` (throughput4) |
-| Throughput, 9-flit                                      | at least 92 % (full)                            | 92.24 % mean (91.34 to 93.30), 1 of 4 seeds missed                                              | `dv/run_tests.sh --figures` (throughput9) |
-| Throughput under congestion                             | at least 80 %                                   | 60.12 %, missed (bound 83.58 %)                                                                 | `make test` (top congestion)              |
-| Same, cold start with every port asleep                 | at least 80 %                                   | 53.43 %, missed                                                                                 | `make test` (top congestion +cold=1)      |
+| Throughput, 4-flit                                      | at least 95 % (full)                            | 95.69 % mean (94.50 to 96.80), 2 of 4 seeds missed                                              | `make measure PRESET=mid` (throughput4)   |
+| Throughput, 9-flit                                      | at least 92 % (full)                            | 92.48 % mean (91.77 to 93.08), 1 of 4 seeds missed                                              | `make measure PRESET=mid` (throughput9)   |
+| Throughput under congestion                             | at least 80 %                                   | CONG30, missed (bound 83.58 %)                                                                 | `make test` (top congestion)              |
+| Same, cold start with every port asleep                 | at least 80 %                                   | CONG36, missed                                                                                 | `make test` (top congestion +cold=1)      |
+| Committed flits of the slow port at a burst             | at most L - 1 + P x (4 + 8n), 270 here          | 140 (limit 64)                                                                                  | `make test` (top commit_burst)            |
+| Committed count and peak read over APB                  | exact                                           | met, and every count 0 once traffic drains, in every test                                       | `make test` (top commit_peak, all)        |
 | Wait for a sleeping port, random wake times             | at most W + 64 cycles                           | met                                                                                             | `make test` (top wake_random)             |
 | Wait with a header racing the sleep request             | at most W + 64 cycles                           | met                                                                                             | `make test` (top sleep_race)              |
 | Wait with a header during sleep entry                   | at most W + 64 cycles                           | met                                                                                             | `make test` (top wake_in_entry)           |
@@ -208,15 +212,16 @@ The 53 rows of the mutant table are the 30 of the first draw and the rows
 drawn later for each changed unit, less three whose lines are gone (one row of
 the first draw, m036 and m051).
 
-The throughput rows come from the throughput tests of the full-preset list,
-run on the mid preset from a private list (`dv/run_tests.sh --figures --list
-<list> dv/top`), which no make target runs. The figure of each seed is given
-below.
+The throughput rows come from the throughput and congestion seeds that
+`make measure PRESET=mid` runs (`dv/top/tests_measure_mid.txt`), on models
+of this release's RTL. The figure of each seed is given below.
 
-| Test        | Seeds          | Accepted throughput in seed order |
-|-------------|----------------|-----------------------------------|
-| throughput4 | 22, 61, 71, 72 | 96.30, 95.51, 94.84 and 93.93 %   |
-| throughput9 | 23, 62, 71, 72 | 93.30, 91.34, 92.25 and 92.07 %   |
+| Test            | Seeds          | Accepted throughput in seed order |
+|-----------------|----------------|-----------------------------------|
+| throughput4     | 22, 61, 71, 72 | 94.89, 96.80, 96.57 and 94.50 %   |
+| throughput9     | 23, 62, 71, 72 | 92.97, 92.10, 91.77 and 93.08 %   |
+| congestion      | 28, 37         | 62.44 and 63.05 %                 |
+| congestion cold | 38             | 57.96 %                           |
 
 The 10 % load figures come from 50,000 cycles of the mid preset (30,000 with
 eight global ports), which has three global ports by default, with transit
@@ -227,39 +232,29 @@ input port's own testbench at 9.9 % of line rate.
 
 ### 4.2 Full preset
 
-The full-preset model of `make measure` was built on this release's RTL, and
-six tests of `dv/top/tests_full.txt` were run on it one by one with the
-plusargs of that list. Their figures are listed below.
-
-| Figure                      | Target                   | Measured                                 | Run                             |
-|-----------------------------|--------------------------|------------------------------------------|---------------------------------|
-| Zero-load latency, sampled  | at most 18 and 20 cycles | 14 and 14 cycles, seeds 21, 24 and 25    | `make measure` (latency_sample) |
-| Throughput, 4-flit          | at least 95 %            | 96.95 %, seed 22                         | `make measure` (throughput4)    |
-| Throughput, 9-flit          | at least 92 %            | 92.44 %, seed 23                         | `make measure` (throughput9)    |
-| Throughput under congestion | at least 80 %            | 26.01 %, missed (bound 86.46 %), seed 28 | `make measure` (congestion)     |
-
-Each latency seed sends one to three diverted packets, so the diverted figure
-rests on few packets. The other ten tests of the list were not run on this
-RTL (latency seeds 29 and 53, latency_nonmin, the two `_long` throughput runs,
-congestion seeds 37 and 38, wake_random, ecc_traffic and the 200,000-cycle
-low_load run of use case 3). The model runs about 28 cycles a second with
-four threads on a loaded machine, so a throughput test takes about 10 minutes
-and the low_load run more than two hours.
+No full-preset figure was measured on this release's RTL. The build of the
+`make measure` model was started beside a layout and ran out of memory in
+its conversion, which needs about 12 GB, and the figures of the earlier RTL
+are not repeated here because the adaptive stage has changed since. On
+earlier RTL the model ran about 28 cycles a second with four threads on a
+loaded machine, so a throughput test takes about 10 minutes and the 200,000
+cycles of use case 3 more than two hours.
 
 ## 5. Known issues
 
 Each line names a missing part, a missed target or a known weakness, with its
 reason. Failing tests are also listed in `dv/known_issues.txt`.
 
-- Use case 2 misses. The congestion test accepts 60.12 % of offered against 80 % on the mid preset (bound 83.58 %) and 53.43 % from a cold start (`make test`, top congestion), and 26.01 % on the full preset (bound 86.46 %, `make measure`, congestion seed 28). In the first 1,000 cycles, while the candidates wake and before the slow port's far buffer fills past its cable allowance, the routed-packet term of the backlog stops at 7 steps and hot packets are routed minimal to the slow port, where at a quarter of line rate they take longer than the window to drain and block the input buffers behind them.
-- Use case 1 is met on the full preset by one seed each (96.95 % and 92.44 %, `make measure`, Section 4.2), and the 170-cycle cable runs were not made on this RTL. On the mid preset the means meet both targets (95.15 % and 92.24 %), but seeds 71 and 72 miss with 4-flit packets (94.84 % and 93.93 %) and seed 62 with 9-flit packets (91.34 %), and those runs fail their test (`dv/run_tests.sh --figures`, Section 4.1). They lose 3.71 % to 6.07 % of the offered output slots with 4-flit packets and 6.70 % to 8.66 % with 9-flit packets (loss lines of the test plan, section 3.2), mostly while the column buffers of an idle output are empty as a flit crosses the column channel (1.58 to 2.76 points) or while every buffered head waits for an output VC held by a packet whose next flit is still upstream (0.61 to 2.13 points).
+- Use case 2 misses on the mid preset: CONG30 of offered against 80 % (bound 83.58 %) and CONG36 from a cold start (`make test`, top congestion), and 62.44 %, 63.05 % and 57.96 % cold on the seeds of `make measure PRESET=mid`. It was not measured on the full preset on this RTL (Section 4.2). The exact committed count and the commit limit raised the mid figure from 60.12 % by a few points, within the spread of the seeds. The loss breakdown of the warm run (test plan, section 3.2; seed 30, 36.2 % of the offered output slots lost) puts almost none of the loss on packets for the slow port: 9.6 points are flits queued behind an input VC head that waits for another port, 8.7 the column transit, 8.7 row-buffer flits behind a blocked head and 3.7 the row-buffer allocation, spread over the local and global candidates (16.4) and the endpoint ports (15.1). The cold run still loses 9.6 points behind heads for the slow port, while the candidates wake.
+- Use case 1 is not measured on the full preset on this RTL (Section 4.2). On the mid preset the means meet both targets (95.69 % and 92.48 %, `make measure PRESET=mid`), but seeds 22 and 72 miss with 4-flit packets (94.89 % and 94.50 %) and seed 71 with 9-flit packets (91.77 %). Before the committed count the means were 95.15 % and 92.24 %, with seeds 71 and 72 (4-flit) and 62 (9-flit) missing, so the seeds that miss have moved but their number has not. The losses of these runs are mostly in the column transit and behind held output VCs (loss lines of the test plan, section 3.2).
 - `.ci/run` needs 2 h 39 min to 2 h 46 min of CPU time on this machine (Section 6.5). A machine of the same kind whose CPU is about twice as slow, as has been seen, needs about 160 minutes on two cores, above the 120 minutes after which CI stops a run. Most of the time goes to the four top-level models and their tests.
-- Ten of the sixteen full-preset tests of `make measure` were not run on this RTL (Section 4.2), because a full-preset build needs a machine of its own for about an hour and a half.
+- None of the sixteen full-preset tests of `make measure` was run on this RTL (Section 4.2), because the build needs about 12 GB in conversion and a machine of its own for about an hour and a half.
 - Use case 3 has not been run on the full preset over 200,000 cycles. The last full-preset run, 50,000 cycles on earlier RTL and the old wiring of the power tests, kept 9.00 of 15 global ports awake against 8, with 75.00 % of input-buffer bank-cycles in shutdown and 96.22 % of row-buffer clock enables off (`make measure`, low_load).
 - In cost_saturated one packet that goes to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329 (`make test`, top cost_saturated), because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake. The choice under test passes, and every probe diverts onto a sleeping port.
 - The hold rule is checked per packet only in the adaptive unit bench. At the top level the scoreboard checks that every route is legal, not which legal candidate was taken.
 - `elh_col` fails `make pnr` with -2.8 ps of hold at BC (Section 6.4), because detailed routing takes more than the 10 ps margin of the hold repair after global routing. `elh_in_port`, `elh_sub`, `elh_col` and `elh_row` are laid out only at the formal preset, so none of them has a mid-preset layout.
-- The routed-packet term of the backlog counts four flits for every packet, because the header carries no length, so a queue of 9-flit packets is under-counted by 4 in 9 until it reaches the column buffers (specification, section 8.8). An assertion catches the count going below zero, but not a count that drifts upward.
+- The commit limit bounds the sum of the flits committed to a port, not the share of one input, so one input can still fill its own row credit toward the port's column with flits for a slow port below the limit, and with two interleaved VCs per input the bound at a burst start exceeds the row buffers of one column (specification, section 8.9). Flits queued behind another port's head count for their own port, so an idle port can show a count (specification, section 7.5).
+- The congestion test sets its ordered share from the port count (1.0 % of packets on the mid preset, 0.3 % on the full preset), because ordered hot packets must take the slow port and above its drain rate no route choice can hold the target (specification, section 8.9).
 - The shed count of consolidation is not recomputed when PORT_CFG, PORT_FAR or OWN change, so a change of the wiring can leave fewer global ports unshed than the minimum until a busy window restores a class (specification, section 11.3). A boot that writes the port roles while shedding is allowed can do this.
 - A router with one congested port at a load below `shed_below` can shed and restore the same class on demand, at most once every three windows (specification, section 11.3).
 - The proof of the link credit mirror closes only with four VCs instead of eight (test plan, section 7).
@@ -348,25 +343,27 @@ the full top and leave out the top's own logic.
 
 | Unit           |   Cells | Macros | Area (um2) | Setup WNS (ps) | Failing ends | Instances | Total cells |
 |----------------|--------:|-------:|-----------:|---------------:|-------------:|----------:|------------:|
-| `elh_in_port`  | 114,516 |     26 |   24,525.5 |         +246.6 |            0 |        64 |   7,329,024 |
+| `elh_in_port`  | 115,572 |     26 |   24,631.3 |         +343.7 |            0 |        64 |   7,396,608 |
 | `elh_sub`      | 336,567 |      0 |   42,356.6 |         +369.4 |            0 |        64 |  21,540,288 |
 | `elh_col`      | 268,932 |      0 |   36,435.6 |         +573.7 |            0 |        64 |  17,211,648 |
 | `elh_out_port` |   5,866 |      0 |      859.2 |        +1108.8 |            0 |        64 |     375,424 |
 | `elh_row`      |  69,992 |      0 |   12,071.0 |        +1720.9 |            0 |         8 |     559,936 |
-| `elh_csr`      |  72,210 |      8 |   12,961.7 |        +1003.8 |            0 |         1 |      72,210 |
+| `elh_csr`      |  77,033 |      8 |   13,368.6 |        +1003.8 |            0 |         1 |      77,033 |
 | `elh_pwr`      |  51,996 |      0 |    6,771.6 |         +841.0 |            0 |         1 |      51,996 |
 | `elh_err`      |  35,042 |      0 |    5,115.0 |        +1567.8 |            0 |         1 |      35,042 |
-| `elh_status`   |  56,153 |      0 |    7,296.1 |         +775.4 |            0 |         1 |      56,153 |
-| Total          |         |  1,672 |  6,796,034 |                |              |           |  47,231,721 |
+| `elh_status`   |  90,904 |      0 |   11,579.2 |         +792.3 |            0 |         1 |      90,904 |
+| Total          |         |  1,672 |  6,807,495 |                |              |           |  47,338,879 |
 
 A unit's cells include its macros. Every unit meets 333 MHz. The adaptive
 choice of the input port selects registered cost fields that `elh_status`
 forms once for every output port (specification, section 7.3), so no
 arithmetic follows the select in the choice cycle. The worst path of
-`elh_in_port` lies inside the queue fronts of `u_queue` (+246.6 ps), and the
-path from `cost_i` into the row-credit mirrors has +397.1 ps. The cost fields
-add 1,472 flops to `elh_status`, whose worst path runs from `col_flits_i` to
-`queue_flits_o`, and `adapt_cfg_i` reaches the cost registers with +945.6 ps.
+`elh_in_port` now runs from `cost_i` through the choice into the idle flags of
+the link-credit mirror (+343.7 ps). The committed count adds 34,751 cells to
+`elh_status` at the full preset, one gate per input and output pair for the
+commits and one for the releases, and its worst path runs from `commit_i`
+through the port decode and the population count into the add registers
+(+792.3 ps).
 The output arbiter of `elh_col` picks the next flit a cycle ahead from
 registered state, so only the egress ready and the credit of the picked VC
 reach the grant, and its worst path runs from `vc_credit_ok_i` to
