@@ -125,7 +125,10 @@ package elh_tb_pkg;
   import "DPI-C" function int elh_regs_mask(input int id);
   import "DPI-C" function int elh_regs_id_value();
   import "DPI-C" function int elh_regs_reset(input int id);
-  import "DPI-C" function int elh_regs_limit_reset(input int ports, input int row_depth);
+  import "DPI-C" function int elh_regs_limit_reset(
+    input int ports,
+    input int row_depth
+  );
 
   function automatic int spec_offset(reg_id_e id);
     case (id)

@@ -653,14 +653,14 @@ localparam int CommitSettle = 300;
 localparam int CommitSettleLimit = 20000;
 localparam int NoDivert = 255;
 
-bit                   commit_watch;
-longint               watch_start;
-longint               watch_end;
-int                   watch_in_id     [$];
-longint               watch_in_cycle  [$];
-longint               watch_out_cycle [P][$];
-logic [P-1:0]         watch_awake     [$];
-logic [GlobalSlots-1:0] watch_classes [$];
+bit                       commit_watch;
+longint                   watch_start;
+longint                   watch_end;
+int                       watch_in_id    [$];
+longint                   watch_in_cycle [$];
+longint                   watch_out_cycle[P] [$];
+logic   [          P-1:0] watch_awake    [$];
+logic   [GlobalSlots-1:0] watch_classes  [$];
 
 // Flits at the pins, and the ports awake and unshed and the classes awake in
 // every cycle
@@ -713,7 +713,7 @@ function automatic void watch_sums(int port);
   int span;
   int index;
   int id;
-  span      = int'(watch_end - watch_start) + 1;
+  span = int'(watch_end - watch_start) + 1;
   sum_taken.delete();
   sum_sent.delete();
   for (int k = 0; k < span; k++) begin
@@ -733,7 +733,7 @@ function automatic void watch_sums(int port);
   end
   for (int k = 1; k < span; k++) begin
     sum_taken[k] += sum_taken[k-1];
-    sum_sent[k]  += sum_sent[k-1];
+    sum_sent[k] += sum_sent[k-1];
   end
 endfunction
 
@@ -788,8 +788,8 @@ function automatic void commit_mismatch(int port, string access, longint first, 
 endfunction
 
 // Count and peak of one read, each against a value or a range
-task automatic commit_check(int port, string access, int count_low, int count_high,
-                            int peak_low, int peak_high, output int count, output int peak);
+task automatic commit_check(int port, string access, int count_low, int count_high, int peak_low,
+                            int peak_high, output int count, output int peak);
   longint first;
   longint last;
   commit_read(port, count, peak, first, last);
@@ -819,7 +819,8 @@ task automatic commit_settle(int port);
     if (watch_in_cycle.size() != taken || watch_out_cycle[port].size() != sent) quiet = 0;
     taken = watch_in_cycle.size();
     sent  = watch_out_cycle[port].size();
-    if (waited > CommitSettleLimit) env.fail($sformatf("traffic toward port %0d never settled", port));
+    if (waited > CommitSettleLimit)
+      env.fail($sformatf("traffic toward port %0d never settled", port));
   end
 endtask
 
@@ -916,9 +917,8 @@ task automatic test_commit_peak();
              round, dst, count, peak, first, last, low, high);
     if (count < low || count > high || peak != count)
       commit_mismatch(dst, $sformatf("round %0d read during %0d arriving flits", round, flits),
-                      first, last, $sformatf(
-                      "count %0d to %0d and the peak equal to it", low, high), $sformatf(
-                      "count %0d, peak %0d", count, peak));
+                      first, last, $sformatf("count %0d to %0d and the peak equal to it", low, high
+                      ), $sformatf("count %0d, peak %0d", count, peak));
 
     // Settled and held
     commit_settle(dst);
@@ -926,8 +926,9 @@ task automatic test_commit_peak();
       env.fail($sformatf("port %0d sent a flit while VC 0 had no far credit", dst));
     settled = watch_in_cycle.size() - watch_out_cycle[dst].size();
     if (settled != held + flits)
-      env.fail($sformatf("%0d flits held after %0d more were sent, expected %0d", settled, flits,
-                         held + flits));
+      env.fail($sformatf(
+               "%0d flits held after %0d more were sent, expected %0d", settled, flits, held + flits
+               ));
     commit_check(dst, $sformatf("round %0d settled read", round), settled, settled, settled,
                  settled, count, peak);
 
@@ -1012,7 +1013,8 @@ task automatic test_commit_burst();
   reg_read(reg_addr(RegAdaptLimit), data);
   limit = int'((data & spec_mask(FldCommitLimit)) >> fld(FldCommitLimit));
   if (data !== spec_reset(RegAdaptLimit))
-    env.fail($sformatf("ADAPT_LIMIT reads %08h, reset value %08h", data, spec_reset(RegAdaptLimit)));
+    env.fail($sformatf("ADAPT_LIMIT reads %08h, reset value %08h", data, spec_reset(RegAdaptLimit)
+             ));
   bound = limit - 1 + P * (4 + (MaxPacketFlits - 1) * BurstOpen);
 
   ports_of(RoleGlobal, global_ports);
@@ -1033,8 +1035,9 @@ task automatic test_commit_burst();
   env.ready_hold[slow] = 1'b1;
   run_cycles(16);
   commit_read(slow, count, peak, first[0], last[0]);
-  if (count != 0) commit_mismatch(slow, "read before the burst", first[0], last[0], "count 0",
-                                  $sformatf("count %0d", count));
+  if (count != 0)
+    commit_mismatch(slow, "read before the burst", first[0], last[0], "count 0", $sformatf(
+                    "count %0d", count));
 
   // The burst
   watch_begin();
@@ -1042,13 +1045,25 @@ task automatic test_commit_burst();
     for (int k = 0; k < BurstPackets; k++) begin
       tclass = int'($urandom % 2);
       if (k == 1 && i < BurstOrdered) begin
-        pkt = env.make_packet(sources[i], tclass * NumLevels, flow_header(
-                              group_dest(group), tclass, 1'b1), env.rand_range(
-                              BurstLenMin, MaxPacketFlits));
+        pkt = env.make_packet(
+            sources[i],
+            tclass * NumLevels,
+            flow_header(
+                group_dest(group), tclass, 1'b1
+            ),
+            env.rand_range(
+                BurstLenMin, MaxPacketFlits)
+        );
       end else begin
-        pkt = env.make_packet(sources[i], tclass * NumLevels, flow_header(
-                              group_dest(group), tclass, 1'b0), env.rand_range(
-                              BurstLenMin, MaxPacketFlits));
+        pkt = env.make_packet(
+            sources[i],
+            tclass * NumLevels,
+            flow_header(
+                group_dest(group), tclass, 1'b0
+            ),
+            env.rand_range(
+                BurstLenMin, MaxPacketFlits)
+        );
       end
       burst.push_back(pkt);
     end
@@ -1109,8 +1124,7 @@ task automatic test_commit_burst();
   peak_lower = 0;
   for (longint t = first[0]; t <= last[1]; t++) begin
     if (count_upper(t) > peak_upper) peak_upper = count_upper(t);
-    if (t >= last[0] && t <= first[1] && count_lower(t) > peak_lower)
-      peak_lower = count_lower(t);
+    if (t >= last[0] && t <= first[1] && count_lower(t) > peak_lower) peak_lower = count_lower(t);
   end
   $display("MEASURE commit_burst peak %0d bound %0d (limit %0d, unheld flits %0d), pins %0d to %0d",
            peak, bound + unheld, limit, unheld, peak_lower, peak_upper);
@@ -1122,8 +1136,10 @@ task automatic test_commit_burst();
                     "peak %0d to %0d from the flits at the pins", peak_lower, peak_upper),
                     $sformatf("peak %0d", peak));
   if (peak < limit)
-    env.fail($sformatf("seed %0d: case unfit, the peak %0d never reached the limit %0d",
-                       seed_value(), peak, limit));
+    env.fail(
+        $sformatf(
+        "seed %0d: case unfit, the peak %0d never reached the limit %0d", seed_value(), peak, limit
+        ));
 
   // Diversions only at the limit, and always once the limit is surely reached
   foreach (burst[i]) begin
@@ -1134,23 +1150,27 @@ task automatic test_commit_burst();
       diverted++;
       upper = count_upper(choice - 1);
       if (upper < limit)
-        env.fail(probe_text(pkt, $sformatf(
-                 "minimal port %0d, whose count was at most %0d in cycle %0d, below the limit %0d",
-                 slow,
-                 upper,
-                 choice - 1,
-                 limit
-                 )));
+        env.fail(probe_text(
+                 pkt,
+                 $sformatf(
+                     "minimal port %0d, whose count was at most %0d in cycle %0d, below the limit %0d",
+                     slow,
+                     upper,
+                     choice - 1,
+                     limit)
+                 ));
     end else begin
       minimal++;
       lower = count_lower(choice - 1);
       if (lower >= limit)
-        env.fail(probe_text(pkt, $sformatf(
-                 "a candidate below its limit, as port %0d held at least %0d flits in cycle %0d",
-                 slow,
-                 lower,
-                 choice - 1
-                 )));
+        env.fail(probe_text(
+                 pkt,
+                 $sformatf(
+                     "a candidate below its limit, as port %0d held at least %0d flits in cycle %0d",
+                     slow,
+                     lower,
+                     choice - 1)
+                 ));
     end
   end
   $display("MEASURE commit_burst packets minimal %0d diverted %0d ordered %0d", minimal, diverted,
@@ -1179,7 +1199,7 @@ endtask
 localparam int CommitEarly = 2000;
 localparam int CongestionOpen = 2;
 
-int     global_upper         [P][$];
+int     global_upper         [P] [$];
 longint congestion_read_first[$];
 longint congestion_read_last [$];
 longint congestion_read_mark [$];
@@ -1222,7 +1242,9 @@ function automatic bit candidate_below_limit(elh_tb_packet pkt, int slow, int li
     for (longint t = ingress - 4; t <= ingress + 2; t++) begin
       index = t - watch_start;
       if (index < 0 || index >= longint'(watch_awake.size()) || !watch_awake[index][p] ||
-          !watch_classes[index][onward_class(env.far_group[p], group)])
+          !watch_classes[index][onward_class(
+              env.far_group[p], group
+          )])
         passes = 1'b0;
     end
     if (!passes) continue;
@@ -1300,8 +1322,7 @@ task automatic congestion_commit_check(string name, int slow, int limit, int war
       if (packet_kind[id] >= 0) continue;
       choice = env.pkts[id].t_in / ClkPeriod + longint'(ChoiceStage);
       if (choice < first - 8 || choice > last) continue;
-      if (count_upper(choice - 1) > held_top)
-        held_top = count_upper(choice - 1);
+      if (count_upper(choice - 1) > held_top) held_top = count_upper(choice - 1);
     end
     bound = (congestion_read_count[r-1] > held_top ? congestion_read_count[r-1] : held_top) +
         P * (4 + (MaxPacketFlits - 1) * CongestionOpen) + unheld[0] + unheld[1] + unheld[2] +
@@ -1312,8 +1333,7 @@ task automatic congestion_commit_check(string name, int slow, int limit, int war
     lower = 0;
     for (longint t = first; t <= last; t++) begin
       if (count_upper(t) > upper) upper = count_upper(t);
-      if (t >= congestion_read_last[r-1] && t <= congestion_read_first[r] &&
-          count_lower(t) > lower)
+      if (t >= congestion_read_last[r-1] && t <= congestion_read_first[r] && count_lower(t) > lower)
         lower = count_lower(t);
     end
     $display(
@@ -1338,11 +1358,13 @@ task automatic congestion_commit_check(string name, int slow, int limit, int war
   $display("MEASURE %s_commit_minimal_at_limit packets %0d, with candidate 2 below its limit %0d",
            name, at_limit, below_limit);
   if (first_case != null)
-    env.fail(probe_text(first_case, $sformatf(
-             "a diversion, port %0d being at its limit %0d and every candidate 2 below its own",
-             slow,
-             limit
-             )));
+    env.fail(probe_text(
+             first_case,
+             $sformatf(
+                 "a diversion, port %0d being at its limit %0d and every candidate 2 below its own",
+                 slow,
+                 limit)
+             ));
 endtask
 
 // ----------------------------------------------------------------------------
@@ -1420,7 +1442,7 @@ endfunction
 // third of that drain.
 function automatic int ordered_share();
   real hot;
-  int share;
+  int  share;
   hot   = real'(env.active_count() - global_count()) * real'(env.hot_pct) / 100.0;
   share = int'(1000.0 * 0.25 / 3.0 / hot + 0.5);
   return share < 1 ? 1 : share;
@@ -1460,11 +1482,11 @@ task automatic test_congestion(int target_permille);
              ));
   hot = global_ports[$urandom%global_ports.size()];
   env.set_hot(env.far_group[hot], hot);
-  env.interleave      = 1'b1;
-  env.gen_len_min     = 4;
-  env.gen_len_max     = 4;
+  env.interleave           = 1'b1;
+  env.gen_len_min          = 4;
+  env.gen_len_max          = 4;
   env.gen_ordered_permille = ordered_share();
-  env.far_hint        = 1'b1;
+  env.far_hint             = 1'b1;
   set_line_rate();
   set_cables(170);
   env.drain_num[hot] = ReadyNum;
@@ -1493,7 +1515,8 @@ task automatic test_congestion(int target_permille);
   reg_read(reg_addr(RegAdaptLimit), data);
   limit = int'((data & spec_mask(FldCommitLimit)) >> fld(FldCommitLimit));
   if (data !== spec_reset(RegAdaptLimit))
-    env.fail($sformatf("ADAPT_LIMIT reads %08h, reset value %08h", data, spec_reset(RegAdaptLimit)));
+    env.fail($sformatf("ADAPT_LIMIT reads %08h, reset value %08h", data, spec_reset(RegAdaptLimit)
+             ));
   commit_read(hot, count, peak, first, last);
   if (count != 0)
     commit_mismatch(hot, "read before the traffic", first, last, "count 0", $sformatf(

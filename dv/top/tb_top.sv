@@ -387,8 +387,11 @@ module tb_top;
                  ));
       end
       // The header gives no commit limit reset, which depends on the preset
-      if (id >= int'(RegAdapt) && id <= int'(RegPwrClock) &&
-          32'(elh_regs_reset(id)) != spec_reset(reg_id_e'(id))) begin
+      if (id >= int'(RegAdapt) && id <= int'(RegPwrClock) && 32'(elh_regs_reset(
+              id
+          )) != spec_reset(
+              reg_id_e'(id)
+          )) begin
         env.fail($sformatf(
                  "register header reset value %0d is %08h, specified %08h",
                  id,
@@ -431,8 +434,15 @@ module tb_top;
     end
     if (32'(elh_regs_id_value()) != IdValue) env.fail("register header ID value differs");
     if (32'(elh_regs_limit_reset(P, RowDepth)) != spec_reset(RegAdaptLimit))
-      env.fail($sformatf("register header commit limit reset is %08h, specified %08h",
-                         elh_regs_limit_reset(P, RowDepth), spec_reset(RegAdaptLimit)));
+      env.fail($sformatf(
+               "register header commit limit reset is %08h, specified %08h",
+               elh_regs_limit_reset(
+                   P, RowDepth
+               ),
+               spec_reset(
+                   RegAdaptLimit
+               )
+               ));
   endtask
 
   // --------------------------------------------------------------------------
