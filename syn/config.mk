@@ -89,7 +89,10 @@ export TNS_END_PERCENT    = 100
 # about 35 buffers a minute. The clock tree stage keeps no margin, because it
 # starts with hundreds of failing endpoints and a 5 ps margin there ran out
 # of hold buffers in an earlier layout.
-export ELH_GRT_HOLD_MARGIN  = 10
+# The column unit's detailed routing takes up to 13 ps off its fast corner
+# after that repair, so it keeps a 20 ps margin.
+ELH_GRT_HOLD_MARGIN_elh_col = 20
+export ELH_GRT_HOLD_MARGIN  = $(or $(ELH_GRT_HOLD_MARGIN_$(UNIT)),10)
 export PRE_GLOBAL_ROUTE_TCL = $(ELH_SYN_DIR)/grt_hold.tcl
 export PRE_CTS_TCL          = $(ELH_SYN_DIR)/buffer_limit.tcl
 

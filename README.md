@@ -252,7 +252,8 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - Use case 3 has not been run on the full preset over 200,000 cycles. The last full-preset run, 50,000 cycles on earlier RTL and the old wiring of the power tests, kept 9.00 of 15 global ports awake against 8, with 75.00 % of input-buffer bank-cycles in shutdown and 96.22 % of row-buffer clock enables off (`make measure`, low_load).
 - In cost_saturated one packet that goes to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329 (`make test`, top cost_saturated), because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake. The choice under test passes, and every probe diverts onto a sleeping port.
 - The hold rule is checked per packet only in the adaptive unit bench. At the top level the scoreboard checks that every route is legal, not which legal candidate was taken.
-- `elh_col` fails `make pnr` with -2.8 ps of hold at BC (Section 6.4), because detailed routing takes more than the 10 ps margin of the hold repair after global routing. `elh_in_port`, `elh_sub`, `elh_col` and `elh_row` are laid out only at the formal preset, so none of them has a mid-preset layout.
+- The layouts of `elh_in_port`, `elh_status` and `elh_csr` come from the RTL before the committed count and were not repeated on this release's RTL (Section 6.4). The hold slack at BC ends within a few picoseconds in several units (+0.6 ps in `elh_csr`, +2.1 ps in `elh_err`). `elh_in_port`, `elh_sub`, `elh_col` and `elh_row` are laid out only at the formal preset, so none of them has a mid-preset layout.
+- `make gate-top` has not yet run its test on the netlist, because the Verilator build of the 672,862-cell netlist model did not finish (Section 6.4), so no top-level test has run on a synthesized netlist.
 - The commit limit bounds the sum of the flits committed to a port, not the share of one input, so one input can still fill its own row credit toward the port's column with flits for a slow port below the limit, and with two interleaved VCs per input the bound at a burst start exceeds the row buffers of one column (specification, section 8.9). Flits queued behind another port's head count for their own port, so an idle port can show a count (specification, section 7.5).
 - The congestion test sets its ordered share from the port count (1.0 % of packets on the mid preset, 0.3 % on the full preset), because ordered hot packets must take the slow port and above its drain rate no route choice can hold the target (specification, section 8.9).
 - The shed count of consolidation is not recomputed when PORT_CFG, PORT_FAR or OWN change, so a change of the wiring can leave fewer global ports unshed than the minimum until a busy window restores a class (specification, section 11.3). A boot that writes the port roles while shedding is allowed can do this.
@@ -433,12 +434,15 @@ Hold is repaired twice. The clock tree stage repairs it to zero slack, and
 the repair on global-route parasitics keeps a margin of 10 ps
 (`ELH_GRT_HOLD_MARGIN` in `syn/config.mk`, applied by `syn/grt_hold.tcl`).
 Detailed routing then takes a few picoseconds off the fast corner, and in
-`elh_col` more than the margin. The worst hold paths are short flop-to-flop
+`elh_col` up to 13 ps, so `elh_col` keeps a margin of 20 ps. The worst hold paths are short flop-to-flop
 and input-to-flop paths at BC, where the 50 ps clock uncertainty also applies.
 
-The figures below were measured by `make pnr UNIT=<unit> NUM_CORES=2` on this
-release's RTL and flow settings, with three to five layouts at a time on one
-8-core machine with 24 GB. The layouts of `elh_in_port` and `elh_csr` were
+The figures below were measured by `make pnr UNIT=<unit> NUM_CORES=2` with
+this release's flow settings, with three to five layouts at a time on one
+8-core machine with 24 GB. The `elh_in_port`, `elh_csr` and `elh_status` rows
+come from the RTL before the committed count, which has changed these units
+since, and were not repeated. The `elh_col` row was measured on this
+release's RTL and settings beside the other builds of this release. The layouts of `elh_in_port` and `elh_csr` were
 resumed at detailed routing from the global route of an earlier run with the
 same RTL and settings. Run time is the sum of the flow's stage times, and peak
 memory is that of the largest stage.
@@ -447,7 +451,7 @@ memory is that of the largest stage.
 |----------------|--------|-------:|-----------:|----------------------|----------------------|---------------|---------:|------------:|
 | `elh_in_port`  | formal | 36,678 |    4,991.5 | +67.4 and +1123.0    | +48.3 and +2.2       | PASS, PASS    |  158 min |     10.4 GB |
 | `elh_sub`      | formal | 26,782 |    3,272.0 | +54.2 and +1044.7    | +50.2 and +4.1       | PASS, PASS    |  143 min |      7.8 GB |
-| `elh_col`      | formal | 28,273 |    3,466.9 | +278.8 and +991.8    | +31.3 and -2.8, FAIL | PASS, not run |  145 min |      8.6 GB |
+| `elh_col`      | formal | 29,961 |    3,589.9 | +277.8 and +990.8    | +31.6 and +6.9       | PASS, PASS    |  189 min |     10.2 GB |
 | `elh_row`      | formal |  3,051 |      421.7 | +1637.3 and +1848.4  | +43.7 and +5.7       | PASS, PASS    |    6 min |      2.2 GB |
 | `elh_out_port` | mid    |  7,239 |      985.7 | +1053.0 and +1104.1  | +42.2 and +5.7       | PASS, PASS    |   30 min |      2.7 GB |
 | `elh_csr`      | mid    | 31,666 |    5,517.0 | +893.9 and +1035.0   | +31.9 and +0.6       | PASS, PASS    |   93 min |      8.9 GB |
@@ -455,14 +459,11 @@ memory is that of the largest stage.
 | `elh_err`      | mid    | 12,220 |    1,576.9 | +1379.5 and +1728.4  | +38.1 and +2.1       | PASS, PASS    |   49 min |      3.8 GB |
 | `elh_status`   | mid    |  6,379 |      758.6 | +702.8 and +948.9    | +37.7 and +5.4       | PASS, PASS    |   33 min |      3.1 GB |
 
-Every unit but `elh_col` passes. Cells leave out fill and tap cells. The reset
-test column gives the verdict on the synthesized and on the routed netlist.
-`make pnr` runs the reset test only after the checks pass, so the test of
-`elh_col` was run by hand on its synthesized netlist with the compile line of
-`make pnr`, and its routed netlist was not tested. Its layout left -2.8 ps of
-hold at BC, although the repair after global routing had added 2,173 hold
-buffers. Among the passing units the worst hold slack is +0.6 ps, at BC in
-`elh_csr`, where 2,280 hold buffers were added after global routing.
+Every unit passes. Cells leave out fill and tap cells. The reset test column
+gives the verdict on the synthesized and on the routed netlist. The worst
+hold slack is +0.6 ps, at BC in `elh_csr`, where 2,280 hold buffers were
+added after global routing, and `elh_col` ends with +6.9 ps with its margin
+of 20 ps.
 
 ### 6.5 Continuous integration time
 
