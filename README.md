@@ -174,8 +174,8 @@ applied to the mid preset. The mid-preset figures are listed below.
 | Header through one input port, line rate, one bank      | at most 5 cycles (zero-load)                    | 5 cycles, queue at most 4 flits                                                                 | `make test` (in_port bank_return)         |
 | Throughput, 4-flit                                      | at least 95 % (full)                            | 95.69 % mean (94.50 to 96.80), 2 of 4 seeds missed                                              | `make measure PRESET=mid` (throughput4)   |
 | Throughput, 9-flit                                      | at least 92 % (full)                            | 92.48 % mean (91.77 to 93.08), 1 of 4 seeds missed                                              | `make measure PRESET=mid` (throughput9)   |
-| Throughput under congestion                             | at least 80 %                                   | CONG30, missed (bound 83.58 %)                                                                 | `make test` (top congestion)              |
-| Same, cold start with every port asleep                 | at least 80 %                                   | CONG36, missed                                                                                 | `make test` (top congestion +cold=1)      |
+| Throughput under congestion                             | at least 80 %                                   | 62.35 %, missed (bound 83.58 %)                                                                | `make test` (top congestion)              |
+| Same, cold start with every port asleep                 | at least 80 %                                   | 50.30 %, missed                                                                                | `make test` (top congestion +cold=1)      |
 | Committed flits of the slow port at a burst             | at most L - 1 + P x (4 + 8n), 270 here          | 140 (limit 64)                                                                                  | `make test` (top commit_burst)            |
 | Committed count and peak read over APB                  | exact                                           | met, and every count 0 once traffic drains, in every test                                       | `make test` (top commit_peak, all)        |
 | Wait for a sleeping port, random wake times             | at most W + 64 cycles                           | met                                                                                             | `make test` (top wake_random)             |
@@ -245,7 +245,7 @@ cycles of use case 3 more than two hours.
 Each line names a missing part, a missed target or a known weakness, with its
 reason. Failing tests are also listed in `dv/known_issues.txt`.
 
-- Use case 2 misses on the mid preset: CONG30 of offered against 80 % (bound 83.58 %) and CONG36 from a cold start (`make test`, top congestion), and 62.44 %, 63.05 % and 57.96 % cold on the seeds of `make measure PRESET=mid`. It was not measured on the full preset on this RTL (Section 4.2). The exact committed count and the commit limit raised the mid figure from 60.12 % by a few points, within the spread of the seeds. The loss breakdown of the warm run (test plan, section 3.2; seed 30, 36.2 % of the offered output slots lost) puts almost none of the loss on packets for the slow port: 9.6 points are flits queued behind an input VC head that waits for another port, 8.7 the column transit, 8.7 row-buffer flits behind a blocked head and 3.7 the row-buffer allocation, spread over the local and global candidates (16.4) and the endpoint ports (15.1). The cold run still loses 9.6 points behind heads for the slow port, while the candidates wake.
+- Use case 2 misses on the mid preset: 62.35 % of offered against 80 % (bound 83.58 %) and 50.30 % from a cold start (`make test`, top congestion seeds 30 and 36), and 62.44 %, 63.05 % and 57.96 % cold on the seeds of `make measure PRESET=mid`. It was not measured on the full preset on this RTL (Section 4.2). Before the committed count the same tests gave 60.12 % and 53.43 %, so the change is within the spread of the seeds. The loss breakdown of the warm run (test plan, section 3.2; seed 30, 37.65 % of the offered output slots lost) puts almost none of the loss on packets for the slow port: 11.7 points are flits queued behind an input VC head that waits for another port, 8.2 the column transit, 6.3 row-buffer flits behind a blocked head, 4.2 the row transit and 3.9 the row-buffer allocation, spread over the local and global candidates (18.0) and the endpoint ports (15.1). The cold run loses 11.4 points behind input VC heads for the slow port while the candidates wake. The slow port's committed count peaks at 454 flits in the first 2,000 cycles and 227 in the window of the warm run, and at 683 in the cold run.
 - Use case 1 is not measured on the full preset on this RTL (Section 4.2). On the mid preset the means meet both targets (95.69 % and 92.48 %, `make measure PRESET=mid`), but seeds 22 and 72 miss with 4-flit packets (94.89 % and 94.50 %) and seed 71 with 9-flit packets (91.77 %). Before the committed count the means were 95.15 % and 92.24 %, with seeds 71 and 72 (4-flit) and 62 (9-flit) missing, so the seeds that miss have moved but their number has not. The losses of these runs are mostly in the column transit and behind held output VCs (loss lines of the test plan, section 3.2).
 - `.ci/run` needs 2 h 39 min to 2 h 46 min of CPU time on this machine (Section 6.5). A machine of the same kind whose CPU is about twice as slow, as has been seen, needs about 160 minutes on two cores, above the 120 minutes after which CI stops a run. Most of the time goes to the four top-level models and their tests.
 - None of the sixteen full-preset tests of `make measure` was run on this RTL (Section 4.2), because the build needs about 12 GB in conversion and a machine of its own for about an hour and a half.
