@@ -195,12 +195,12 @@ applied to the mid preset. The mid-preset figures are listed below.
 | Watchdog event after a stall                            | limit x 2^shift to (limit + 1) x 2^shift cycles | met                                                                                             | `make test` (top watchdog)                |
 | Watchdog quiet while a port wakes                       | no event                                        | met                                                                                             | `make test` (top watchdog_sleep)          |
 | Counters against the scoreboard                         | equal                                           | met, every port                                                                                 | `make test` (top random)                  |
-| Line coverage of the RTL                                | at least 90 %                                   | 2,082 of 2,082 points                                                                           | `make coverage`                           |
-| Branch coverage of the RTL                              | at least 90 %                                   | 580 of 586 (99.0 %)                                                                             | `make coverage`                           |
+| Line coverage of the RTL                                | at least 90 %                                   | 2,152 of 2,153 points                                                                           | `make coverage`                           |
+| Branch coverage of the RTL                              | at least 90 %                                   | 609 of 616 (98.9 %)                                                                             | `make coverage`                           |
 | Cover points of the test plan                           | every one hit                                   | 19 of 19                                                                                        | `make coverage`                           |
 | Formal proofs, formal preset and smaller models         | every proof closed                              | 12 of 12 by induction, path bounded at depth 10, 13 of 13 covers reached, each with a delivery  | `make formal`                             |
 | Sleep handshake model                                   | no error, no deadlock                           | 506 states, no error                                                                            | `make model`                              |
-| Mutants killed                                          | every row, at most 2 waived                     | 51 killed, 2 waived of 53                                                                       | `make mutants`                            |
+| Mutants killed                                          | every row, at most 2 waived                     | 54 killed, 2 waived of 56                                                                       | `make mutants`                            |
 | Waived mutant m013 equivalent                           | proved                                          | proved, 20 s                                                                                    | `make eqy`                                |
 
 The coverage, formal and mutant figures come from the `.ci/run` of this
@@ -208,9 +208,9 @@ release (Section 6.5). `make model` and
 `make eqy`, which CI does not run, were run on their own, and the time of the
 eqy proof was taken on a loaded machine.
 
-The 53 rows of the mutant table are the 30 of the first draw and the rows
-drawn later for each changed unit, less three whose lines are gone (one row of
-the first draw, m036 and m051).
+The 56 rows of the mutant table are the 30 of the first draw and the rows
+drawn later for each changed unit (up to m066), less ten whose lines are
+gone (m024, m035, m036, m043, m045, m046, m051, m055, m056 and m059).
 
 The throughput rows come from the throughput and congestion seeds that
 `make measure PRESET=mid` runs (`dv/top/tests_measure_mid.txt`), on models
