@@ -119,6 +119,7 @@ The following targets are provided.
 | `make model`    | Murphi model of the sleep handshake (`dv/model/sleep.m`), outside CI                     |
 | `make synth`    | Synthesis and slow-corner timing of every unit of the full preset (Section 6.3)          |
 | `make pnr`      | Layout of every unit, four at the formal preset, with sign-off checks (Section 6.4)      |
+| `make gate-top` | Top-level test `pairs` on the synthesized formal-preset top, run last by `make pnr`      |
 | `make clean`    | Removes `build/`                                                                         |
 
 `make test` also runs the top-level lists of the reduced builds
@@ -247,7 +248,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 
 - Use case 2 misses on the mid preset: 62.35 % of offered against 80 % (bound 83.58 %) and 50.30 % from a cold start (`make test`, top congestion seeds 30 and 36), and 62.44 %, 63.05 % and 57.96 % cold on the seeds of `make measure PRESET=mid`. It was not measured on the full preset on this RTL (Section 4.2). Before the committed count the same tests gave 60.12 % and 53.43 %, so the change is within the spread of the seeds. The loss breakdown of the warm run (test plan, section 3.2; seed 30, 37.65 % of the offered output slots lost) puts almost none of the loss on packets for the slow port: 11.7 points are flits queued behind an input VC head that waits for another port, 8.2 the column transit, 6.3 row-buffer flits behind a blocked head, 4.2 the row transit and 3.9 the row-buffer allocation, spread over the local and global candidates (18.0) and the endpoint ports (15.1). The cold run loses 11.4 points behind input VC heads for the slow port while the candidates wake. The slow port's committed count peaks at 454 flits in the first 2,000 cycles and 227 in the window of the warm run, and at 683 in the cold run.
 - Use case 1 is not measured on the full preset on this RTL (Section 4.2). On the mid preset the means meet both targets (95.69 % and 92.48 %, `make measure PRESET=mid`), but seeds 22 and 72 miss with 4-flit packets (94.89 % and 94.50 %) and seed 71 with 9-flit packets (91.77 %). Before the committed count the means were 95.15 % and 92.24 %, with seeds 71 and 72 (4-flit) and 62 (9-flit) missing, so the seeds that miss have moved but their number has not. The losses of these runs are mostly in the column transit and behind held output VCs (loss lines of the test plan, section 3.2).
-- `.ci/run` needs 2 h 39 min to 2 h 46 min of CPU time on this machine (Section 6.5). A machine of the same kind whose CPU is about twice as slow, as has been seen, needs about 160 minutes on two cores, above the 120 minutes after which CI stops a run. Most of the time goes to the four top-level models and their tests.
+- `.ci/run` needs 3 h 27 min of CPU time on this machine (Section 6.5), up from 2 h 46 min, mostly for the four chain proofs and the new tests. On two cores that is above the 90 minutes that CI aims at, and a machine of the same kind whose CPU is about twice as slow, as has been seen, would need more than the 120 minutes after which CI stops a run. It was not run on two cores this release.
 - None of the sixteen full-preset tests of `make measure` was run on this RTL (Section 4.2), because the build needs about 12 GB in conversion and a machine of its own for about an hour and a half.
 - Use case 3 has not been run on the full preset over 200,000 cycles. The last full-preset run, 50,000 cycles on earlier RTL and the old wiring of the power tests, kept 9.00 of 15 global ports awake against 8, with 75.00 % of input-buffer bank-cycles in shutdown and 96.22 % of row-buffer clock enables off (`make measure`, low_load).
 - In cost_saturated one packet that goes to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329 (`make test`, top cost_saturated), because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake. The choice under test passes, and every probe diverts onto a sleeping port.
@@ -474,18 +475,21 @@ tests are the longest and wait for it, and the mutants and formal tasks run
 at a lower priority beside it. The run was measured in a fresh clone with an
 empty `HOME`, as listed below.
 
-| Revision                                   | Cores                   | Wall time   | CPU time   | Result                               |
-|--------------------------------------------|-------------------------|-------------|------------|--------------------------------------|
-| this release                               | 8, nothing else running | 21 min 23 s | 2 h 46 min | 202 passed, 0 failed, 3 known issues |
-| before the cost broadcast and the priority | 2 (`taskset -c 0,1`)    | 79 min 55 s | 2 h 39 min | 195 passed, 0 failed, 3 known issues |
+| Revision                                   | Cores                     | Wall time   | CPU time   | Result                               |
+|--------------------------------------------|---------------------------|-------------|------------|--------------------------------------|
+| this release                               | 8, nothing else running   | 26 min 34 s | 3 h 27 min | 218 passed, 0 failed, 3 known issues |
+| this release, first run                    | 6, beside a layout        | 44 min 54 s | 3 h 13 min | 218 passed, 0 failed, 3 known issues |
+| before the cost broadcast and the priority | 2 (`taskset -c 0,1`)      | 79 min 55 s | 2 h 39 min | 195 passed, 0 failed, 3 known issues |
 
-The 2-core run had its two cores to itself, while other builds ran on
-the other six cores of the machine. Of its CPU time, the top-level tests took
-2,000 s on the main model and 769 s on the three reduced models, and the unit
-tests 230 s. The rest went to the four top-level models, the mutants, the
-formal proofs, lint and elaboration. On two cores the priority changes only
-the order of the work. The later revisions add seven unit tests and the
-full-size VC buffer proof, about two minutes of CPU time.
+The first run of this release inherited an affinity of six cores and ran
+beside the layout of `elh_col`, and its format check failed on three testbench
+files, which were then formatted. The 2-core run had its two cores to itself,
+while other builds ran on the other six cores of the machine. Of its CPU time,
+the top-level tests took 2,000 s on the main model and 769 s on the three
+reduced models, and the unit tests 230 s. The rest went to the four top-level
+models, the mutants, the formal proofs, lint and elaboration. On two cores the
+priority changes only the order of the work. The later revisions add seven
+unit tests and the full-size VC buffer proof, about two minutes of CPU time.
 
 The C++ of the top-level models is kept small by compiling modules with many
 identical instances once (`dv/common/shared_code.vlt`, Section 3). On the
@@ -493,4 +497,4 @@ mid-preset top this cut the conversion and compile from 1,954 s to 1,188 s of
 CPU time, measured one after the other on a loaded 8-core machine, and a
 4,000-cycle random test took 96.6 s against 95.0 s. The induction proofs run
 on bitwuzla, which proves `vc_buf_vcs` in 6 s of CPU time where yices took
-299 s. The bounded `path` proof is the longest formal task, at about 440 s.
+299 s. The bounded `path` proof is the longest formal task, at about 440 s alone and 998 s in the CI run of this release.
