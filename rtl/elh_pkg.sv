@@ -481,11 +481,26 @@ package elh_pkg;
     logic [EndpointWidth-1:0] endpoint;
   } route_capture_t;
 
+  // Tile column of an input queue, wide enough for every preset
+  localparam int unsigned ColumnWidth = 3;
+
+  // A stuck output VC, or a stuck queue (vc, column) of an input port
   typedef struct packed {
-    logic                 valid;
-    logic [PortWidth-1:0] port;
-    logic [VcWidth-1:0]   vc;
+    logic                   valid;
+    logic                   queue;
+    logic [PortWidth-1:0]   port;
+    logic [VcWidth-1:0]     vc;
+    logic [ColumnWidth-1:0] column;
   } wd_capture_t;
+
+  // Queue under the watchdog scan of an input port, each cycle
+  typedef struct packed {
+    logic                   waiting;
+    logic                   step;
+    logic [PortWidth-1:0]   port;
+    logic [VcWidth-1:0]     vc;
+    logic [ColumnWidth-1:0] column;
+  } in_scan_t;
 
   typedef struct packed {
     logic [NumCauses-1:0] cause;
