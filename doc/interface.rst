@@ -303,25 +303,16 @@ in cycle 3. The stages are listed below.
    write     2              the flit and its check bits are written to its entry
    link      3              route result of a head and its adaptive choice on the cost
                             broadcast of this cycle (Section 7.4), route result written
-                            beside the entry, cut-through decision (Section 6.6). A flit
-                            that does not cut through is appended to the queue of its VC.
-                            A head that cuts through sets the column of its open packet
+                            beside the entry, open column of a head's VC set, cut-through
+                            decision (Section 6.6). A flit that does not cut through is
+                            appended to the queue of its VC and column (Section 6.5.1)
    read      4 or later     the read scheduler grants one queue head, which reads its word
-                            and, for a head flit, its route result. A granted head sets
-                            the column of its open packet (Section 6.6.3)
+                            and, for a head flit, its route result
    decode    read + 1 or    SECDED decode of a word read from a bank, header rewrite
              link + 1       (Section 8.5), squash of a flit that follows a failing flit
                             of its packet that is not a tail
    row       decode + 1     the flit is driven on the row bus from a flop
    ========  =============  ================================================================
-
-The read scheduler grants at most one queue head per cycle, the oldest
-packet first. A head can be granted when it is to be discarded, or when the row
-credit it needs is free and its bank is not written in that cycle (for a
-head flit, its route RAM is not written either). The row credit is the
-credit of the flit's input VC toward the row buffer of the subswitch in the
-tile column of its output port, under the rule of Section 6.2 with N = 16
-(10 on the formal preset). A discard reads nothing and takes no row credit.
 
 At zero load a buffered flit is granted in cycle 4 and is on the row bus in
 cycle 6. A flit that cuts through enters the decode stage from the link
@@ -329,44 +320,105 @@ stage in cycle 4 and is on the row bus in cycle 5. The zero-load figure of
 the input port, from the ingress handshake of a head to its cycle on the row
 bus, is therefore 5 cycles.
 
+6.5.1 Queues
+~~~~~~~~~~~~
+
+The buffer keeps one queue for every input VC v and tile column c, 8 x T
+queues a port (64 on the full preset, 32 on the mid preset, 16 on the formal
+preset). Queue (v, c) holds, in arrival order, the buffered flits of VC v
+whose packet leaves through an output port in tile column c. The banks, the
+entries, the free lists and the link credits do not change with the queues.
+The link credits and the reserved entry stay per VC (Section 6.2), so the T
+queues of one VC share the VC's credits and its reserved entry.
+
+A packet is placed in one queue when its head is in the link stage, and all
+of its flits join that queue. The column of a routable head is the tile
+column of the output port chosen by the adaptive stage in that cycle (Section
+8.7). A head with a route miss or a level error joins queue (v, 0), where it
+is discarded (Section 6.6.4). The port keeps, for every VC, the open column:
+the column of the last head of that VC in the link stage, set at the end of
+that cycle. A flit that is not a head joins queue (v, open column of v). The
+link delivers the flits of one VC without interleaving, so the flit behind a
+head in the link stage always finds the column of its own packet.
+
+For every queue the port keeps the route of the packet being read from it:
+the output port, the output VC and the age of the packet. It is set when the
+head of a packet is granted from that queue or cuts through into it, and the
+flits that follow take their output port, output VC and age from it. The
+route of a packet therefore never passes to a packet of the same VC in
+another queue, also when the scheduler alternates between two queues of one
+VC.
+
+6.5.2 Read scheduler
+~~~~~~~~~~~~~~~~~~~~
+
+The read scheduler grants at most one queue head per cycle. A head is
+eligible when it is to be discarded, or when the row credit it needs is free
+and its bank is not written in that cycle (for a head flit, its route RAM is
+not written either). The row credit of a flit in queue (v, c) is the credit
+of input VC v toward the row buffer of the subswitch in tile column c, under
+the rule of Section 6.2 with N = 16 (10 on the formal preset). A discard
+reads nothing and takes no row credit.
+
+The pick is made in two steps in one cycle. Within each VC, the T column
+queues with an eligible head are taken in round-robin order: each VC keeps a
+pointer that moves to the column after the granted one whenever a head of
+that VC is granted. Among the eight VCs with an eligible head, the oldest of
+their picked heads is then granted, and ties go round-robin over the VCs.
+The age of a head flit is the cycle in which it was taken at ingress, and
+the age of any other flit is that of its packet. Ages are 10-bit values and
+are compared modulo 1024.
+
+A head that waits for one column never holds up a queue of its VC toward
+another column, because the two queues take different row credits. Every
+queue head that stays eligible is granted within 8 x T grants, so no queue
+starves.
+
+Flits of one queue leave in order. Queue (v, c) is the only source of flits
+of VC v toward the row buffer of column c, apart from cut-through, which
+takes place only while that queue is empty (Section 6.6). Packets therefore
+never interleave within an input VC toward one row buffer. The packets of an
+ordered flow enter on one port and VC and take one minimal port, so they
+share one queue and leave in order.
+
 6.6 Cut-through
 ---------------
 
-A flit in the link stage goes straight to the decode stage when its VC has
-nothing queued and the row credit it needs is free. The flit with input VC v
-in the link stage in cycle t cuts through exactly when every condition of
-Table 6c holds in cycle t. Column c is the tile column of the flit's output
-port. Otherwise it is appended to the queue of v.
+A flit in the link stage goes straight to the decode stage when its queue is
+empty and the row credit it needs is free. The flit with input VC v in the
+link stage in cycle t cuts through exactly when every condition of Table 6c
+holds in cycle t. Column c is the column of the flit's packet (Section
+6.5.1). Otherwise it is appended to queue (v, c).
 
 .. table:: Table 6c. Cut-through conditions
 
    ===  ======================================================================================
    No.  Condition
    ===  ======================================================================================
-   1    the queue of v is empty. Every earlier flit of v that reached the link stage has been
-        granted or has cut through
-   2    v is not discarding a packet. v discards from the cycle after a grant that discards a
-        head with a route miss or a level error, and from the cycle after a flit of v shows a
-        double-bit error in the decode stage, in both cases only when that flit is not a tail.
-        It stops in the cycle after the packet's tail is discarded or squashed
+   1    queue (v, c) is empty. Every earlier flit of that queue has been granted or has cut
+        through
+   2    queue (v, c) is not discarding a packet. A queue discards from the cycle after a grant
+        that discards a head with a route miss or a level error, and from the cycle after a
+        flit of the queue shows a double-bit error in the decode stage, in both cases only
+        when that flit is not a tail. It stops in the cycle after the packet's tail is
+        discarded or squashed
    3    a head flit has a route result that is neither a route miss nor a level error
    4    the read scheduler grants nothing in cycle t, neither a read nor a discard
-   5    the row credit of v toward column c is free in cycle t. For a head flit, the output
-        port is the one chosen by the adaptive stage in cycle t (Section 8.7). For any other
-        flit, it is the output port of its packet (Section 6.6.3)
-   6    no queue of the port has a head toward column c that is not to be discarded
+   5    the row credit of v toward column c is free in cycle t
+   6    no queue of the port toward column c, of any VC, has a head that is not to be
+        discarded
    ===  ======================================================================================
 
 A flit of v in the write or check stage is younger than the flit in the link
-stage, and a flit of v in the decode or row stage has already left the
-queue in order, so neither enters the decision.
+stage, and a flit of queue (v, c) in the decode or row stage has already left
+the queue in order, so neither enters the decision.
 
-For a head, conditions 5 and 6 are evaluated in cycle t for the column of
-the minimal port and the column of every offered candidate at once. The
+For a head, conditions 1, 2, 5 and 6 are evaluated in cycle t for the column
+of the minimal port and the column of every offered candidate at once. The
 adaptive choice of cycle t then selects one of these results, and the row
 credit is taken only in the selected column. The column of a candidate that
 is not offered is never selected. The outcome is that of a check of the
-chosen column alone, but the credit lookup never waits for the choice.
+chosen column alone, but the lookups never wait for the choice.
 
 6.6.1 Entry and credits
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -382,11 +434,8 @@ takes effect in cycle t + 1 like the free of a granted flit. The flit
 therefore holds its entry from its allocation in cycle 1 to cycle t, and its
 bank counts it as stored for the same cycles (Section 11.2). When the flit
 arrived with occ[v] = 0 it holds the reserved entry of v (Section 6.2) for the
-same cycles. The free count of the entry's bank is one lower from cycle 2 to
-cycle t and is restored in cycle t + 1. The link credit of the flit is owed
-from cycle t and is returned under Section 6.3, at the earliest in cycle t +
-2. The credit rule holds unchanged, because every credit is still returned
-after its entry is freed.
+same cycles. The link credit of the flit is owed from cycle t and is returned
+under Section 6.3, at the earliest in cycle t + 2.
 
 A cut-through happens only in a cycle without a grant, so the input buffer
 still frees at most one entry and takes at most one row credit per cycle.
@@ -397,26 +446,28 @@ back from the row buffer as for a granted flit.
 ~~~~~~~~~~~
 
 A granted flit and a flit that cuts through in cycle t both enter the decode
-stage in cycle t + 1, and conditions 1 and 4 keep every earlier flit of v
-ahead of the flit that cuts through. Table 6d gives the outcome for the flit
-of v in the link stage in cycle t, with g the cycle in which the last flit
-queued on v is granted.
+stage in cycle t + 1, and conditions 1 and 4 keep every earlier flit of queue
+(v, c) ahead of the flit that cuts through. Table 6d gives the outcome for
+the flit of queue (v, c) in the link stage in cycle t, with g the cycle in
+which the last flit queued in (v, c) is granted.
 
 .. table:: Table 6d. Queue that empties around a link-stage flit
 
    ===========  ===========================================================================
    Offset       Outcome
    ===========  ===========================================================================
-   t < g        the queue of v is not empty. The flit is appended behind the queued flits
+   t < g        queue (v, c) is not empty. The flit is appended behind the queued flits
    t = g        the queue empties and refills in the same cycle. Condition 4 fails, so the
-                flit is appended as the new head of v and can be granted from t + 1
-   t > g        the queue of v is empty. The flit cuts through when conditions 2, 3 and 5
+                flit is appended as the new head of (v, c) and can be granted from t + 1
+   t > g        the queue is empty. The flit cuts through when conditions 2, 3, 5 and 6
                 hold and nothing is granted in cycle t. It reaches the row bus one cycle or
                 more after the flit granted in cycle g
    ===========  ===========================================================================
 
-Once a flit of v is appended, every later flit of v is appended too until
-the queue of v has emptied.
+Once a flit of a queue is appended, every later flit of the same queue is
+appended too until that queue has emptied. A flit of v toward another column
+is decided on its own queue, so it can cut through while the queues of v
+toward other columns hold flits.
 
 6.6.3 Route result
 ~~~~~~~~~~~~~~~~~~
@@ -425,28 +476,28 @@ A head flit that cuts through is routed exactly as a buffered head. Its
 route lookup starts in the check stage, and the route result and the
 adaptive choice are made in the link stage. The route result is written
 beside its entry, the select for the port wake (Section 11.1) and the route
-events are raised, and the packet enters the backlog count (Section 7.1), as
-for a buffered head. The route result passes from the link stage to the
-decode stage with the flit, where the header rewrite of Section 8.5 is
-applied. It then becomes the route of the open packet of v for the flits
-that follow, whether they cut through or are buffered.
+events are raised, and the packet is committed to its output port (Section
+7.5), as for a buffered head. The route result passes from the link stage
+to the decode stage with the flit, where the header rewrite of Section 8.5
+is applied, and it becomes the route of the packet being read from queue
+(v, c) (Section 6.5.1).
 
-The column of the open packet of v, which conditions 5 and 6 use for a flit
-that is not a head, is set from the head's route result at the end of the
-cycle in which the head cuts through or is granted. The next flit of v, one
-cycle behind the head in the link stage, therefore checks the credit toward
-its own packet's column. A flit whose head is still queued fails condition 1
-and never uses the column of an earlier packet. Table 6e lists the cases.
+The open column of v is set in the link stage of the head, so the flit of v
+one cycle behind it already joins the head's queue, whether the head was
+appended or cut through. Table 6e lists the cases for the next flit of the
+packet.
 
-.. table:: Table 6e. Column used by the flit behind a head
+.. table:: Table 6e. Flit behind a head
 
    ==================================  =========================================================
    Head of v in cycle t                Flit of v in the link stage in cycle t + 1
    ==================================  =========================================================
-   cuts through                        uses the head's column, set at the end of cycle t
-   appended, granted in cycle g        appended while t + 1 <= g (conditions 1 and 4). From
-                                       g + 1 it uses the head's column, set at the end of g
-   appended and discarded              appended (conditions 1 and 2) and discarded behind it
+   cuts through into column c          decided on queue (v, c). It can cut through with the
+                                       route of the packet set at the end of cycle t
+   appended to (v, c), granted in g    appended while t + 1 <= g (conditions 1 and 4). From
+                                       g + 1 it can cut through with the head's route
+   route miss or level error           appended to (v, 0) (conditions 1 and 2) and discarded
+                                       behind the head
    ==================================  =========================================================
 
 6.6.4 Errors
@@ -457,39 +508,43 @@ SECDED decode and raises neither ECC cause of Table 9a. It carries its
 poison bit as received, with the tail and poison marks that the ingress
 checks set (Table 9).
 
-A flit that cuts through has no double-bit error, but it can follow a
-buffered flit of its packet that has one. When a buffered flit of v that is
-not a tail shows a double-bit error in the decode stage in cycle d, the next
-flit of v can cut through in cycle d, because the queue of v is empty. That
-flit is squashed in the decode stage in cycle d + 1, like a read that
-follows a failing flit. It is not sent, and its entry and link credit have
-already been released. Its row credit is given back through a pending count
-and is free again from cycle d + 3 at the earliest, or one cycle after the
-first later cycle in which its column returns no credit. From cycle d + 1
-condition 2 fails, so the rest of the packet is appended and discarded
-from the queue. A double-bit error on a tail squashes nothing, and the next
-packet of v is handled as if no error had occurred.
+The discard state is kept per queue. When a buffered flit of queue q that is
+not a tail shows a double-bit error in the decode stage in cycle d, q
+discards from cycle d + 1 until the packet's tail. The flit in the decode
+stage in cycle d + 1 is squashed exactly when it belongs to q and is not a
+head: the next flit of q granted in cycle d, or the next flit of the same
+packet that cut through in cycle d, which is possible because q is empty
+then. A flit of another queue in the decode stage in cycle d + 1, also one
+of the same VC, is delivered. A squashed flit is not sent, its entry and
+link credit have already been released, and its row credit is given back
+through a pending count, free again from cycle d + 3 at the earliest, or one
+cycle after the first later cycle in which its column returns no credit.
+From cycle d + 1 conditions 1 and 2 fail for q, so the rest of the packet is
+appended to q and discarded from it. A double-bit error on a tail squashes
+nothing, and the next packet of q is handled as if no error had occurred.
 
 A malformed header, a headless flit, a flit without a credit and the flits
 after the ninth of an over-long packet are dropped in the check stage and
 never reach the link stage. A head with a route miss or a level error never
-cuts through (condition 3). It is appended and discarded when it reaches
-the front of its queue, as in Table 9, and the rest of its packet is
-appended and discarded behind it by conditions 1 and 2. The ninth flit of an
-over-long packet can cut through with the tail and poison marks set.
+cuts through (condition 3). It is appended to queue (v, 0) and discarded when
+it reaches the front of that queue, as in Table 9, and the rest of its
+packet is appended to (v, 0) and discarded behind it. A discard needs no row
+credit, so the queue (v, 0) drains its discards even while its routable
+packets wait for their column. The ninth flit of an over-long packet can cut
+through with the tail and poison marks set.
 
-6.6.5 Read scheduler
-~~~~~~~~~~~~~~~~~~~~
+6.6.5 Grants and cut-through
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 When the read scheduler grants a head and a flit in the link stage could
 otherwise cut through in the same cycle, the grant wins and the flit is
 appended (condition 4). The grants never depend on whether the flit in the
-link stage cuts through. A head that waits for column c, whether for its row
-credit or for a cycle in which its bank is not written, keeps every flit
-toward c from cutting through (condition 6), so a flit that cuts through
-never takes a row credit that an older buffered head needs, and cut-through
-never delays a buffered head. A flit that loses is read later under the
-scheduler's own order.
+link stage cuts through. A queue head that waits for column c, whether for
+its row credit or for a cycle in which its bank is not written, keeps every
+flit toward c from cutting through (condition 6), so a flit that cuts
+through never takes a row credit that an older buffered head needs, and
+cut-through never delays a buffered head. A flit that loses is read later
+under the scheduler's own order.
 
 6.6.6 Banks and reset
 ~~~~~~~~~~~~~~~~~~~~~
@@ -505,9 +560,74 @@ flit and the allocation of the next.
 
 A core reset during a train discards every flit in the input port, including
 flits between the link stage and the row bus, as Section 3.2 describes.
-After the reset every queue is empty, no VC is discarding and every row
-credit is free, so a flit taken after the table sweep meets conditions 1, 2
-and 4 until a queue has formed.
+After the reset every queue is empty, no queue is discarding, every open
+column is 0, every round-robin pointer is at column 0 and every row credit
+is free, so a flit taken after the table sweep meets conditions 1, 2 and 4
+until a queue has formed.
+
+6.7 Row buffers
+---------------
+
+The row buffer of input i in the tile of row r and column c holds the flits
+of input port r x T + i toward the T output ports of column c. It keeps one
+list per input VC and output port, 8 x T lists in 16 entries (10 on the
+formal preset), and a flit joins the list of its input VC and output port
+when it is written. The input port's credits toward the row buffer stay per
+input VC under the rule of Section 6.2 with N = 16, so the T lists of one
+VC share that VC's reserved entry and its use of the shared part.
+
+The subswitch allocator runs in two stages. In the first stage each row
+buffer proposes one list head. A head is eligible when the column buffer of
+its output port has a credit for its output VC and the column channel's
+output VC is free (for a head flit) or held by this list (for a body or tail
+flit). Among the output ports with an eligible head, the row buffer takes
+one in round-robin order, and within that output port it proposes the
+oldest eligible head over the VCs. In the second stage each column channel
+grants one of the proposals made to it, the oldest first with ties broken
+round-robin. A row buffer reads at most one flit per cycle. A proposal that
+loses the second stage is replaced in the next cycle by a proposal for
+another output port, when one has an eligible head, so the row buffer does
+not idle behind a busy channel. While a proposal waits in the second stage,
+the first stage already picks among the heads as they will be if that
+proposal is granted, so one list can move a flit every cycle.
+
+A list head that waits for a busy output port never holds up a flit for
+another output port of the column, because that flit heads a list of its
+own. The lists of one input VC still share that VC's row credits, so an
+output port whose list holds every entry that the VC may take stops the
+input port's queue (v, c) for every output of column c until the list
+drains.
+
+Flits of one list leave in order. A column channel VC is held from the
+head that takes it to its tail, so a column buffer never receives two
+interleaved packets on one output VC. Eligibility in both stages counts
+every grant still in the pipeline, so no column VC and no column credit is
+granted twice.
+
+6.8 Deadlock freedom and sizes
+------------------------------
+
+A queue of the input buffer waits only for the row credit of its own VC and
+column and for a cycle in which its bank is not written. A row-buffer list
+waits only for a column-buffer credit and the column channel VC of its own
+output VC, and an output arbiter only for the downstream credits of the
+flit's output VC. No buffer inside the router waits on the state of another
+VC, so deadlock freedom rests on the VC levels alone (Section 8.4).
+
+The queue and list state kept in flops is given below for the full preset.
+
+.. table:: Table 6j. Queue state in flops, full preset
+
+   ===============================  ===============  ===============
+   State                            Before           After
+   ===============================  ===============  ===============
+   input port, queue pointers,      8 queues,        64 queues,
+   counts and head fields           about 350 bits   about 2,800 bits
+   input port, route of the packet  8 x 40 bits      64 x 19 bits
+   being read
+   row buffer, list pointers and    8 lists,         64 lists,
+   counts                           about 110 bits   about 900 bits
+   ===============================  ===============  ===============
 
 7. Congestion Status
 ====================
@@ -1243,7 +1363,7 @@ output VCs of that port raise the watchdog event, the lowest VC.
                            its header reaches the front of its queue)
    3    ingress_drop       a malformed header, a headless flit, an         none
                            over-long packet or a flit without a credit
-   4    watchdog           a stuck output VC (Section 9.2)                 WD_CAPTURE
+   4    watchdog           a stuck output VC or input queue (Section 9.2)  WD_CAPTURE
    ===  =================  ==============================================  ===================
 
 The ECC captures hold the bank and the address of the failing word within
@@ -1261,33 +1381,49 @@ untouched.
 9.2 Stuck-VC watchdog
 ---------------------
 
-The watchdog watches every output VC of every port. The VC of port p is
-waiting in a cycle when a flit for that output VC sits at the head of one of
-the port's column-buffer lists, and it moves in a cycle when the output
-arbiter grants one of its flits into the egress FIFO. A tick occurs once every
-2^WD_CFG.shift core cycles from a free-running counter. Each VC has a count of
-ticks that is cleared in any cycle in which the VC moves or is not waiting.
-A tick in which the VC is waiting, has not moved and its port is awake
-counts for the VC. The first such tick of a stall only arms the count,
-because it can fall one cycle after the stall began, and every later one
-raises the count by one. While the port is entering sleep, asleep or waking
-(Section 11.1) the count holds its value, because such a VC waits for the
-wake and not for a fault.
+The watchdog watches every output VC of every port and the queues of every
+input port. It counts in ticks. A tick occurs once every 2^WD_CFG.shift core
+cycles from a free-running counter.
 
-When the count reaches WD_CFG.limit, the watchdog event of the VC occurs once:
-cause bit 4 is set and WD_CAPTURE takes the port and VC if its valid bit is
-clear. The count then holds until the VC moves, so one stall gives one event.
-A limit of 0 turns the watchdog off. A VC waiting with its port awake
-therefore raises the event after between limit times 2^shift and (limit + 1)
-times 2^shift cycles without a move. A write to WD_CFG that changes the limit
-or the shift clears every count, so the new setting applies from the write.
-The watchdog only reports. It never drops or flushes a flit, because the only
-wait inside the router is for downstream credits on the VC's own output VC
-(Section 6), which the link partner must return. In the input buffer, a head
-that waits for a row credit gets the next credit that its row returns, because
-no flit cuts through toward that column while it waits (Section 6.6, condition
-6). Every stuck input VC waits behind some output VC, so watching the output
-VCs covers the input side too.
+The VC of output port p is waiting in a cycle when a flit for that output VC
+sits at the head of one of the port's column-buffer lists, and it moves in a
+cycle when the output arbiter grants one of its flits into the egress FIFO.
+Each VC has a count of ticks that is cleared in any cycle in which the VC
+moves or is not waiting. A tick in which the VC is waiting, has not moved
+and its port is awake counts for the VC. While the port is entering sleep,
+asleep or waking (Section 11.1) the count holds its value, because such a VC
+waits for the wake and not for a fault.
+
+Each input port scans its 8 x T queues (Section 6.5.1) with one pointer. The
+scanned queue is waiting in a cycle when it holds a flit and is not granted,
+and it moves when its head is granted. The pointer stays on a waiting queue
+and steps to the next queue, in the order (v, c) = (0, 0), (0, 1) and so on
+to (7, T - 1) and back, in every cycle in which the scanned queue is empty or
+moves. The port has one count of ticks, cleared in every cycle in which the
+pointer steps, that counts a tick in which the scanned queue is waiting. The
+count holds while the output port of the queue's head flit is entering
+sleep, asleep or waking, and a queue whose head is to be discarded never
+waits, because a discard is granted without a credit. A queue whose head
+waits for the row credit of column c is therefore reported even while the
+other queues of its VC move. The pointer reaches a queue within one move of
+every other queue that holds flits and one cycle for every empty queue.
+
+For both kinds of count, the first counted tick of a stall only arms the
+count, because it can fall one cycle after the stall began, and every later
+one raises the count by one. When the count reaches WD_CFG.limit, the
+watchdog event occurs once: cause bit 4 is set and WD_CAPTURE takes the
+port, the VC, the side (output VC or input queue) and, for an input queue,
+its column, if its valid bit is clear. The count then holds until the VC or
+queue moves, so one stall gives one event. A limit of 0 turns the watchdog
+off. A VC or scanned queue waiting with its port awake therefore raises the
+event after between limit times 2^shift and (limit + 1) times 2^shift cycles
+without a move. A write to WD_CFG that changes the limit or the shift clears
+every count, so the new setting applies from the write. When an output VC
+and an input queue raise the event in one cycle, the output VC is captured.
+
+The watchdog only reports. It never drops or flushes a flit, because the
+only wait inside the router is for downstream credits on the VC's own output
+VC (Section 6.8), which the link partner must return.
 
 10. Sleep Handshake
 ===================
@@ -1729,7 +1865,7 @@ a C header (``sw/elh_regs.h``).
    0x0A1C            ROUTE_DEST   RO      [18:0] destination of the captured header, in the
                                           header layout of Table 6 ([3:0] endpoint, [8:4]
                                           router, [18:9] group)
-   0x0A20            WD_CAPTURE   RO      [0] valid, [13:8] port, [18:16] output VC
+   0x0A20            WD_CAPTURE   RO      [0] valid, [1] input queue, [13:8] port, [18:16] VC, [26:24] column
    0x0A24 - 0x0FFF   reserved     --      later releases
    0x1000 + 0x80p    CNT[p][k]    RO      64-bit counter k of port p (Table 10a), low word
    + 8k                                   at +0, high word at +4, for k from 0 to 14.

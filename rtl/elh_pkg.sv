@@ -497,7 +497,6 @@ package elh_pkg;
   typedef struct packed {
     logic                   waiting;
     logic                   step;
-    logic [PortWidth-1:0]   port;
     logic [VcWidth-1:0]     vc;
     logic [ColumnWidth-1:0] column;
   } in_scan_t;
