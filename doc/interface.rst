@@ -335,11 +335,15 @@ A packet is placed in one queue when its head is in the link stage, and all
 of its flits join that queue. The column of a routable head is the tile
 column of the output port chosen by the adaptive stage in that cycle (Section
 8.7). A head with a route miss or a level error joins queue (v, 0), where it
-is discarded (Section 6.6.4). The port keeps, for every VC, the open column:
-the column of the last head of that VC in the link stage, set at the end of
-that cycle. A flit that is not a head joins queue (v, open column of v). The
-link delivers the flits of one VC without interleaving, so the flit behind a
-head in the link stage always finds the column of its own packet.
+is discarded (Section 6.6.4). The port keeps, for every VC, the open packet:
+the output port of the last head of that VC in the link stage, its column
+(the open column, 0 for a route miss or a level error) and whether its tail
+has reached the link stage. Both are set at the end of the head's link-stage
+cycle. A flit that is not a head joins queue (v, open column of v) and is
+committed to the open packet's output port (Section 7.5). The link delivers
+the flits of one VC without interleaving, so the flit behind a head in the
+link stage always finds the column and port of its own packet, and only the
+youngest packet of a VC in the buffer can still wait for its tail.
 
 For every queue the port keeps the route of the packet being read from it:
 the output port, the output VC and the age of the packet. It is set when the
@@ -355,7 +359,10 @@ VC.
 The read scheduler grants at most one queue head per cycle. A head is
 eligible when it is to be discarded, or when the row credit it needs is free
 and its bank is not written in that cycle (for a head flit, its route RAM is
-not written either). The row credit of a flit in queue (v, c) is the credit
+not written either). A head flit whose packet is still open, because its
+tail has not reached the link stage, is eligible only while every other queue
+of its VC is empty. A packet can therefore pass older packets of its VC that
+wait for other columns only once all of its flits are in the buffer. The row credit of a flit in queue (v, c) is the credit
 of input VC v toward the row buffer of the subswitch in tile column c, under
 the rule of Section 6.2 with N = 16 (10 on the formal preset). A discard
 reads nothing and takes no row credit.
@@ -366,13 +373,13 @@ pointer that moves to the column after the granted one whenever a head of
 that VC is granted. Among the eight VCs with an eligible head, the oldest of
 their picked heads is then granted, and ties go round-robin over the VCs.
 The age of a head flit is the cycle in which it was taken at ingress, and
-the age of any other flit is that of its packet. Ages are 10-bit values and
-are compared modulo 1024.
+the age of any other flit is that of its packet, kept per queue from the
+cycle in which its head was granted or cut through. Ages are 10-bit values
+and are compared modulo 1024, so a head that has waited more than 511
+cycles ranks as younger than new heads until it has waited 1024 cycles.
 
-A head that waits for one column never holds up a queue of its VC toward
-another column, because the two queues take different row credits. Every
-queue head that stays eligible is granted within 8 x T grants, so no queue
-starves.
+A head that waits for one column never holds up a complete packet of its VC
+toward another column, because the two queues take different row credits.
 
 Flits of one queue leave in order. Queue (v, c) is the only source of flits
 of VC v toward the row buffer of column c, apart from cut-through, which
@@ -395,8 +402,8 @@ holds in cycle t. Column c is the column of the flit's packet (Section
    ===  ======================================================================================
    No.  Condition
    ===  ======================================================================================
-   1    queue (v, c) is empty. Every earlier flit of that queue has been granted or has cut
-        through
+   1    for a head flit, every queue of v is empty. For any other flit, queue (v, c) is empty.
+        Every earlier flit of that queue has been granted or has cut through
    2    queue (v, c) is not discarding a packet. A queue discards from the cycle after a grant
         that discards a head with a route miss or a level error, and from the cycle after a
         flit of the queue shows a double-bit error in the decode stage, in both cases only
@@ -413,7 +420,7 @@ A flit of v in the write or check stage is younger than the flit in the link
 stage, and a flit of queue (v, c) in the decode or row stage has already left
 the queue in order, so neither enters the decision.
 
-For a head, conditions 1, 2, 5 and 6 are evaluated in cycle t for the column
+For a head, conditions 2, 5 and 6 are evaluated in cycle t for the column
 of the minimal port and the column of every offered candidate at once. The
 adaptive choice of cycle t then selects one of these results, and the row
 credit is taken only in the selected column. The column of a candidate that
@@ -508,9 +515,11 @@ SECDED decode and raises neither ECC cause of Table 9a. It carries its
 poison bit as received, with the tail and poison marks that the ingress
 checks set (Table 9).
 
-The discard state is kept per queue. When a buffered flit of queue q that is
-not a tail shows a double-bit error in the decode stage in cycle d, q
-discards from cycle d + 1 until the packet's tail. The flit in the decode
+The discard state is kept per queue and applies only to flits that are not
+heads. A head at the front of a discarding queue is handled by its own route
+result. When a buffered flit of queue q that is not a tail shows a
+double-bit error in the decode stage in cycle d, q discards from cycle d + 1
+until the packet's tail is discarded or squashed. The flit in the decode
 stage in cycle d + 1 is squashed exactly when it belongs to q and is not a
 head: the next flit of q granted in cycle d, or the next flit of the same
 packet that cut through in cycle d, which is possible because q is empty
@@ -519,7 +528,7 @@ of the same VC, is delivered. A squashed flit is not sent, its entry and
 link credit have already been released, and its row credit is given back
 through a pending count, free again from cycle d + 3 at the earliest, or one
 cycle after the first later cycle in which its column returns no credit.
-From cycle d + 1 conditions 1 and 2 fail for q, so the rest of the packet is
+From cycle d + 1 condition 2 fails for q, so the rest of the packet is
 appended to q and discarded from it. A double-bit error on a tail squashes
 nothing, and the next packet of q is handled as if no error had occurred.
 
@@ -529,8 +538,7 @@ never reach the link stage. A head with a route miss or a level error never
 cuts through (condition 3). It is appended to queue (v, 0) and discarded when
 it reaches the front of that queue, as in Table 9, and the rest of its
 packet is appended to (v, 0) and discarded behind it. A discard needs no row
-credit, so the queue (v, 0) drains its discards even while its routable
-packets wait for their column. The ninth flit of an over-long packet can cut
+credit, but it waits behind the routable flits ahead of it in queue (v, 0). The ninth flit of an over-long packet can cut
 through with the tail and poison marks set.
 
 6.6.5 Grants and cut-through
@@ -582,7 +590,9 @@ its output port has a credit for its output VC and the column channel's
 output VC is free (for a head flit) or held by this list (for a body or tail
 flit). Among the output ports with an eligible head, the row buffer takes
 one in round-robin order, and within that output port it proposes the
-oldest eligible head over the VCs. In the second stage each column channel
+oldest eligible head over the VCs. A head flit whose packet's tail has not
+yet been written to the row buffer is eligible only while no flit of another
+packet of its input VC is in the row buffer. In the second stage each column channel
 grants one of the proposals made to it, the oldest first with ties broken
 round-robin. A row buffer reads at most one flit per cycle. A proposal that
 loses the second stage is replaced in the next cycle by a proposal for
@@ -591,9 +601,9 @@ not idle behind a busy channel. While a proposal waits in the second stage,
 the first stage already picks among the heads as they will be if that
 proposal is granted, so one list can move a flit every cycle.
 
-A list head that waits for a busy output port never holds up a flit for
-another output port of the column, because that flit heads a list of its
-own. The lists of one input VC still share that VC's row credits, so an
+A list head that waits for a busy output port never holds up a complete
+packet for another output port of the column, because that packet heads a
+list of its own. The lists of one input VC still share that VC's row credits, so an
 output port whose list holds every entry that the VC may take stops the
 input port's queue (v, c) for every output of column c until the list
 drains.
@@ -611,8 +621,16 @@ A queue of the input buffer waits only for the row credit of its own VC and
 column and for a cycle in which its bank is not written. A row-buffer list
 waits only for a column-buffer credit and the column channel VC of its own
 output VC, and an output arbiter only for the downstream credits of the
-flit's output VC. No buffer inside the router waits on the state of another
-VC, so deadlock freedom rests on the VC levels alone (Section 8.4).
+flit's output VC.
+
+A packet holds a column channel VC from its head to its tail. It takes the
+VC either with all of its flits in the row buffer, or as the only packet of
+its input VC there. In the second case its head left the input buffer as the
+only packet of its VC there too (Section 6.5.2), and no later packet of that
+VC arrives before its tail, so its remaining flits wait only for credits of
+its own input VC, as in a buffer with one queue per VC. A held column VC
+therefore never waits for a packet of another output VC, and deadlock
+freedom rests on the VC levels alone (Section 8.4).
 
 The queue and list state kept in flops is given below for the full preset.
 
@@ -1348,8 +1366,9 @@ occurs, and clearing the cause bit also clears the valid bit, so the next
 event is captured again. When a cause bit is set and cleared in the same
 cycle, the clear wins and the new event is lost from the status and the
 capture, but never from the counters. When several ports raise the same
-event in one cycle, the lowest port number is captured, and when several
-output VCs of that port raise the watchdog event, the lowest VC.
+event in one cycle, the lowest port number is captured. When a port raises
+the watchdog event for an output VC and an input queue in one cycle, the
+output VC is captured, and among its output VCs the lowest.
 
 .. table:: Table 9a. Cause bits
 
@@ -1401,9 +1420,10 @@ and steps to the next queue, in the order (v, c) = (0, 0), (0, 1) and so on
 to (7, T - 1) and back, in every cycle in which the scanned queue is empty or
 moves. The port has one count of ticks, cleared in every cycle in which the
 pointer steps, that counts a tick in which the scanned queue is waiting. The
-count holds while the output port of the queue's head flit is entering
-sleep, asleep or waking, and a queue whose head is to be discarded never
-waits, because a discard is granted without a credit. A queue whose head
+count holds while any output port in the queue's column is entering sleep,
+asleep or waking, because such a queue may wait for row credits held by
+flits for that port. A queue whose head is to be discarded is not waiting.
+After a core reset the pointer is at queue (0, 0). A queue whose head
 waits for the row credit of column c is therefore reported even while the
 other queues of its VC move. The pointer reaches a queue within one move of
 every other queue that holds flits and one cycle for every empty queue.
@@ -1413,13 +1433,14 @@ count, because it can fall one cycle after the stall began, and every later
 one raises the count by one. When the count reaches WD_CFG.limit, the
 watchdog event occurs once: cause bit 4 is set and WD_CAPTURE takes the
 port, the VC, the side (output VC or input queue) and, for an input queue,
-its column, if its valid bit is clear. The count then holds until the VC or
-queue moves, so one stall gives one event. A limit of 0 turns the watchdog
+its column (0 for an output VC), if its valid bit is clear. The count then
+holds until the VC or queue moves, so one stall gives one event, and the
+pointer of an input port stays on a stuck queue until it moves. A limit of 0 turns the watchdog
 off. A VC or scanned queue waiting with its port awake therefore raises the
 event after between limit times 2^shift and (limit + 1) times 2^shift cycles
 without a move. A write to WD_CFG that changes the limit or the shift clears
-every count, so the new setting applies from the write. When an output VC
-and an input queue raise the event in one cycle, the output VC is captured.
+every count, so the new setting applies from the write, and leaves the scan
+pointers where they are.
 
 The watchdog only reports. It never drops or flushes a flit, because the
 only wait inside the router is for downstream credits on the VC's own output
