@@ -688,3 +688,127 @@ specification holds the fixes.
        with a double-bit error sent as a poisoned packet, no other drop path,
        and the reset outcomes are stated.
      - top commit_peak, regs, core_reset; csr commit_regs
+
+Input queues per VC and tile column
+===================================
+
+The input buffer was rebuilt with one queue per input VC and tile column, and
+the row buffers with one list per input VC and output port, to remove the
+head-of-line blocking that held use case 2 below its target. The plan of the
+change was reviewed first, and its findings are rows H1 to H5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 9 35 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - H1
+     - Two packets of one VC in two column queues, read alternately, take
+       each other's output port and VC when the read side keeps the route of
+       the open packet per VC. A flit of one lands in the other's row buffer
+       and the first packet's column VC never frees.
+     - Serious
+     - The route of the packet being read is kept per queue, the open column
+       per VC on the arrival side, and cut-through is checked on the packet's
+       own queue.
+     - in_port alternate
+   * - H2
+     - Squash and discard state kept per VC squash a flit of another packet
+       of the same VC granted from another queue in the squash cycle, and
+       discard that packet's next flits.
+     - Serious
+     - Discard state per queue, cleared by its tail. Only the flit of the
+       same queue, or the cut-through flit of the same packet, is squashed.
+       Route-miss and level-error heads go to queue (v, 0).
+     - in_port dbe_other, miss_beside
+   * - H3
+     - An oldest-first pick over 64 queue heads is six levels of 10-bit
+       compare plus eligibility and a 64-way pointer select, well past 3 ns.
+     - Serious
+     - Round robin among the column queues of a VC, then the oldest-first
+       pick over the eight VCs.
+     - make synth (elh_in_port, full)
+   * - H4
+     - The input change alone leaves head-of-line blocking in the row
+       buffers, whose VC lists the T outputs of a column share. A flit for
+       the slow port at a list head holds up flits for the other outputs of
+       its column for hundreds of cycles.
+     - Serious
+     - Row-buffer lists per input VC and output port. A cap on one output's
+       flits in a row buffer was left for a later measurement.
+     - top congestion (loss breakdown), row_pass; sub blocked_head
+   * - H5
+     - A watchdog per input VC restarts on every read from the VC's other
+       column queues, so a stuck column queue is never reported.
+     - Minor
+     - Each input port scans its queues with one pointer and elh_err counts
+       ticks for the scanned queue.
+     - in_port scan_stuck; err scan tests
+
+The changed text of the specification was then reviewed from the
+requirements alone, and the review found the cases in the following table.
+The specification holds the fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 9 35 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - Q1
+     - A packet that passes an older packet of its input VC takes a column
+       channel VC while its own later flits still wait for row-buffer or
+       input-buffer space that older, blocked packets of that VC hold. A
+       level-2 column VC then waits on level-1 traffic, and two routers of
+       a group close a cycle.
+     - Serious
+     - A packet whose tail is not yet in a buffer may leave it only as the
+       only packet of its input VC there. A whole packet may pass freely.
+       The rule holds in the input buffer and in the row buffers, and the
+       deadlock argument was restated on it.
+     - top deadlock, column_block, row_pass; in_port vc_full
+   * - Q2
+     - The discard state that follows a double-bit error, still set in the
+       cycle after the squashed tail, discards the next packet's head, and
+       its body then leaves without a head.
+     - Serious
+     - The discard state never applies to a head flit and ends at the
+       failing packet's tail.
+     - in_port dbe_other, ecc, release_dbe
+   * - Q3
+     - The bound of 8 x T grants for an eligible head is false under
+       oldest-first over VCs, and 10-bit ages compared modulo 1024 rank a
+       head that has waited over 511 cycles as young.
+     - Serious
+     - The bound was withdrawn and the age wrap is stated. It is listed as a
+       known weakness.
+     - None, text only.
+   * - Q4
+     - No state held the output port that the commit of every later flit of
+       a packet needs, so a flit behind a queued packet would be committed
+       to the wrong port and a count would fall below 0.
+     - Serious
+     - The arrival side keeps the output port of the open packet per VC, and
+       the open column is its column.
+     - top COMMIT drift check in every test; in_port release_dbe
+   * - Q5
+     - The text claimed that discards in queue (v, 0) drain while routable
+       packets of that queue wait for their column.
+     - Minor
+     - The text states that a discard waits behind the flits ahead of it.
+     - None, text only.
+   * - Q6
+     - A queue that waits for row credits held by flits for a sleeping port
+       of its column counts during the wake, and the scan pointer stays on a
+       reported queue.
+     - Minor
+     - The count holds while any port of the queue's column is not awake.
+       The pointer staying on a stuck queue is stated.
+     - err scan tests; top watchdog_sleep
