@@ -16,6 +16,7 @@ module elh_err #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                 [   elh_pkg::NumVcs-1:0] vc_queued_i[P],
     input  logic                 [   elh_pkg::NumVcs-1:0] vc_moved_i [P],
+    input  elh_pkg::in_scan_t                             in_scan_i  [P],
     input  elh_pkg::sleep_e                               sleep_i    [P],
     output elh_pkg::err_status_t                          status_o,
     output logic                                          irq_o
@@ -26,7 +27,9 @@ module elh_err #(
   // --------------------------------------------------------------------------
   // Sizes and types
   // --------------------------------------------------------------------------
+  localparam int unsigned T = Cfg.tiles_per_side;
   localparam int unsigned Leaves = 1 << $clog2(P);
+  localparam int unsigned Columns = 1 << ColumnWidth;
   localparam int unsigned TickW = (1 << WdShiftWidth) - 1;
   localparam int unsigned LimitW = WdLimitWidth;
 
@@ -41,6 +44,12 @@ module elh_err #(
     logic [RouterWidth-1:0]   router;
     logic [EndpointWidth-1:0] endpoint;
   } route_where_t;
+
+  typedef struct packed {
+    logic                   input_queue;
+    logic [VcWidth-1:0]     vc;
+    logic [ColumnWidth-1:0] column;
+  } stuck_where_t;
 
   localparam int unsigned PayloadW = $bits(route_where_t);
 
@@ -69,30 +78,47 @@ module elh_err #(
   // Watchdog inputs
   // --------------------------------------------------------------------------
   // Queued and moved VCs come straight from the column arbiters and are
-  // registered here together with the sleep state.
-  logic [      NumVcs-1:0] queued_q     [P];
-  logic [      NumVcs-1:0] moved_q      [P];
-  logic [           P-1:0] awake_q;
-  logic [      LimitW-1:0] limit_q;
-  logic [      LimitW-1:0] limit_last_q;
-  logic [WdShiftWidth-1:0] shift_q;
-  logic [WdShiftWidth-1:0] shift_last_q;
-  logic [       TickW-1:0] tick_count_q;
-  logic [       TickW-1:0] tick_mask;
-  logic                    tick_q;
-  logic                    restart;
+  // registered here together with the scans and the sleep state.
+  logic     [      NumVcs-1:0] queued_q       [P];
+  logic     [      NumVcs-1:0] moved_q        [P];
+  in_scan_t                    scan_q         [P];
+  logic     [           P-1:0] awake_q;
+  logic     [     Columns-1:0] column_awake;
+  logic     [     Columns-1:0] column_awake_q;
+  logic     [      LimitW-1:0] limit_q;
+  logic     [      LimitW-1:0] limit_last_q;
+  logic     [WdShiftWidth-1:0] shift_q;
+  logic     [WdShiftWidth-1:0] shift_last_q;
+  logic     [       TickW-1:0] tick_count_q;
+  logic     [       TickW-1:0] tick_mask;
+  logic                        tick_q;
+  logic                        restart;
+
+  // A column is awake when every output port of it is awake
+  always_comb begin
+    column_awake = '1;
+    for (int p = 0; p < P; p++) begin
+      if (sleep_i[p] != SleepAwake) begin
+        column_awake[p%T] = 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queued_q <= '{default: '0};
-      moved_q  <= '{default: '0};
-      awake_q  <= '0;
+      queued_q       <= '{default: '0};
+      moved_q        <= '{default: '0};
+      scan_q         <= '{default: '0};
+      awake_q        <= '0;
+      column_awake_q <= '0;
     end else begin
       for (int p = 0; p < P; p++) begin
         queued_q[p] <= vc_queued_i[p];
         moved_q[p]  <= vc_moved_i[p];
+        scan_q[p]   <= in_scan_i[p];
         awake_q[p]  <= sleep_i[p] == SleepAwake;
       end
+      column_awake_q <= column_awake;
     end
   end
 
@@ -160,20 +186,49 @@ module elh_err #(
           end
         end
       end
+    end
+  end
 
-`ifndef SYNTHESIS
-      // The reset also disables the checks, which is not a synchronous use.
-      /* verilator lint_off SYNCASYNCNET */
-      a_count_limit :
-      assert property (@(posedge clk) disable iff (!rst_n) ticks_left_q <= limit_last_q);
-      /* verilator lint_on SYNCASYNCNET */
-`endif
+  // --------------------------------------------------------------------------
+  // Input-queue counts
+  // --------------------------------------------------------------------------
+  // The scan does not name the output port of the queue's head, so a count
+  // holds while any output port of the queue's column is not awake. The rules
+  // are those of the VC counts, and a step of the pointer clears the count.
+  logic [P-1:0]             queue_stalled;
+  logic [P-1:0]             queue_awake;
+  logic [P-1:0]             queue_tick;
+  logic [P-1:0]             queue_fire;
+  logic [P-1:0]             queue_armed_q;
+  logic [P-1:0][LimitW-1:0] queue_left_q;
+
+  for (genvar p = 0; p < P; p++) begin : g_queue
+    assign queue_awake[p]   = column_awake_q[scan_q[p].column];
+    assign queue_stalled[p] = scan_q[p].waiting && !scan_q[p].step && !restart;
+    assign queue_tick[p]    = queue_stalled[p] && tick_q && queue_awake[p];
+    assign queue_fire[p]    = queue_tick[p] && queue_armed_q[p] && queue_left_q[p] == LimitW'(1);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        queue_left_q[p]  <= '0;
+        queue_armed_q[p] <= 1'b0;
+      end else if (!queue_stalled[p]) begin
+        queue_left_q[p]  <= limit_q;
+        queue_armed_q[p] <= 1'b0;
+      end else if (queue_tick[p]) begin
+        queue_armed_q[p] <= 1'b1;
+        if (queue_armed_q[p] && queue_left_q[p] != '0) begin
+          queue_left_q[p] <= queue_left_q[p] - 1'b1;
+        end
+      end
     end
   end
 
   // --------------------------------------------------------------------------
   // Lowest port of each event
   // --------------------------------------------------------------------------
+  // An output VC of a port is captured before its input queue, and the lowest
+  // port of either kind before any higher port.
   pick_t [Leaves-1:0] corrected_leaf;
   pick_t [Leaves-1:0] uncorrected_leaf;
   pick_t [Leaves-1:0] route_leaf;
@@ -184,6 +239,7 @@ module elh_err #(
     if (p < P) begin : g_used
       ecc_where_t                 ecc_where;
       route_where_t               route_where;
+      stuck_where_t               stuck_where;
       logic         [VcWidth-1:0] first_vc;
 
       assign ecc_where = '{bank: event_i[p].ecc_bank, addr: event_i[p].ecc_addr};
@@ -201,6 +257,14 @@ module elh_err #(
           if (fire[p][v]) begin
             first_vc = VcWidth'(v);
           end
+        end
+      end
+
+      always_comb begin
+        if (|fire[p]) begin
+          stuck_where = '{input_queue: 1'b0, vc: first_vc, column: '0};
+        end else begin
+          stuck_where = '{input_queue: 1'b1, vc: scan_q[p].vc, column: scan_q[p].column};
         end
       end
 
@@ -223,9 +287,9 @@ module elh_err #(
           };
 
       assign watchdog_leaf[p] = '{
-              valid: |fire[p],
+              valid: |fire[p] || queue_fire[p],
               port: PortWidth'(p),
-              payload: PayloadW'(first_vc)
+              payload: PayloadW'(stuck_where)
           };
 
       assign ingress_drop[p] = event_i[p].drop_malformed || event_i[p].drop_headless ||
@@ -274,6 +338,7 @@ module elh_err #(
   ecc_where_t                     corrected_where;
   ecc_where_t                     uncorrected_where;
   route_where_t                   route_where;
+  stuck_where_t                   stuck_where;
 
   always_comb begin
     raised                      = '0;
@@ -287,6 +352,7 @@ module elh_err #(
   assign corrected_where   = ecc_where_t'(corrected_pick_q.payload[$bits(ecc_where_t)-1:0]);
   assign uncorrected_where = ecc_where_t'(uncorrected_pick_q.payload[$bits(ecc_where_t)-1:0]);
   assign route_where       = route_where_t'(route_pick_q.payload);
+  assign stuck_where       = stuck_where_t'(watchdog_pick_q.payload[$bits(stuck_where_t)-1:0]);
 
   // Clear wins over a new event and empties the capture
   always_ff @(posedge clk or negedge rst_n) begin
@@ -339,8 +405,10 @@ module elh_err #(
       end else if (!watchdog_q.valid && watchdog_pick_q.valid) begin
         watchdog_q <= '{
             valid: 1'b1,
+            queue: stuck_where.input_queue,
             port: watchdog_pick_q.port,
-            vc: VcWidth'(watchdog_pick_q.payload)
+            vc: stuck_where.vc,
+            column: stuck_where.column
         };
       end
     end
@@ -414,12 +482,62 @@ module elh_err #(
       |(cause_q & cfg_i.irq_enable)
   ));
 
+  // An output VC leaves the column of its capture at 0
+  a_watchdog_column :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    watchdog_q.valid && !watchdog_q.queue |-> watchdog_q.column == '0);
+
+  // Output VC before input queue within a port
+  a_watchdog_output_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !watchdog_q.valid && !clear_i[CauseWatchdog] && watchdog_pick_q.valid &&
+    !stuck_where.input_queue |=> !watchdog_q.queue);
+
   a_pick_port :
   assert property (@(posedge clk) disable iff (!rst_n)
     (!corrected_pick_q.valid || 32'(corrected_pick_q.port) < P) &&
     (!uncorrected_pick_q.valid || 32'(uncorrected_pick_q.port) < P) &&
     (!route_pick_q.valid || 32'(route_pick_q.port) < P) &&
     (!watchdog_pick_q.valid || 32'(watchdog_pick_q.port) < P));
+
+  for (genvar p = 0; p < P; p++) begin : g_check
+    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+      a_count_limit :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        g_port[p].g_vc[v].ticks_left_q <= limit_last_q);
+    end
+
+    a_queue_count_limit :
+    assert property (@(posedge clk) disable iff (!rst_n) queue_left_q[p] <= limit_last_q);
+
+    a_scan_column :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      scan_q[p].waiting |-> 32'(scan_q[p].column) < T);
+
+    // Step or no waiting queue clears the count
+    a_queue_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !queue_stalled[p] |=> !queue_armed_q[p] && queue_left_q[p] == $past(
+        limit_q
+    ));
+
+    // A sleeping column holds the count
+    a_queue_hold_asleep :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      queue_stalled[p] && !queue_awake[p] |=> $stable(
+        queue_left_q[p]
+    ) && $stable(
+        queue_armed_q[p]
+    ));
+
+    // One event a stall
+    a_queue_event_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      queue_fire[p] |=> queue_left_q[p] == '0 && !queue_fire[p]);
+    a_queue_hold_after_event :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      queue_left_q[p] == '0 && queue_stalled[p] |=> queue_left_q[p] == '0);
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -229,6 +229,7 @@ module elh_top #(
   in_event_t              port_event [P];
   logic      [NumVcs-1:0] port_queued[P];
   logic      [NumVcs-1:0] port_moved [P];
+  in_scan_t               in_scan    [P];
 
   elh_err #(
       .Cfg(Cfg)
@@ -240,6 +241,7 @@ module elh_top #(
       .event_i    (port_event),
       .vc_queued_i(port_queued),
       .vc_moved_i (port_moved),
+      .in_scan_i  (in_scan),
       .sleep_i    (port_sleep),
       .status_o   (err_status),
       .irq_o      (irq)
@@ -324,7 +326,8 @@ module elh_top #(
         .row_valid_o  (row_valid[Row][Col]),
         .row_flit_o   (row_flit[Row][Col]),
         .row_crd_i    (row_crd[Row][Col]),
-        .event_o      (in_event)
+        .event_o      (in_event),
+        .scan_o       (in_scan[p])
     );
 
     // column channels gathered from the tiles of this column

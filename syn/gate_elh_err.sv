@@ -8,7 +8,7 @@ module elh_err_gate_tb;
 
   localparam int unsigned Ports = 16;
   localparam int unsigned EventW = 41;
-  localparam int unsigned StatusW = 74;
+  localparam int unsigned StatusW = 78;
   localparam int unsigned RunCycles = 20;
 
   // Reset value of WD_CFG, as the register file drives it
@@ -31,6 +31,7 @@ module elh_err_gate_tb;
       .event_i    (events),
       .vc_queued_i(128'd0),
       .vc_moved_i (128'd0),
+      .in_scan_i  (128'd0),
       .sleep_i    (32'd0),
       .status_o   (status),
       .irq_o      (irq)
