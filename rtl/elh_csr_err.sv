@@ -40,7 +40,9 @@ module elh_csr_err (
   localparam int unsigned CaptureBankLsb = 16;
   localparam int unsigned CaptureAddrLsb = 24;
   localparam int unsigned CaptureVcLsb = 16;
+  localparam int unsigned CaptureColumnLsb = 24;
   localparam int unsigned RouteLevelBit = 1;
+  localparam int unsigned CaptureQueueBit = 1;
 
   // --------------------------------------------------------------------------
   // Decode
@@ -105,8 +107,10 @@ module elh_csr_err (
       AddrWdCapture: begin
         err_o = write_i;
         rdata_o[0] = err_status_i.watchdog.valid;
+        rdata_o[CaptureQueueBit] = err_status_i.watchdog.queue;
         rdata_o[CapturePortLsb+:PortWidth] = err_status_i.watchdog.port;
         rdata_o[CaptureVcLsb+:VcWidth] = err_status_i.watchdog.vc;
+        rdata_o[CaptureColumnLsb+:ColumnWidth] = err_status_i.watchdog.column;
       end
       default: hit_o = 1'b0;
     endcase

@@ -288,10 +288,14 @@
  */
 #define ELH_WD_CAPTURE_VALID_SHIFT       0u
 #define ELH_WD_CAPTURE_VALID_MASK        0x00000001u
+#define ELH_WD_CAPTURE_QUEUE_SHIFT       1u
+#define ELH_WD_CAPTURE_QUEUE_MASK        0x00000002u
 #define ELH_WD_CAPTURE_PORT_SHIFT        8u
 #define ELH_WD_CAPTURE_PORT_MASK         0x00003F00u
 #define ELH_WD_CAPTURE_VC_SHIFT          16u
 #define ELH_WD_CAPTURE_VC_MASK           0x00070000u
+#define ELH_WD_CAPTURE_COLUMN_SHIFT      24u
+#define ELH_WD_CAPTURE_COLUMN_MASK       0x07000000u
 
 /* ----------------------------------------------------------------------------
  * Counter index k

@@ -12,7 +12,7 @@ module elh_csr_gate_tb;
   localparam int unsigned RdReqW = 14;
   localparam int unsigned RdRspW = 9;
   localparam int unsigned IncW = 15;
-  localparam int unsigned ErrStatusW = 74;
+  localparam int unsigned ErrStatusW = 78;
   localparam int unsigned RunCycles = 24;
   localparam int unsigned AccessLimit = 200;
 

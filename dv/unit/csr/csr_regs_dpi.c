@@ -164,6 +164,8 @@ int regs_err_shift(int id)
     case 17: return (int)ELH_WD_CAPTURE_VALID_SHIFT;
     case 18: return (int)ELH_WD_CAPTURE_PORT_SHIFT;
     case 19: return (int)ELH_WD_CAPTURE_VC_SHIFT;
+    case 20: return (int)ELH_WD_CAPTURE_QUEUE_SHIFT;
+    case 21: return (int)ELH_WD_CAPTURE_COLUMN_SHIFT;
     default: return -1;
   }
 }
@@ -191,6 +193,8 @@ int regs_err_mask(int id)
     case 17: return (int)ELH_WD_CAPTURE_VALID_MASK;
     case 18: return (int)ELH_WD_CAPTURE_PORT_MASK;
     case 19: return (int)ELH_WD_CAPTURE_VC_MASK;
+    case 20: return (int)ELH_WD_CAPTURE_QUEUE_MASK;
+    case 21: return (int)ELH_WD_CAPTURE_COLUMN_MASK;
     default: return 0;
   }
 }

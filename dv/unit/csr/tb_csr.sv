@@ -157,7 +157,7 @@ module tb_csr;
   localparam logic [31:0] SpecErrResets[NumErrRegs] = '{0, 0, 32'h0CFF, 0, 0, 0, 0, 0};
 
   // Lowest bit and width of each field, in the order of the header identifiers
-  localparam int NumErrFields = 20;
+  localparam int NumErrFields = 22;
   localparam int SpecErrFieldLsb[NumErrFields] = '{
       0,
       1,
@@ -178,7 +178,9 @@ module tb_csr;
       9,
       0,
       8,
-      16
+      16,
+      1,
+      24
   };
   localparam int SpecErrFieldWidth[NumErrFields] = '{
       1,
@@ -200,6 +202,8 @@ module tb_csr;
       10,
       1,
       6,
+      3,
+      1,
       3
   };
 
@@ -831,11 +835,14 @@ module tb_csr;
       end
       RegWdCapture: begin
         rdata = {
-          13'h0,
+          5'h0,
+          err_status.watchdog.column,
+          5'h0,
           err_status.watchdog.vc,
           2'b00,
           err_status.watchdog.port,
-          7'h0,
+          6'h0,
+          err_status.watchdog.queue,
           err_status.watchdog.valid
         };
         return write;
