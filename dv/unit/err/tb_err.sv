@@ -11,12 +11,14 @@ module tb_err;
   // --------------------------------------------------------------------------
   localparam cfg_t Cfg = CfgDefault;
   localparam int unsigned P = Cfg.num_ports;
+  localparam int unsigned T = Cfg.tiles_per_side;
   localparam int unsigned NumWatched = P * NumVcs;
+  localparam int unsigned NumItems = NumWatched + P;
   localparam int unsigned NumModes = 2;
   localparam int unsigned MaxShift = 8;
   localparam int unsigned MaxResidues = 1 << MaxShift;
   localparam int unsigned NumHyps = NumModes * MaxResidues;
-  localparam int unsigned NumEntries = NumWatched * NumHyps;
+  localparam int unsigned NumEntries = NumItems * NumHyps;
   localparam int unsigned Settle = 4;
   localparam int unsigned NumCaptured = 3;
   localparam int unsigned WdLatency = 2;
@@ -31,6 +33,7 @@ module tb_err;
   in_event_t                   events    [P];
   logic        [   NumVcs-1:0] vc_queued [P];
   logic        [   NumVcs-1:0] vc_moved  [P];
+  in_scan_t                    in_scan   [P];
   sleep_e                      port_sleep[P];
   err_status_t                 status;
   logic                        irq;
@@ -48,6 +51,7 @@ module tb_err;
       .event_i    (events),
       .vc_queued_i(vc_queued),
       .vc_moved_i (vc_moved),
+      .in_scan_i  (in_scan),
       .sleep_i    (port_sleep),
       .status_o   (status),
       .irq_o      (irq)
@@ -66,6 +70,7 @@ module tb_err;
   bit          event_engine_on;
   bit          clear_engine_on;
   bit          vc_engine_on;
+  bit          scan_engine_on;
   bit          sleep_engine_on;
   int unsigned event_permille      [NumCauses];
   int unsigned clear_set_permille;
@@ -104,24 +109,26 @@ module tb_err;
   ecc_capture_t                   m_corrected;
   ecc_capture_t                   m_uncorrected;
   route_capture_t                 m_route;
-  bit                             m_known       [NumCaptured];
+  bit                             m_known        [NumCaptured];
   bit                             m_irq;
 
-  // The block takes its events one cycle late and its VC and sleep inputs
-  // two cycles late, so the model sees them through the same stages. The
-  // specification fixes neither latency inside the router.
-  in_event_t                      d_events      [          P];
-  logic           [   NumVcs-1:0] d_queued      [          P];
-  logic           [   NumVcs-1:0] d_moved       [          P];
-  sleep_e                         d_sleep       [          P];
-  logic           [   NumVcs-1:0] d1_queued     [          P];
-  logic           [   NumVcs-1:0] d1_moved      [          P];
-  sleep_e                         d1_sleep      [          P];
+  // The block takes its events one cycle late and its VC, scan and sleep
+  // inputs two cycles late, so the model sees them through the same stages.
+  // The specification fixes neither latency inside the router.
+  in_event_t                      d_events       [          P];
+  logic           [   NumVcs-1:0] d_queued       [          P];
+  logic           [   NumVcs-1:0] d_moved        [          P];
+  in_scan_t                       d_scan         [          P];
+  sleep_e                         d_sleep        [          P];
+  logic           [   NumVcs-1:0] d1_queued      [          P];
+  logic           [   NumVcs-1:0] d1_moved       [          P];
+  in_scan_t                       d1_scan        [          P];
+  sleep_e                         d1_sleep       [          P];
 
   // Coverage of the capture rules
-  int unsigned                    multi_capture [  NumCauses];
-  int unsigned                    set_clear_meet[  NumCauses];
-  int unsigned                    events_seen   [  NumCauses];
+  int unsigned                    multi_capture  [  NumCauses];
+  int unsigned                    set_clear_meet [  NumCauses];
+  int unsigned                    events_seen    [  NumCauses];
   int unsigned                    irq_rises;
   int unsigned                    irq_falls;
   int unsigned                    irq_masked;
@@ -138,21 +145,29 @@ module tb_err;
   int unsigned                    wd_shift;
   int unsigned                    residues;
   bit                             wd_uncertain;
-  bit                             h_alive       [    NumHyps];
-  bit                             h_cause       [    NumHyps];
-  bit                             h_valid       [    NumHyps];
-  bit                             h_known       [    NumHyps];
-  int unsigned                    h_port        [    NumHyps];
-  logic           [   NumVcs-1:0] h_vcs         [    NumHyps];
-  int unsigned                    vc_gen        [ NumWatched];
-  int unsigned                    e_gen         [ NumEntries];
-  int unsigned                    e_count       [ NumEntries];
-  bit                             e_armed       [ NumEntries];
-  bit                             e_fired       [ NumEntries];
-  bit                             fire_any      [   NumModes];
-  int unsigned                    fire_port     [   NumModes];
-  logic           [   NumVcs-1:0] fire_vcs      [   NumModes];
+  bit                             h_alive        [    NumHyps];
+  bit                             h_cause        [    NumHyps];
+  bit                             h_valid        [    NumHyps];
+  bit                             h_known        [    NumHyps];
+  int unsigned                    h_port         [    NumHyps];
+  logic           [   NumVcs-1:0] h_vcs          [    NumHyps];
+  bit                             h_queue        [    NumHyps];
+  int unsigned                    h_column       [    NumHyps];
+  int unsigned                    vc_gen         [   NumItems];
+  int unsigned                    e_gen          [ NumEntries];
+  int unsigned                    e_count        [ NumEntries];
+  bit                             e_armed        [ NumEntries];
+  bit                             e_fired        [ NumEntries];
+  bit                             fire_any       [   NumModes];
+  int unsigned                    fire_port      [   NumModes];
+  logic           [   NumVcs-1:0] fire_vcs       [   NumModes];
+  bit                             queue_fired    [   NumModes];
+  int unsigned                    queue_port     [   NumModes];
+  int unsigned                    queue_vc       [   NumModes];
+  int unsigned                    queue_column   [   NumModes];
   int unsigned                    wd_rises;
+  int unsigned                    queue_captures;
+  int unsigned                    shared_fires;
 
   task automatic wd_restart(bit zero);
     int unsigned template_hyp;
@@ -174,32 +189,77 @@ module tb_err;
       h_cause[template_hyp] = 1'b0;
       h_valid[template_hyp] = 1'b0;
       h_known[template_hyp] = 1'b1;
-      h_port[template_hyp]  = 0;
-      h_vcs[template_hyp]   = '0;
+      h_port[template_hyp]   = 0;
+      h_vcs[template_hyp]    = '0;
+      h_queue[template_hyp]  = 1'b0;
+      h_column[template_hyp] = 0;
     end
     for (int h = 0; h < NumHyps; h++) begin
       h_alive[h] = (h % MaxResidues) < residues;
       h_cause[h] = h_cause[template_hyp];
       h_valid[h] = h_valid[template_hyp];
       h_known[h] = h_known[template_hyp];
-      h_port[h]  = h_port[template_hyp];
-      h_vcs[h]   = h_vcs[template_hyp];
+      h_port[h]   = h_port[template_hyp];
+      h_vcs[h]    = h_vcs[template_hyp];
+      h_queue[h]  = h_queue[template_hyp];
+      h_column[h] = h_column[template_hyp];
     end
-    for (int i = 0; i < NumWatched; i++) vc_gen[i]++;
+    for (int i = 0; i < NumItems; i++) vc_gen[i]++;
   endtask
+
+  // A scanned queue holds its count while any output port of its column is
+  // not awake
+  function automatic bit column_awake(int unsigned column);
+    for (int p = 0; p < P; p++) begin
+      if (p % T == column && d_sleep[p] != SleepAwake) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // One cycle of the count of item i in mode m, true when the event occurs
+  function automatic bit wd_count(int unsigned i, int unsigned m, int unsigned residue, bit awake);
+    int unsigned index;
+    index = i * NumHyps + m * MaxResidues + residue;
+    if (e_gen[index] != vc_gen[i]) begin
+      e_gen[index]   = vc_gen[i];
+      e_count[index] = 0;
+      e_armed[index] = 1'b0;
+      e_fired[index] = 1'b0;
+    end
+    if (awake) begin
+      if (!e_armed[index]) begin
+        e_armed[index] = 1'b1;
+      end else if (!e_fired[index]) begin
+        e_count[index]++;
+        if (wd_limit != 0 && e_count[index] == wd_limit) begin
+          e_fired[index] = 1'b1;
+          return 1'b1;
+        end
+      end
+    end else if (m == 1) begin
+      e_armed[index] = 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   task automatic wd_step();
     int unsigned residue;
-    int unsigned index;
     int unsigned p;
     int unsigned v;
+    int unsigned i;
     bit          awake;
+    bit          queue_first;
+    bit          shared;
 
     residue = cycle & (residues - 1);
     for (int m = 0; m < NumModes; m++) begin
-      fire_any[m]  = 1'b0;
-      fire_port[m] = 0;
-      fire_vcs[m]  = '0;
+      fire_any[m]     = 1'b0;
+      fire_port[m]    = 0;
+      fire_vcs[m]     = '0;
+      queue_fired[m]  = 1'b0;
+      queue_port[m]   = 0;
+      queue_vc[m]     = 0;
+      queue_column[m] = 0;
     end
 
     // Counts of the hypotheses that tick in this cycle
@@ -213,47 +273,66 @@ module tb_err;
       awake = d_sleep[p] == SleepAwake;
       for (int m = 0; m < NumModes; m++) begin
         if (!h_alive[m*MaxResidues+residue]) continue;
-        index = i * NumHyps + m * MaxResidues + residue;
-        if (e_gen[index] != vc_gen[i]) begin
-          e_gen[index]   = vc_gen[i];
-          e_count[index] = 0;
-          e_armed[index] = 1'b0;
-          e_fired[index] = 1'b0;
-        end
-        if (awake) begin
-          if (!e_armed[index]) begin
-            e_armed[index] = 1'b1;
-          end else if (!e_fired[index]) begin
-            e_count[index]++;
-            if (wd_limit != 0 && e_count[index] == wd_limit) begin
-              e_fired[index] = 1'b1;
-              if (!fire_any[m]) begin
-                fire_any[m]  = 1'b1;
-                fire_port[m] = p;
-              end
-              if (fire_port[m] == p) fire_vcs[m][v] = 1'b1;
-            end
+        if (wd_count(i, m, residue, awake)) begin
+          if (!fire_any[m]) begin
+            fire_any[m]  = 1'b1;
+            fire_port[m] = p;
           end
-        end else if (m == 1) begin
-          e_armed[index] = 1'b1;
+          if (fire_port[m] == p) fire_vcs[m][v] = 1'b1;
         end
       end
     end
 
-    // Cause bit and capture of every hypothesis
+    // Counts of the scanned input queues, cleared by a step
+    for (p = 0; p < P; p++) begin
+      i = NumWatched + p;
+      if (wd_uncertain || !d_scan[p].waiting || d_scan[p].step) begin
+        vc_gen[i]++;
+        continue;
+      end
+      awake = column_awake(32'(d_scan[p].column));
+      for (int m = 0; m < NumModes; m++) begin
+        if (!h_alive[m*MaxResidues+residue]) continue;
+        if (wd_count(i, m, residue, awake) && !queue_fired[m]) begin
+          queue_fired[m]  = 1'b1;
+          queue_port[m]   = p;
+          queue_vc[m]     = 32'(d_scan[p].vc);
+          queue_column[m] = 32'(d_scan[p].column);
+        end
+      end
+    end
+
+    // Cause bit and capture of every hypothesis. The lowest port is
+    // captured, and an output VC before an input queue of the same port.
+    shared = 1'b0;
+    for (int m = 0; m < NumModes; m++) begin
+      if (fire_any[m] && queue_fired[m] && h_alive[m*MaxResidues+residue]) shared = 1'b1;
+    end
+    if (shared) shared_fires++;
     for (int h = 0; h < NumHyps; h++) begin
+      int unsigned m;
+      m = h / MaxResidues;
       if (!h_alive[h]) continue;
       if (clear[CauseWatchdog]) begin
         h_cause[h] = 1'b0;
         h_valid[h] = 1'b0;
         h_known[h] = 1'b0;
-      end else if (h % MaxResidues == residue && fire_any[h/MaxResidues]) begin
+      end else if (h % MaxResidues == residue && (fire_any[m] || queue_fired[m])) begin
         h_cause[h] = 1'b1;
         if (!h_valid[h]) begin
-          h_valid[h] = 1'b1;
-          h_known[h] = 1'b1;
-          h_port[h]  = fire_port[h/MaxResidues];
-          h_vcs[h]   = fire_vcs[h/MaxResidues];
+          queue_first = queue_fired[m] && (!fire_any[m] || queue_port[m] < fire_port[m]);
+          h_valid[h]  = 1'b1;
+          h_known[h]  = 1'b1;
+          h_queue[h]  = queue_first;
+          if (queue_first) begin
+            h_port[h]   = queue_port[m];
+            h_vcs[h]    = NumVcs'(1) << queue_vc[m];
+            h_column[h] = queue_column[m];
+          end else begin
+            h_port[h]   = fire_port[m];
+            h_vcs[h]    = fire_vcs[m];
+            h_column[h] = 0;
+          end
         end
       end
     end
@@ -265,9 +344,12 @@ module tb_err;
     if (status.watchdog.valid != h_valid[h]) return 1'b0;
     if (h_valid[h]) begin
       if (32'(status.watchdog.port) != h_port[h]) return 1'b0;
+      if (status.watchdog.queue != h_queue[h]) return 1'b0;
       if (!h_vcs[h][status.watchdog.vc]) return 1'b0;
+      if (32'(status.watchdog.column) != h_column[h]) return 1'b0;
     end else if (h_known[h]) begin
       if (status.watchdog.port !== '0 || status.watchdog.vc !== '0) return 1'b0;
+      if (status.watchdog.queue !== 1'b0 || status.watchdog.column !== '0) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -280,8 +362,10 @@ module tb_err;
         h_cause[h] = status.cause[CauseWatchdog];
         h_valid[h] = status.watchdog.valid;
         h_known[h] = status.watchdog.valid;
-        h_port[h]  = 32'(status.watchdog.port);
-        h_vcs[h]   = NumVcs'(1) << status.watchdog.vc;
+        h_port[h]   = 32'(status.watchdog.port);
+        h_vcs[h]    = NumVcs'(1) << status.watchdog.vc;
+        h_queue[h]  = status.watchdog.queue;
+        h_column[h] = 32'(status.watchdog.column);
       end
       return;
     end
@@ -299,15 +383,19 @@ module tb_err;
     end
     if (survivors == 0) begin
       fail($sformatf(
-           "watchdog cause %0b capture %0b port %0d vc %0d, model cause %0b capture %0b port %0d vcs %b (limit %0d, shift %0d)",
+           "watchdog cause %0b capture %0b queue %0b port %0d vc %0d column %0d, model cause %0b capture %0b queue %0b port %0d vcs %b column %0d (limit %0d, shift %0d)",
            status.cause[CauseWatchdog],
            status.watchdog.valid,
+           status.watchdog.queue,
            status.watchdog.port,
            status.watchdog.vc,
+           status.watchdog.column,
            h_cause[last],
            h_valid[last],
+           h_queue[last],
            h_port[last],
            h_vcs[last],
+           h_column[last],
            wd_limit,
            wd_shift
            ));
@@ -350,6 +438,8 @@ module tb_err;
       d1_queued[p] = '0;
       d1_moved[p]  = '0;
       d1_sleep[p]  = SleepAwake;
+      d_scan[p]    = '0;
+      d1_scan[p]   = '0;
     end
     wd_restart(1'b1);
   endtask
@@ -463,9 +553,11 @@ module tb_err;
       d_events[p]  = events[p];
       d_queued[p]  = d1_queued[p];
       d_moved[p]   = d1_moved[p];
+      d_scan[p]    = d1_scan[p];
       d_sleep[p]   = d1_sleep[p];
       d1_queued[p] = vc_queued[p];
       d1_moved[p]  = vc_moved[p];
+      d1_scan[p]   = in_scan[p];
       d1_sleep[p]  = port_sleep[p];
     end
   endtask
@@ -530,9 +622,21 @@ module tb_err;
     VcFlicker
   } vc_mode_e;
 
+  // Behaviour of the queue under the scan pointer of a port
+  typedef enum int unsigned {
+    QueueEmpty,
+    QueueFlow,
+    QueueStall,
+    QueueDiscard,
+    QueueFlicker
+  } queue_mode_e;
+
   vc_mode_e    vc_mode   [P] [NumVcs];
   int unsigned vc_left   [P] [NumVcs];
   int unsigned sleep_left[P];
+  queue_mode_e scan_mode [P];
+  int unsigned scan_left [P];
+  int unsigned scan_index[P];
 
   task automatic event_engine();
     in_event_t ev;
@@ -624,6 +728,79 @@ module tb_err;
     end
   endtask
 
+  // The pointer moves to the next queue after a cycle with step set, and only
+  // then, as the input port's pointer does
+  task automatic scan_drive(int unsigned port, bit waiting, bit step);
+    if (in_scan[port].step) begin
+      scan_index[port] = (scan_index[port] + 1) % (NumVcs * T);
+    end
+    in_scan[port] = '{
+        waiting: waiting,
+        step: step,
+        vc: VcWidth'(scan_index[port] / T),
+        column: ColumnWidth'(scan_index[port] % T)
+    };
+  endtask
+
+  task automatic scan_engine();
+    int unsigned stall_max;
+    if (!scan_engine_on) return;
+    stall_max = 2 * window_cycles(wd_limit + 1, wd_shift);
+    for (int p = 0; p < P; p++) begin
+      if (quiet_left != 0) begin
+        scan_drive(p, 1'b0, 1'b1);
+        scan_left[p] = 0;
+        continue;
+      end
+
+      // A queue reached by a step draws its behaviour
+      if (in_scan[p].step || scan_left[p] == 0) begin
+        case (rand32() % 10)
+          0, 1, 2: begin
+            scan_mode[p] = QueueEmpty;
+            scan_left[p] = 1;
+          end
+          3, 4: begin
+            scan_mode[p] = QueueFlow;
+            scan_left[p] = 1 + rand32() % 400;
+          end
+          5, 6, 7: begin
+            scan_mode[p] = QueueStall;
+            scan_left[p] = 1 + rand32() % stall_max;
+          end
+          8: begin
+            scan_mode[p] = QueueDiscard;
+            scan_left[p] = 1 + rand32() % 20;
+          end
+          default: begin
+            scan_mode[p] = QueueFlicker;
+            scan_left[p] = 1 + rand32() % 400;
+          end
+        endcase
+      end
+
+      // The head is granted when the spell ends
+      scan_left[p]--;
+      if (scan_left[p] == 0) begin
+        scan_drive(p, 1'b0, 1'b1);
+        continue;
+      end
+      case (scan_mode[p])
+        QueueFlow: begin
+          if (chance_permille(300)) begin
+            scan_drive(p, 1'b0, 1'b1);
+            scan_left[p] = 0;
+          end else begin
+            scan_drive(p, 1'b1, 1'b0);
+          end
+        end
+        QueueStall: scan_drive(p, 1'b1, 1'b0);
+        QueueDiscard: scan_drive(p, 1'b0, 1'b0);
+        default: scan_drive(p, chance_permille(970), 1'b0);
+      endcase
+    end
+  endtask
+
   task automatic sleep_engine();
     if (!sleep_engine_on) return;
     for (int p = 0; p < P; p++) begin
@@ -697,6 +874,7 @@ module tb_err;
     event_engine();
     clear_engine();
     vc_engine();
+    scan_engine();
     sleep_engine();
   endtask
 
@@ -718,8 +896,10 @@ module tb_err;
   task automatic cycle_step();
     bit irq_before;
     bit wd_before;
-    irq_before = irq;
-    wd_before  = status.cause[CauseWatchdog];
+    bit capture_before;
+    irq_before     = irq;
+    wd_before      = status.cause[CauseWatchdog];
+    capture_before = status.watchdog.valid;
     model_step();
     @(negedge clk);
     cycle++;
@@ -727,6 +907,7 @@ module tb_err;
     if (checking) check_outputs();
     checking = 1'b1;
     if (status.cause[CauseWatchdog] && !wd_before) wd_rises++;
+    if (status.watchdog.valid && status.watchdog.queue && !capture_before) queue_captures++;
     if (irq && !irq_before) irq_rises++;
     if (!irq && irq_before) irq_falls++;
     if (!irq && |status.cause) irq_masked++;
@@ -753,6 +934,8 @@ module tb_err;
     for (int p = 0; p < P; p++) begin
       vc_queued[p]  = '0;
       vc_moved[p]   = '0;
+      in_scan[p]    = '0;
+      scan_index[p] = 0;
       port_sleep[p] = SleepAwake;
     end
   endtask
@@ -798,16 +981,37 @@ module tb_err;
   endtask
 
   task automatic check_wd_capture(int unsigned port, logic [NumVcs-1:0] vcs, string what);
-    if (!status.watchdog.valid || 32'(status.watchdog.port) != port ||
-        !vcs[status.watchdog.vc]) begin
+    if (!status.watchdog.valid || status.watchdog.queue || 32'(status.watchdog.port) != port ||
+        !vcs[status.watchdog.vc] || status.watchdog.column != '0) begin
       fail($sformatf(
-           "%s: WD_CAPTURE valid %0b port %0d vc %0d, expected port %0d vcs %b",
+           "%s: WD_CAPTURE valid %0b queue %0b port %0d vc %0d column %0d, expected output VC of port %0d vcs %b",
            what,
            status.watchdog.valid,
+           status.watchdog.queue,
            status.watchdog.port,
            status.watchdog.vc,
+           status.watchdog.column,
            port,
            vcs
+           ));
+    end
+  endtask
+
+  task automatic check_queue_capture(int unsigned port, string what);
+    if (!status.watchdog.valid || !status.watchdog.queue || 32'(status.watchdog.port) != port ||
+        32'(status.watchdog.vc) != scan_index[port] / T ||
+        32'(status.watchdog.column) != scan_index[port] % T) begin
+      fail($sformatf(
+           "%s: WD_CAPTURE valid %0b queue %0b port %0d vc %0d column %0d, expected queue (%0d, %0d) of port %0d",
+           what,
+           status.watchdog.valid,
+           status.watchdog.queue,
+           status.watchdog.port,
+           status.watchdog.vc,
+           status.watchdog.column,
+           scan_index[port] / T,
+           scan_index[port] % T,
+           port
            ));
     end
   endtask
@@ -1051,6 +1255,240 @@ module tb_err;
     run(30_000);
   endtask
 
+  // ==========================================================================
+  // Input-queue scan test
+  // ==========================================================================
+  task automatic test_scan();
+    int unsigned limit;
+    int unsigned shift;
+    int unsigned period;
+    int unsigned port;
+    int unsigned other;
+    int unsigned column;
+    int unsigned sleeper;
+    int unsigned start;
+    int unsigned shared_before;
+    int unsigned ports         [3];
+    int unsigned interval      [3];
+    int unsigned last_move     [3];
+
+    err_cfg.irq_enable = NumCauses'(1) << CauseWatchdog;
+
+    // A waiting queue in the time window, one event a stall, a step restarts
+    for (int n = 0; n < 10; n++) begin
+      limit = 1 + rand32() % 7;
+      shift = n < 3 ? n : rand32() % 7;
+      set_watchdog(limit, shift);
+      clear_watchdog();
+      port = rand32() % P;
+      scan_index[port] = rand32() % (NumVcs * T);
+      run(1 + rand32() % (1 << shift));
+      scan_drive(port, 1'b1, 1'b0);
+      start = cycle;
+      await_watchdog(start, window_cycles(limit, shift), window_cycles(limit + 1, shift),
+                     "waiting queue");
+      check_queue_capture(port, "waiting queue");
+      clear_watchdog();
+      expect_no_watchdog(2 * window_cycles(limit + 1, shift), "queue after its event");
+      scan_drive(port, 1'b0, 1'b1);
+      next_cycle();
+      scan_drive(port, 1'b1, 1'b0);
+      start = cycle;
+      await_watchdog(start, window_cycles(limit, shift), window_cycles(limit + 1, shift),
+                     "queue after a step");
+      check_queue_capture(port, "queue after a step");
+      all_idle();
+      clear_watchdog();
+    end
+
+    // Steps and heads to be discarded clear the count often enough
+    for (int n = 0; n < 4; n++) begin
+      limit  = 2 + rand32() % 4;
+      shift  = 2 + rand32() % 4;
+      period = window_cycles(limit, shift);
+      set_watchdog(limit, shift);
+      clear_watchdog();
+      ports[0] = rand32() % P;
+      ports[1] = (ports[0] + 1 + rand32() % (P - 1)) % P;
+      ports[2] = ports[1];
+      while (ports[2] == ports[0] || ports[2] == ports[1]) ports[2] = rand32() % P;
+      for (int k = 0; k < 3; k++) begin
+        interval[k]  = 1 + rand32() % period;
+        last_move[k] = cycle;
+      end
+      for (int t = 0; t < 8 * period; t++) begin
+        for (int k = 0; k < 3; k++) begin
+          if (cycle - last_move[k] >= interval[k]) begin
+            scan_drive(ports[k], 1'b0, k != 1);
+            last_move[k] = cycle;
+          end else begin
+            scan_drive(ports[k], 1'b1, 1'b0);
+          end
+        end
+        next_cycle();
+        if (status.cause[CauseWatchdog]) fail("watchdog event on a queue that moves");
+      end
+      for (int k = 0; k < 3; k++) scan_drive(ports[k], 1'b1, 1'b0);
+      start = cycle;
+      await_watchdog(start, 0, window_cycles(limit + 1, shift), "stop after steps");
+      all_idle();
+      clear_watchdog();
+    end
+
+    // A pause of any output port of the queue's column holds the count
+    for (int n = 0; n < 6; n++) begin
+      sleep_e pause;
+      limit  = 2 + rand32() % 5;
+      shift  = 1 + rand32() % 5;
+      period = window_cycles(limit + 1, shift);
+      pause  = n % 3 == 0 ? SleepEntering : n % 3 == 1 ? SleepAsleep : SleepWaking;
+      set_watchdog(limit, shift);
+      clear_watchdog();
+      port = rand32() % P;
+      scan_index[port] = rand32() % (NumVcs * T);
+      column = scan_index[port] % T;
+      sleeper = col_port(T, column, rand32() % T);
+      other = col_port(T, (column + 1 + rand32() % (T - 1)) % T, rand32() % T);
+
+      // stall begins awake and the column pauses before the event
+      scan_drive(port, 1'b1, 1'b0);
+      run(rand32() % window_cycles(limit - 1, shift));
+      port_sleep[sleeper] = pause;
+      expect_no_watchdog(3 * period, $sformatf("queue while its column is in %s", pause.name()));
+      port_sleep[sleeper] = SleepAwake;
+      start = cycle;
+      await_watchdog(start, 0, period, "queue after a pause");
+      check_queue_capture(port, "queue after a pause");
+      scan_drive(port, 1'b0, 1'b0);
+      clear_watchdog();
+
+      // a pause in another column changes nothing
+      port_sleep[other] = pause;
+      scan_drive(port, 1'b1, 1'b0);
+      start = cycle;
+      await_watchdog(start, window_cycles(limit, shift), window_cycles(limit + 1, shift),
+                     "queue beside a paused column");
+      check_queue_capture(port, "queue beside a paused column");
+      port_sleep[other] = SleepAwake;
+      scan_drive(port, 1'b0, 1'b0);
+      clear_watchdog();
+
+      // stall begins with its column asleep
+      port_sleep[sleeper] = SleepAsleep;
+      scan_drive(port, 1'b1, 1'b0);
+      expect_no_watchdog(3 * period, "queue while its column sleeps");
+      port_sleep[sleeper] = SleepWaking;
+      expect_no_watchdog(3 * period, "queue while its column wakes");
+      port_sleep[sleeper] = SleepAwake;
+      start = cycle;
+      await_watchdog(start, window_cycles(limit - 1, shift), period, "queue from a wake");
+      check_queue_capture(port, "queue from a wake");
+      all_idle();
+      clear_watchdog();
+    end
+
+    // Output VC and input queue in one cycle: the lowest port, and the output
+    // VC within a port
+    shared_before = shared_fires;
+    for (int n = 0; n < 9; n++) begin
+      int unsigned vc;
+      limit = 1 + rand32() % 4;
+      shift = rand32() % 5;
+      set_watchdog(limit, shift);
+      clear_watchdog();
+      port  = rand32() % P;
+      other = (port + 1 + rand32() % (P - 1)) % P;
+      vc    = rand32() % NumVcs;
+      scan_index[port]  = rand32() % (NumVcs * T);
+      scan_index[other] = rand32() % (NumVcs * T);
+      case (n % 3)
+        0: begin
+          vc_queued[port][vc] = 1'b1;
+          scan_drive(port, 1'b1, 1'b0);
+        end
+        1: begin
+          vc_queued[port][vc] = 1'b1;
+          scan_drive(other, 1'b1, 1'b0);
+        end
+        default: begin
+          vc_queued[other][vc] = 1'b1;
+          scan_drive(port, 1'b1, 1'b0);
+        end
+      endcase
+      start = cycle;
+      await_watchdog(start, window_cycles(limit, shift), window_cycles(limit + 1, shift),
+                     "output VC and queue");
+      case (n % 3)
+        0: check_wd_capture(port, NumVcs'(1) << vc, "output VC and queue of one port");
+        1: begin
+          if (port < other) check_wd_capture(port, NumVcs'(1) << vc, "output VC on the lower port");
+          else check_queue_capture(other, "queue on the lower port");
+        end
+        default: begin
+          if (port < other) check_queue_capture(port, "queue on the lower port");
+          else check_wd_capture(other, NumVcs'(1) << vc, "output VC on the lower port");
+        end
+      endcase
+
+      // both counts hold after the one event
+      clear_watchdog();
+      expect_no_watchdog(2 * window_cycles(limit + 1, shift),
+                         "output VC and queue after the event");
+      all_idle();
+      clear_watchdog();
+    end
+    if (shared_fires - shared_before < 9) begin
+      fail($sformatf("only %0d cycles with both kinds of event", shared_fires - shared_before));
+    end
+
+    // A limit of 0 turns the scan counts off too
+    set_watchdog(0, rand32() % 4);
+    clear_watchdog();
+    for (int p = 0; p < P; p++) scan_drive(p, 1'b1, 1'b0);
+    expect_no_watchdog(3000, "limit 0 with waiting queues");
+    all_idle();
+
+    // A change of the limit or the shift clears the scan counts
+    for (int n = 0; n < 6; n++) begin
+      int unsigned new_limit;
+      int unsigned new_shift;
+      limit = 3 + rand32() % 4;
+      shift = 3 + rand32() % 3;
+      new_limit = n % 3 == 0 ? limit + 1 : n % 3 == 1 ? limit : 2;
+      new_shift = n % 3 == 1 ? shift + 1 : shift;
+      set_watchdog(limit, shift);
+      clear_watchdog();
+      port = rand32() % P;
+      scan_index[port] = rand32() % (NumVcs * T);
+      scan_drive(port, 1'b1, 1'b0);
+      run(window_cycles(limit, shift) - Settle - 2);
+      wd_uncertain = 1'b1;
+      err_cfg.wd_limit = WdLimitWidth'(new_limit);
+      err_cfg.wd_shift = WdShiftWidth'(new_shift);
+      start = cycle;
+      await_watchdog(start, window_cycles(new_limit, new_shift), window_cycles(
+                     new_limit + 1, new_shift) + Settle, "queue across a settings change");
+      check_queue_capture(port, "queue across a settings change");
+      all_idle();
+      run(Settle);
+      wd_uncertain = 1'b0;
+      set_watchdog(limit, shift);
+      clear_watchdog();
+    end
+
+    // Random scans with VC stalls and sleeps
+    set_watchdog(1 + rand32() % 4, rand32() % 5);
+    max_limit       = 4;
+    max_shift       = 4;
+    awake_max       = 3000;
+    asleep_max      = 100;
+    clear_engine_on = 1'b1;
+    vc_engine_on    = 1'b1;
+    scan_engine_on  = 1'b1;
+    sleep_engine_on = 1'b1;
+    run(40_000);
+  endtask
+
   // --------------------------------------------------------------------------
   // Knob setup and main sequence
   // --------------------------------------------------------------------------
@@ -1065,6 +1503,7 @@ module tb_err;
     event_engine_on     = 1'b0;
     clear_engine_on     = 1'b0;
     vc_engine_on        = 1'b0;
+    scan_engine_on      = 1'b0;
     sleep_engine_on     = 1'b0;
     clear_set_permille  = 20;
     clear_idle_permille = 5;
@@ -1081,6 +1520,8 @@ module tb_err;
     resets_done         = 0;
     wd_uncertain        = 1'b0;
     wd_rises            = 0;
+    queue_captures      = 0;
+    shared_fires        = 0;
     irq_rises           = 0;
     irq_falls           = 0;
     irq_masked          = 0;
@@ -1090,11 +1531,13 @@ module tb_err;
       set_clear_meet[k] = 0;
       events_seen[k]    = 0;
     end
-    for (int i = 0; i < NumWatched; i++) vc_gen[i] = 1;
+    for (int i = 0; i < NumItems; i++) vc_gen[i] = 1;
     for (int e = 0; e < NumEntries; e++) e_gen[e] = 0;
     for (int h = 0; h < NumHyps; h++) h_alive[h] = 1'b0;
     for (int p = 0; p < P; p++) begin
       sleep_left[p] = 0;
+      scan_mode[p]  = QueueEmpty;
+      scan_left[p]  = 0;
       for (int v = 0; v < NumVcs; v++) begin
         vc_mode[p][v] = VcIdle;
         vc_left[p][v] = 0;
@@ -1120,7 +1563,10 @@ module tb_err;
       event_permille[CauseEccCorrected] = 500;
       event_engine_on = 1'b1;
       next_cycle();
-      for (int p = 0; p < P; p++) vc_queued[p] = NumVcs'(rand32());
+      for (int p = 0; p < P; p++) begin
+        vc_queued[p] = NumVcs'(rand32());
+        in_scan[p]   = in_scan_t'(rand32());
+      end
       clear = NumCauses'(rand32());
     end
     event_engine_on = 1'b0;
@@ -1135,6 +1581,13 @@ module tb_err;
         cycle_limit = 400_000;
         test_watchdog();
         if (wd_rises < 60) fail($sformatf("only %0d watchdog events", wd_rises));
+      end
+      "scan": begin
+        cycle_limit = 400_000;
+        test_scan();
+        if (wd_rises < 80 || queue_captures < 60) begin
+          fail($sformatf("only %0d watchdog events, %0d of queues", wd_rises, queue_captures));
+        end
       end
       "captures": begin
         cycle_limit = 200_000;
@@ -1188,6 +1641,7 @@ module tb_err;
         event_engine_on = 1'b1;
         clear_engine_on = 1'b1;
         vc_engine_on = 1'b1;
+        scan_engine_on = 1'b1;
         sleep_engine_on = 1'b1;
         enable_permille = 3;
         cfg_permille = 1;
@@ -1201,7 +1655,9 @@ module tb_err;
         while (resets_done == 0) next_cycle();
         reset_permille = 0;
         run(40_000);
-        if (wd_rises < 50) fail($sformatf("only %0d watchdog events", wd_rises));
+        if (wd_rises < 50 || queue_captures < 10) begin
+          fail($sformatf("only %0d watchdog events, %0d of queues", wd_rises, queue_captures));
+        end
       end
       default: fail("unknown test");
     endcase
@@ -1209,6 +1665,8 @@ module tb_err;
     $display("stats: %0d cycles, %0d watchdog events, %0d phases left (limit %0d, shift %0d)",
              cycle, wd_rises, wd_alive(), wd_limit, wd_shift);
     $display("stats: arming on a tick while paused %s", wd_arming());
+    $display("stats: %0d input-queue captures, %0d cycles with both kinds of event",
+             queue_captures, shared_fires);
     $display(
         "stats: captures among several ports %0d %0d %0d %0d, set-clear meetings %0d %0d %0d %0d",
         multi_capture[0], multi_capture[1], multi_capture[2], multi_capture[3], set_clear_meet[0],
