@@ -320,7 +320,7 @@ those of Table 7 and the pwr tests are described in Section 4.
                 (17), counter_live (18),         wrap, reads while counting, and core and APB resets with
                 counter_reset (19)               the counters running
    err          watchdog (1), captures (2), irq  Table 7
-                (3), random (4, 5)
+                (3), random (4, 5), scan (6, 7)
    ===========  ===============================  ===========================================================
 
 3. Top-Level Tests
@@ -892,8 +892,15 @@ none is left. The first tick of a stall arms the count without raising it,
 which gives the time window of Section 9.2. A tick while the port sleeps may
 or may not arm it, and the model keeps both readings.
 
-The block takes its events one cycle late and its VC and sleep inputs two
-cycles late, and the model applies the same stages. The explicit window
+The scanned queue of each input port has a count of its own, cleared by a
+step of the pointer or a cycle without a waiting queue, and held while any
+output port of the queue's column is not awake. The bench moves the pointer
+only after a cycle with step set, as the input port does. When events occur
+in one cycle, the model captures the lowest port, and an output VC before an
+input queue of that port.
+
+The block takes its events one cycle late and its VC, scan and sleep inputs
+two cycles late, and the model applies the same stages. The explicit window
 checks allow these 2 cycles beyond (limit + 1) times 2^shift. New watchdog
 settings are written with every VC idle for 4 cycles before and after the
 write, except in the test of a settings change, which checks only the window
@@ -914,8 +921,14 @@ from the write.
              clears. Every cause bit and capture, the lowest port, clear over set
    irq       enable masks and clears changing every few cycles with sparse events and
              watchdog stalls: ``irq`` follows the status and the enable one cycle later
-   random    events, clears, enables, stalls, sleeps and watchdog settings mixed, with a
-             core reset in mid-test under traffic (two seeds)
+   scan      waiting queues on random ports, VCs and columns inside the time window,
+             one event a stall, a new event after a step. Steps and heads to be
+             discarded clear the count. A pause of any port of the queue's column holds
+             the count, and a pause in another column does not. An output VC and a
+             queue that fire in one cycle, on one port or on two. Limit 0, and a change
+             of limit or shift. Random scans, stalls and sleeps follow (two seeds)
+   random    events, clears, enables, stalls, scans, sleeps and watchdog settings mixed,
+             with a core reset in mid-test under traffic (two seeds)
    ========  ===========================================================================
 
 Mutants m041 and m042 of ``dv/mutants/mutants.tsv`` are run by the watchdog
