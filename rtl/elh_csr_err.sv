@@ -107,7 +107,7 @@ module elh_csr_err (
       AddrWdCapture: begin
         err_o = write_i;
         rdata_o[0] = err_status_i.watchdog.valid;
-        rdata_o[CaptureQueueBit] = err_status_i.watchdog.queue;
+        rdata_o[CaptureQueueBit] = err_status_i.watchdog.input_queue;
         rdata_o[CapturePortLsb+:PortWidth] = err_status_i.watchdog.port;
         rdata_o[CaptureVcLsb+:VcWidth] = err_status_i.watchdog.vc;
         rdata_o[CaptureColumnLsb+:ColumnWidth] = err_status_i.watchdog.column;

@@ -405,7 +405,7 @@ module elh_err #(
       end else if (!watchdog_q.valid && watchdog_pick_q.valid) begin
         watchdog_q <= '{
             valid: 1'b1,
-            queue: stuck_where.input_queue,
+            input_queue: stuck_where.input_queue,
             port: watchdog_pick_q.port,
             vc: stuck_where.vc,
             column: stuck_where.column
@@ -485,13 +485,13 @@ module elh_err #(
   // An output VC leaves the column of its capture at 0
   a_watchdog_column :
   assert property (@(posedge clk) disable iff (!rst_n)
-    watchdog_q.valid && !watchdog_q.queue |-> watchdog_q.column == '0);
+    watchdog_q.valid && !watchdog_q.input_queue |-> watchdog_q.column == '0);
 
   // Output VC before input queue within a port
   a_watchdog_output_first :
   assert property (@(posedge clk) disable iff (!rst_n)
     !watchdog_q.valid && !clear_i[CauseWatchdog] && watchdog_pick_q.valid &&
-    !stuck_where.input_queue |=> !watchdog_q.queue);
+    !stuck_where.input_queue |=> !watchdog_q.input_queue);
 
   a_pick_port :
   assert property (@(posedge clk) disable iff (!rst_n)

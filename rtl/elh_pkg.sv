@@ -487,7 +487,7 @@ package elh_pkg;
   // A stuck output VC, or a stuck queue (vc, column) of an input port
   typedef struct packed {
     logic                   valid;
-    logic                   queue;
+    logic                   input_queue;
     logic [PortWidth-1:0]   port;
     logic [VcWidth-1:0]     vc;
     logic [ColumnWidth-1:0] column;

@@ -12,7 +12,3 @@
 // build uses only some of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/elh_pkg.sv"
 
-// Watchdog capture
-// The field that marks an input-queue capture keeps the name of its register
-// field. Verilator renames it in the generated C++.
-lint_off -rule SYMRSVDWORD -file "*rtl/elh_pkg.sv" -match "*'queue'*"

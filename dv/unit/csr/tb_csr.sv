@@ -842,7 +842,7 @@ module tb_csr;
           2'b00,
           err_status.watchdog.port,
           6'h0,
-          err_status.watchdog.queue,
+          err_status.watchdog.input_queue,
           err_status.watchdog.valid
         };
         return write;

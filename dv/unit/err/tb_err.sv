@@ -344,12 +344,12 @@ module tb_err;
     if (status.watchdog.valid != h_valid[h]) return 1'b0;
     if (h_valid[h]) begin
       if (32'(status.watchdog.port) != h_port[h]) return 1'b0;
-      if (status.watchdog.queue != h_queue[h]) return 1'b0;
+      if (status.watchdog.input_queue != h_queue[h]) return 1'b0;
       if (!h_vcs[h][status.watchdog.vc]) return 1'b0;
       if (32'(status.watchdog.column) != h_column[h]) return 1'b0;
     end else if (h_known[h]) begin
       if (status.watchdog.port !== '0 || status.watchdog.vc !== '0) return 1'b0;
-      if (status.watchdog.queue !== 1'b0 || status.watchdog.column !== '0) return 1'b0;
+      if (status.watchdog.input_queue !== 1'b0 || status.watchdog.column !== '0) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -364,7 +364,7 @@ module tb_err;
         h_known[h] = status.watchdog.valid;
         h_port[h]   = 32'(status.watchdog.port);
         h_vcs[h]    = NumVcs'(1) << status.watchdog.vc;
-        h_queue[h]  = status.watchdog.queue;
+        h_queue[h]  = status.watchdog.input_queue;
         h_column[h] = 32'(status.watchdog.column);
       end
       return;
@@ -386,7 +386,7 @@ module tb_err;
            "watchdog cause %0b capture %0b queue %0b port %0d vc %0d column %0d, model cause %0b capture %0b queue %0b port %0d vcs %b column %0d (limit %0d, shift %0d)",
            status.cause[CauseWatchdog],
            status.watchdog.valid,
-           status.watchdog.queue,
+           status.watchdog.input_queue,
            status.watchdog.port,
            status.watchdog.vc,
            status.watchdog.column,
@@ -907,7 +907,7 @@ module tb_err;
     if (checking) check_outputs();
     checking = 1'b1;
     if (status.cause[CauseWatchdog] && !wd_before) wd_rises++;
-    if (status.watchdog.valid && status.watchdog.queue && !capture_before) queue_captures++;
+    if (status.watchdog.valid && status.watchdog.input_queue && !capture_before) queue_captures++;
     if (irq && !irq_before) irq_rises++;
     if (!irq && irq_before) irq_falls++;
     if (!irq && |status.cause) irq_masked++;
@@ -981,13 +981,13 @@ module tb_err;
   endtask
 
   task automatic check_wd_capture(int unsigned port, logic [NumVcs-1:0] vcs, string what);
-    if (!status.watchdog.valid || status.watchdog.queue || 32'(status.watchdog.port) != port ||
+    if (!status.watchdog.valid || status.watchdog.input_queue || 32'(status.watchdog.port) != port ||
         !vcs[status.watchdog.vc] || status.watchdog.column != '0) begin
       fail($sformatf(
            "%s: WD_CAPTURE valid %0b queue %0b port %0d vc %0d column %0d, expected output VC of port %0d vcs %b",
            what,
            status.watchdog.valid,
-           status.watchdog.queue,
+           status.watchdog.input_queue,
            status.watchdog.port,
            status.watchdog.vc,
            status.watchdog.column,
@@ -998,14 +998,14 @@ module tb_err;
   endtask
 
   task automatic check_queue_capture(int unsigned port, string what);
-    if (!status.watchdog.valid || !status.watchdog.queue || 32'(status.watchdog.port) != port ||
+    if (!status.watchdog.valid || !status.watchdog.input_queue || 32'(status.watchdog.port) != port ||
         32'(status.watchdog.vc) != scan_index[port] / T ||
         32'(status.watchdog.column) != scan_index[port] % T) begin
       fail($sformatf(
            "%s: WD_CAPTURE valid %0b queue %0b port %0d vc %0d column %0d, expected queue (%0d, %0d) of port %0d",
            what,
            status.watchdog.valid,
-           status.watchdog.queue,
+           status.watchdog.input_queue,
            status.watchdog.port,
            status.watchdog.vc,
            status.watchdog.column,
