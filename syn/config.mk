@@ -90,8 +90,10 @@ export TNS_END_PERCENT    = 100
 # starts with hundreds of failing endpoints and a 5 ps margin there ran out
 # of hold buffers in an earlier layout.
 # The column unit's detailed routing takes up to 13 ps off its fast corner
-# after that repair, so it keeps a 20 ps margin.
+# after that repair, so it keeps a 20 ps margin. The register block's took
+# 9.4 ps of a 10 ps margin, so it keeps 15 ps.
 ELH_GRT_HOLD_MARGIN_elh_col = 20
+ELH_GRT_HOLD_MARGIN_elh_csr = 15
 export ELH_GRT_HOLD_MARGIN  = $(or $(ELH_GRT_HOLD_MARGIN_$(UNIT)),10)
 export PRE_GLOBAL_ROUTE_TCL = $(ELH_SYN_DIR)/grt_hold.tcl
 export PRE_CTS_TCL          = $(ELH_SYN_DIR)/buffer_limit.tcl
