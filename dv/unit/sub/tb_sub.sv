@@ -741,6 +741,8 @@ module tb_sub;
     drain_all();
   endtask
 
+  `include "dv/unit/sub/tb_sub_blocked.svh"
+
   // --------------------------------------------------------------------------
   // Main
   // --------------------------------------------------------------------------
@@ -774,6 +776,7 @@ module tb_sub;
       end
       "boundary": ;
       "matching": ;
+      "blocked_head": ;
       "stream": begin
         gen_percent   = 100;
         send_percent  = 100;
@@ -813,11 +816,12 @@ module tb_sub;
     repeat (2) @(negedge clk);
 
     case (test_name)
-      "latency":  test_latency();
-      "dr1":      test_dr1();
-      "boundary": test_boundary();
-      "matching": test_matching();
-      default:    test_random();
+      "latency":      test_latency();
+      "dr1":          test_dr1();
+      "boundary":     test_boundary();
+      "matching":     test_matching();
+      "blocked_head": test_blocked_head();
+      default:        test_random();
     endcase
     final_checks();
 
