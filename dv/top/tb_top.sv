@@ -1917,6 +1917,7 @@ module tb_top;
   `include "dv/top/tb_latency.svh"
   `include "dv/top/tb_adaptive.svh"
   `include "dv/top/tb_cover.svh"
+  `include "dv/top/tb_queues.svh"
 
   // --------------------------------------------------------------------------
   // Included tests
@@ -1936,6 +1937,7 @@ module tb_top;
       included_request = 1'b0;
       run_error_test(included_name, found);
       if (!found) run_adaptive_test(included_name, found);
+      if (!found) run_queue_test(included_name, found);
       if (!found) run_power_test(included_name);
       ->included_done;
     end
