@@ -83,7 +83,8 @@ The testbenches below are run by ``make test``.
                                                    latency, cut-through (Table 1a), status timing of
                                                    the choice (Table 1c)
    sub          elh_row, elh_sub                   random traffic, hot VC, stream, the four-packet
-                                                   deadlock case, latency
+                                                   deadlock case, latency, a list head held by column
+                                                   credits and passed by packets of its VC
    output       elh_col, elh_out_port              random traffic, stream, one VC, backpressure,
                                                    sleep gating, queued VCs, latency
    adapt        elh_status, elh_adapt, elh_route   cost and choice cases for the reset settings and
@@ -394,6 +395,18 @@ measurements on the full preset in ``make measure``.
    commit_burst      a burst from every endpoint and local port toward one held port stays
                      within the commit-limit bound and diverts only at the limit
                      (Section 5.4)
+   ordered_share     an ordered flow shares its input VC with unordered packets for a fast
+                     and a slow port, each in a tile column of its own. Every ordered packet
+                     leaves in order, and the flow reaches at least 80 % of its share of
+                     the link beside the slow flits
+   column_block      one input VC carries packets for a slow port and for a port in every
+                     other tile column. The other packets reach at least 80 % of what the
+                     link carries beside the slow flits and none is lost. At a third of
+                     line rate, no packet leaves before its tail is taken while slow flits
+                     of its VC wait in the input buffer
+   row_pass          the ports of one tile row send to a slow and a fast port of one tile
+                     column, one of them keeping the slow port's column buffer full. The
+                     fast port receives at least 80 % of its line rate
    nonmin_full       every VC that a diverted packet could take is filled exactly to its
                      credit limit while the minimal port drains at a quarter of line rate.
                      Eligible packets leave on the minimal port or wait. After the drains
