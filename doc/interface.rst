@@ -581,38 +581,41 @@ of input port r x T + i toward the T output ports of column c. It keeps one
 list per input VC and output port, 8 x T lists in 16 entries (10 on the
 formal preset), and a flit joins the list of its input VC and output port
 when it is written. The input port's credits toward the row buffer stay per
-input VC under the rule of Section 6.2 with N = 16, so the T lists of one
-VC share that VC's reserved entry and its use of the shared part.
+input VC under the rule of Section 6.2 with N = 16, so the T lists of one VC
+share that VC's reserved entry and its use of the shared part.
 
 The subswitch allocator runs in two stages. In the first stage each row
 buffer proposes one list head. A head is eligible when the column buffer of
 its output port has a credit for its output VC and the column channel's
 output VC is free (for a head flit) or held by this list (for a body or tail
 flit). Among the output ports with an eligible head, the row buffer takes
-one in round-robin order, and within that output port it proposes the
-oldest eligible head over the VCs. A head flit whose packet's tail has not
-yet been written to the row buffer is eligible only while no flit of another
-packet of its input VC is in the row buffer. In the second stage each column channel
-grants one of the proposals made to it, the oldest first with ties broken
-round-robin. A row buffer reads at most one flit per cycle. A proposal that
-loses the second stage is replaced in the next cycle by a proposal for
-another output port, when one has an eligible head, so the row buffer does
-not idle behind a busy channel. While a proposal waits in the second stage,
-the first stage already picks among the heads as they will be if that
-proposal is granted, so one list can move a flit every cycle.
+one in round-robin order, and within that output port it proposes the oldest
+eligible head over the VCs. A head flit whose packet's tail has not yet been
+written to the row buffer is eligible only while no flit of another packet
+of its input VC is in the row buffer. In the second stage each column
+channel grants one of the proposals made to it, the oldest first with ties
+broken round-robin. A row buffer reads at most one flit per cycle. A
+proposal that loses the second stage is replaced in the next cycle by a
+proposal for another output port, when one has an eligible head, so the row
+buffer does not idle behind a busy channel. While a proposal waits in the
+second stage, the first stage already picks among the heads as they will be
+if that proposal is granted, so one list can move a flit every cycle.
 
 A list head that waits for a busy output port never holds up a complete
 packet for another output port of the column, because that packet heads a
-list of its own. The lists of one input VC still share that VC's row credits, so an
-output port whose list holds every entry that the VC may take stops the
-input port's queue (v, c) for every output of column c until the list
-drains.
+list of its own. The lists of one input VC still share that VC's row
+credits, so an output port whose list holds every entry that the VC may take
+stops the input port's queue (v, c) for every output of column c until the
+list drains. A packet passes flits of its VC that wait for another output
+port only when it fits beside them in the entries that its VC may take, so a
+9-flit packet passes nothing and a 4-flit packet passes at most 5 waiting
+flits, fewer when the shared part is in use by other VCs.
 
-Flits of one list leave in order. A column channel VC is held from the
-head that takes it to its tail, so a column buffer never receives two
-interleaved packets on one output VC. Eligibility in both stages counts
-every grant still in the pipeline, so no column VC and no column credit is
-granted twice.
+Flits of one list leave in order. A column channel VC is held from the head
+that takes it to its tail, so a column buffer never receives two interleaved
+packets on one output VC. Eligibility in both stages counts every grant
+still in the pipeline, so no column VC and no column credit is granted
+twice.
 
 6.8 Deadlock freedom and sizes
 ------------------------------
