@@ -50,11 +50,13 @@ The features below are in the RTL and covered by `make test`.
   mid (16 ports, 4 by 4 tiles) and formal (4 ports, 2 by 2 tiles).
 - Header check with drops for malformed headers, headless flits, flits without
   a credit, and a poisoned ninth flit for over-long packets.
-- A 384-flit input buffer per port in four one-port banks with SECDED,
-  per-VC linked lists, one reserved entry per VC and write priority over
-  reads. Route results sit in one RAM beside each bank. A flit whose VC has
-  nothing queued cuts through from the link stage to the row bus when its row
-  credit is free, 5 cycles after the ingress handshake.
+- A 384-flit input buffer per port in four one-port banks with SECDED, one
+  linked-list queue per input VC and tile column, one reserved entry per VC
+  and write priority over reads. A head that waits for one column never holds
+  up a whole packet of its VC for another column. Route results sit in one
+  RAM beside each bank. A flit whose queue is empty cuts through from the
+  link stage to the row bus when its row credit is free, 5 cycles after the
+  ingress handshake.
 - Group, router and endpoint tables with active and shadow copies, atomic swap
   and background copy-back, and a table sweep after core reset.
 - Adaptive routing: a prefetched intermediate group and an awake global port
@@ -74,8 +76,9 @@ The features below are in the RTL and covered by `make test`.
   bit (PWR_CLOCK) that forces every buffer clock on for bring-up.
 - Single-bit errors corrected. A double-bit error ends its packet with a
   poisoned tail, and a header error gives a rebuilt one-flit poisoned packet.
-- Row buses, subswitches with a two-stage age-aware allocator that retries on
-  another channel after a loss, column channels with one read port per
+- Row buses, subswitches whose row buffers keep one list per input VC and
+  output port, with a two-stage age-aware allocator that retries on another
+  channel after a loss, column channels with one read port per
   buffer, output arbitration, output VC allocation and credit loops that
   follow one credit rule.
 - APB4 register block with a clock-domain bridge that survives a reset of
@@ -84,8 +87,9 @@ The features below are in the RTL and covered by `make test`.
 - Error block: a cause register with write-one-to-clear bits, an enable
   register and an `irq` from a flop, captures of the first corrected and
   uncorrected ECC error, the first route drop with its destination and the
-  first stuck VC, and a stuck-VC watchdog on every output VC that pauses
-  while its port sleeps or wakes.
+  first stuck VC or queue, and a stuck-VC watchdog on every output VC and,
+  through a scan pointer in each input port, on every input queue, which
+  pauses while a port it waits for sleeps or wakes.
 - Fifteen 64-bit counters per port (packets and flits in and out, drops by
   cause, ECC errors, diverted packets, sleep entries and cycles asleep) in a
   RAM behind a sweeper, with every increment of every port counted and a
