@@ -128,32 +128,45 @@ module elh_col #(
         };
     assign wr_data = '{poison: stage2_entry_q[r].flit.poison, data: stage2_entry_q[r].flit.data};
 
+    // The column lists take whole packets in order, so they need neither
+    // the second list level nor the open-packet marks.
+    /* verilator lint_off PINCONNECTEMPTY */
     elh_vc_buf #(
         .Depth (BufDepth),
         .NumVcs(NumVcs),
         .meta_t(meta_t),
         .data_t(payload_t)
     ) u_buf (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .gate_en_i   (gate_en_i),
-        .early_i     (early[r]),
-        .wr_valid_i  (stage2_valid_q[r]),
-        .wr_vc_i     (stage2_entry_q[r].flit.vc),
-        .wr_meta_i   (wr_meta[r]),
-        .wr_data_i   (wr_data),
-        .rd_valid_i  (read_valid[r]),
-        .rd_vc_i     (pick_vc_q),
-        .rd_data_vc_i(pick_vc_q),
-        .rd_data_o   (rd_data[r]),
-        .next_vc_i   (pick_vc_q),
-        .next_meta_o (next_meta[r]),
-        .head_valid_o(head_valid[r]),
-        .head_meta_o (head_meta[r]),
-        .count_o     (vc_count[r]),
-        .empty_o     (buf_empty[r]),
-        .clk_on_o    (colbuf_clk_on_o[r])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .gate_en_i     (gate_en_i),
+        .early_i       (early[r]),
+        .wr_valid_i    (stage2_valid_q[r]),
+        .wr_vc_i       (stage2_entry_q[r].flit.vc),
+        .wr_list_i     ('0),
+        .wr_open_i     (1'b0),
+        .wr_close_i    (1'b0),
+        .wr_meta_i     (wr_meta[r]),
+        .wr_data_i     (wr_data),
+        .rd_valid_i    (read_valid[r]),
+        .rd_vc_i       (pick_vc_q),
+        .rd_list_i     ('0),
+        .rd_data_vc_i  (pick_vc_q),
+        .rd_data_list_i('0),
+        .rd_data_o     (rd_data[r]),
+        .next_vc_i     (pick_vc_q),
+        .next_list_i   ('0),
+        .next_valid_o  (),
+        .next_open_o   (),
+        .next_meta_o   (next_meta[r]),
+        .head_valid_o  (head_valid[r]),
+        .head_open_o   (),
+        .head_meta_o   (head_meta[r]),
+        .count_o       (vc_count[r]),
+        .empty_o       (buf_empty[r]),
+        .clk_on_o      (colbuf_clk_on_o[r])
     );
+    /* verilator lint_on PINCONNECTEMPTY */
 
     // Credit returns
     always_ff @(posedge clk or negedge rst_n) begin

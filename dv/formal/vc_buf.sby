@@ -1,7 +1,7 @@
-# Shared flit buffer with per-VC lists at four entries and two VCs, whose
-# short traces make a broken list quick to read. vc_buf_full runs the row and
-# column size. The induction step runs on bitwuzla, which is faster here than
-# yices.
+# Shared flit buffer at four entries, two VCs and two lists per VC, whose
+# short traces make a broken list quick to read. vc_buf_full and vc_buf_col
+# run the row and column size. The induction step runs on bitwuzla, which is
+# faster here than yices.
 
 [tasks]
 prove
@@ -18,7 +18,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS elh_pkg.sv elh_formal_clk_gate.sv elh_vc_buf.sv elh_formal_vc_buf.sv --top elh_formal_vc_buf -G Depth=4 -G NumVcs=2
+read_slang -DSYNTHESIS elh_pkg.sv elh_formal_clk_gate.sv elh_vc_buf.sv elh_formal_vc_buf.sv --top elh_formal_vc_buf -G Depth=4 -G NumVcs=2 -G ListsPerVc=2
 prep -top elh_formal_vc_buf
 memory_map
 opt -fast

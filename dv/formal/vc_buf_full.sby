@@ -1,6 +1,7 @@
-# Shared flit buffer with per-VC lists at the row and column size of the
-# formal preset (ten entries, eight VCs). Both tasks run on bitwuzla. Yices
-# took twelve times the CPU time of bitwuzla on the cover task.
+# Shared flit buffer at the row size of the formal preset: ten entries, eight
+# VCs and a list per VC for each of the two channels. vc_buf_col runs the
+# column size. Both tasks run on bitwuzla. Yices took twelve times the CPU
+# time of bitwuzla on the cover task.
 
 [tasks]
 prove
@@ -17,7 +18,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS elh_pkg.sv elh_formal_clk_gate.sv elh_vc_buf.sv elh_formal_vc_buf.sv --top elh_formal_vc_buf -G Depth=10 -G NumVcs=8
+read_slang -DSYNTHESIS elh_pkg.sv elh_formal_clk_gate.sv elh_vc_buf.sv elh_formal_vc_buf.sv --top elh_formal_vc_buf -G Depth=10 -G NumVcs=8 -G ListsPerVc=2
 prep -top elh_formal_vc_buf
 memory_map
 opt -fast

@@ -1,6 +1,6 @@
-# Shared flit buffer with per-VC lists at five entries and four VCs.
-# vc_buf_full runs the row and column size. Bitwuzla closes the induction
-# step in seconds, where yices took minutes.
+# Shared flit buffer with one list per VC at five entries and four VCs.
+# vc_buf_full and vc_buf_col run the row and column size. Bitwuzla closes
+# the induction step in seconds, where yices took minutes.
 
 [tasks]
 prove

@@ -1,13 +1,16 @@
 // ============================================================================
-// elh_vc_buf.sv : shared flit buffer with per-VC linked lists
+// elh_vc_buf.sv : shared flit buffer with linked lists per VC
 // ============================================================================
 
 module elh_vc_buf #(
-    parameter  int unsigned Depth  = 16,
-    parameter  int unsigned NumVcs = 8,
-    parameter  type         meta_t = logic,
-    parameter  type         data_t = logic,
-    localparam int unsigned CntW   = $clog2(Depth + 1)
+    parameter  int unsigned Depth      = 16,
+    parameter  int unsigned NumVcs     = 8,
+    parameter  int unsigned ListsPerVc = 1,
+    parameter  type         meta_t     = logic,
+    parameter  type         data_t     = logic,
+    localparam int unsigned CntW       = $clog2(Depth + 1),
+    localparam int unsigned ListW      = ListsPerVc > 1 ? $clog2(ListsPerVc) : 1,
+    localparam int unsigned NumLists   = NumVcs * ListsPerVc
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -15,24 +18,52 @@ module elh_vc_buf #(
     input  logic                         early_i,
     input  logic                         wr_valid_i,
     input  logic  [elh_pkg::VcWidth-1:0] wr_vc_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // With one list per VC the list inputs are not read
+    input  logic  [           ListW-1:0] wr_list_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                         wr_open_i,
+    input  logic                         wr_close_i,
     input  meta_t                        wr_meta_i,
     input  data_t                        wr_data_i,
     input  logic                         rd_valid_i,
     input  logic  [elh_pkg::VcWidth-1:0] rd_vc_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic  [           ListW-1:0] rd_list_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic  [elh_pkg::VcWidth-1:0] rd_data_vc_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic  [           ListW-1:0] rd_data_list_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output data_t                        rd_data_o,
     input  logic  [elh_pkg::VcWidth-1:0] next_vc_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic  [           ListW-1:0] next_list_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                         next_valid_o,
+    output logic                         next_open_o,
     output meta_t                        next_meta_o,
-    output logic  [          NumVcs-1:0] head_valid_o,
-    output meta_t                        head_meta_o [NumVcs],
-    output logic  [            CntW-1:0] count_o     [NumVcs],
+    output logic  [        NumLists-1:0] head_valid_o,
+    output logic  [        NumLists-1:0] head_open_o,
+    output meta_t                        head_meta_o   [NumLists],
+    output logic  [            CntW-1:0] count_o       [  NumVcs],
     output logic                         empty_o,
     output logic                         clk_on_o
 );
 
   localparam int unsigned PtrW = Depth > 1 ? $clog2(Depth) : 1;
+  localparam int unsigned IndexW = NumLists > 1 ? $clog2(NumLists) : 1;
 
   typedef logic [PtrW-1:0] ptr_t;
+  typedef logic [IndexW-1:0] index_t;
+
+  // List v x ListsPerVc + n is list n of VC v
+  function automatic index_t list_index(logic [elh_pkg::VcWidth-1:0] vc, logic [ListW-1:0] list);
+    if (ListsPerVc == 1) begin
+      return index_t'(vc);
+    end
+    return index_t'(32'(vc) * ListsPerVc + 32'(list));
+  endfunction
 
   // --------------------------------------------------------------------------
   // Clock gate
@@ -54,36 +85,47 @@ module elh_vc_buf #(
   // --------------------------------------------------------------------------
   // List state
   // --------------------------------------------------------------------------
-  data_t              data_q        [ Depth];
-  meta_t              meta_q        [ Depth];
-  ptr_t               next_q        [ Depth];
-  ptr_t               head_q        [NumVcs];
-  ptr_t               tail_q        [NumVcs];
-  logic  [  CntW-1:0] count_q       [NumVcs];
-  logic  [NumVcs-1:0] valid_q;
-  logic  [  CntW-1:0] total_q;
+  data_t                 data_q        [   Depth];
+  meta_t                 meta_q        [   Depth];
+  ptr_t                  next_q        [   Depth];
+  ptr_t                  head_q        [NumLists];
+  ptr_t                  tail_q        [NumLists];
+  meta_t                 head_meta_q   [NumLists];
+  logic   [NumLists-1:0] valid_q;
+  logic   [    CntW-1:0] count_q       [  NumVcs];
+  logic   [    CntW-1:0] total_q;
 
   // Free list as a ring of entry indices
-  ptr_t               free_q        [ Depth];
-  ptr_t               free_rd_q;
-  ptr_t               free_wr_q;
+  ptr_t                  free_q        [   Depth];
+  ptr_t                  free_rd_q;
+  ptr_t                  free_wr_q;
+
+  // First flit of the open packet of each VC, while it is held
+  logic   [  NumVcs-1:0] open_q;
+  ptr_t                  open_ptr_q    [  NumVcs];
 
   // --------------------------------------------------------------------------
   // Allocate and release
   // --------------------------------------------------------------------------
-  ptr_t               alloc;
-  ptr_t               release_ptr;
-  ptr_t               release_next;
-  logic               write_to_idle;
+  index_t                wr_index;
+  index_t                rd_index;
+  ptr_t                  alloc;
+  ptr_t                  release_ptr;
+  ptr_t                  release_next;
+  logic                  release_last;
+  logic                  write_to_idle;
 
+  assign wr_index = list_index(wr_vc_i, wr_list_i);
+  assign rd_index = list_index(rd_vc_i, rd_list_i);
   assign alloc = free_q[free_rd_q];
-  assign release_ptr = head_q[rd_vc_i];
+  assign release_ptr = head_q[rd_index];
   assign release_next = next_q[release_ptr];
+  assign release_last = release_ptr == tail_q[rd_index];
 
-  // The written VC has no entry left after this cycle's read, so the new
+  // The written list has no entry left after this cycle's read, so the new
   // entry becomes its head.
-  assign write_to_idle = !valid_q[wr_vc_i] ||
-      (rd_valid_i && (rd_vc_i == wr_vc_i) && (count_q[wr_vc_i] == CntW'(1)));
+  assign write_to_idle = !valid_q[wr_index] ||
+      (rd_valid_i && (rd_index == wr_index) && release_last);
 
   function automatic ptr_t ring_next(ptr_t ptr);
     return (32'(ptr) == Depth - 1) ? '0 : ptr + 1'b1;
@@ -105,7 +147,19 @@ module elh_vc_buf #(
         next_q[e] <= '0;
       end
     end else if (wr_valid_i && !write_to_idle) begin
-      next_q[tail_q[wr_vc_i]] <= alloc;
+      next_q[tail_q[wr_index]] <= alloc;
+    end
+  end
+
+  // Head fields in flops, loaded from the write or from the entry behind a
+  // read head. A read mux per list head would cost more.
+  always_ff @(posedge gclk) begin
+    for (int unsigned l = 0; l < NumLists; l++) begin
+      if (wr_valid_i && write_to_idle && wr_index == index_t'(l)) begin
+        head_meta_q[l] <= wr_meta_i;
+      end else if (rd_valid_i && rd_index == index_t'(l)) begin
+        head_meta_q[l] <= meta_q[release_next];
+      end
     end
   end
 
@@ -128,9 +182,11 @@ module elh_vc_buf #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      for (int unsigned l = 0; l < NumLists; l++) begin
+        head_q[l] <= '0;
+        tail_q[l] <= '0;
+      end
       for (int unsigned v = 0; v < NumVcs; v++) begin
-        head_q[v]  <= '0;
-        tail_q[v]  <= '0;
         count_q[v] <= '0;
       end
       valid_q    <= '0;
@@ -138,18 +194,21 @@ module elh_vc_buf #(
       occupied_q <= 1'b0;
     end else begin
       if (rd_valid_i) begin
-        head_q[rd_vc_i] <= release_next;
+        head_q[rd_index] <= release_next;
+        if (release_last) begin
+          valid_q[rd_index] <= 1'b0;
+        end
       end
       if (wr_valid_i) begin
-        tail_q[wr_vc_i] <= alloc;
+        tail_q[wr_index]  <= alloc;
+        valid_q[wr_index] <= 1'b1;
         if (write_to_idle) begin
-          head_q[wr_vc_i] <= alloc;
+          head_q[wr_index] <= alloc;
         end
       end
 
       for (int unsigned v = 0; v < NumVcs; v++) begin
         count_q[v] <= count_next[v];
-        valid_q[v] <= count_next[v] != '0;
       end
 
       if (wr_valid_i && !rd_valid_i) begin
@@ -181,16 +240,54 @@ module elh_vc_buf #(
   end
 
   // --------------------------------------------------------------------------
-  // Outputs
+  // Open packets
   // --------------------------------------------------------------------------
-  // Metadata of every list head, flit data of one head and metadata of the
-  // flit behind one head
-  for (genvar v = 0; v < NumVcs; v++) begin : g_head
-    assign head_meta_o[v] = meta_q[head_q[v]];
+  // A write with wr_open_i marks its entry as the first flit of the VC's open
+  // packet. The mark ends when that flit is read or when a write with
+  // wr_close_i ends the packet. A marked entry is held in one list only, so a
+  // list head or a flit behind one is marked exactly when its entry matches.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= '0;
+      for (int unsigned v = 0; v < NumVcs; v++) begin
+        open_ptr_q[v] <= '0;
+      end
+    end else begin
+      if (rd_valid_i && open_q[rd_vc_i] && release_ptr == open_ptr_q[rd_vc_i]) begin
+        open_q[rd_vc_i] <= 1'b0;
+      end
+      if (wr_valid_i && wr_open_i) begin
+        open_q[wr_vc_i]     <= 1'b1;
+        open_ptr_q[wr_vc_i] <= alloc;
+      end else if (wr_valid_i && wr_close_i) begin
+        open_q[wr_vc_i] <= 1'b0;
+      end
+    end
   end
 
-  assign rd_data_o    = data_q[head_q[rd_data_vc_i]];
-  assign next_meta_o  = meta_q[next_q[head_q[next_vc_i]]];
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+  // Fields of every list head, flit data of one head and fields of the flit
+  // behind one head
+  index_t data_index;
+  index_t next_index;
+  ptr_t   next_ptr;
+
+  assign data_index = list_index(rd_data_vc_i, rd_data_list_i);
+  assign next_index = list_index(next_vc_i, next_list_i);
+  assign next_ptr   = next_q[head_q[next_index]];
+
+  for (genvar l = 0; l < NumLists; l++) begin : g_head
+    localparam int unsigned Vc = l / ListsPerVc;
+    assign head_open_o[l] = valid_q[l] && open_q[Vc] && head_q[l] == open_ptr_q[Vc];
+  end
+
+  assign head_meta_o  = head_meta_q;
+  assign rd_data_o    = data_q[head_q[data_index]];
+  assign next_meta_o  = meta_q[next_ptr];
+  assign next_valid_o = valid_q[next_index] && head_q[next_index] != tail_q[next_index];
+  assign next_open_o  = next_valid_o && open_q[next_vc_i] && next_ptr == open_ptr_q[next_vc_i];
   assign head_valid_o = valid_q;
   assign count_o      = count_q;
   assign empty_o      = !occupied_q;
@@ -204,11 +301,14 @@ module elh_vc_buf #(
   initial begin
     assert (Depth >= NumVcs)
     else $fatal(1, "elh_vc_buf: Depth below NumVcs");
+    assert (ListsPerVc >= 1 && (ListsPerVc & (ListsPerVc - 1)) == 0)
+    else $fatal(1, "elh_vc_buf: ListsPerVc must be a power of two");
   end
 
   // Credit rule and list walk over the registered state
   logic [31:0] shared_used;
   logic [31:0] count_sum;
+  logic [31:0] list_sum    [NumVcs];
   logic        lists_sound;
 
   always_comb begin
@@ -222,19 +322,23 @@ module elh_vc_buf #(
     end
     for (int unsigned v = 0; v < NumVcs; v++) begin
       count_sum += 32'(count_q[v]);
+      list_sum[v] = '0;
       if (count_q[v] > 1) begin
         shared_used += 32'(count_q[v]) - 1;
       end
-      entry = 32'(head_q[v]);
-      for (int unsigned n = 0; n < 32'(count_q[v]); n++) begin
-        if (entry >= Depth) begin
-          lists_sound = 1'b0;
-          break;
-        end
-        seen[entry]++;
-        if (n + 1 == 32'(count_q[v])) begin
-          if (entry != 32'(tail_q[v])) lists_sound = 1'b0;
-        end else begin
+    end
+    for (int unsigned l = 0; l < NumLists; l++) begin
+      if (valid_q[l]) begin
+        entry = 32'(head_q[l]);
+        for (int unsigned n = 0; n < Depth; n++) begin
+          if (entry >= Depth) begin
+            lists_sound = 1'b0;
+            break;
+          end
+          seen[entry]++;
+          list_sum[l/ListsPerVc]++;
+          if (entry == 32'(tail_q[l])) break;
+          if (n + 1 == Depth) lists_sound = 1'b0;
           entry = 32'(next_q[entry]);
         end
       end
@@ -254,15 +358,19 @@ module elh_vc_buf #(
     for (int unsigned e = 0; e < Depth; e++) begin
       if (seen[e] != 1) lists_sound = 1'b0;
     end
+    for (int unsigned v = 0; v < NumVcs; v++) begin
+      if (list_sum[v] != 32'(count_q[v])) lists_sound = 1'b0;
+    end
   end
 
   a_write_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_valid_i |-> (32'(wr_vc_i) < NumVcs) &&
+      wr_valid_i |-> (32'(wr_vc_i) < NumVcs) && (32'(wr_list_i) < ListsPerVc) &&
                      ((count_q[wr_vc_i] == '0) || (shared_used < Depth - NumVcs)));
   a_read_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_valid_i |-> (32'(rd_vc_i) < NumVcs) && valid_q[rd_vc_i]);
+      rd_valid_i |-> (32'(rd_vc_i) < NumVcs) && (32'(rd_list_i) < ListsPerVc) &&
+                     valid_q[rd_index]);
   a_count_sum :
   assert property (@(posedge clk) disable iff (!rst_n) count_sum == 32'(total_q));
   a_total_bound :
@@ -275,25 +383,25 @@ module elh_vc_buf #(
   a_occupied :
   assert property (@(posedge clk) disable iff (!rst_n) occupied_q == (total_q != '0));
 
-  // Entry order per VC. Every read releases the oldest entry written to its
-  // VC, and a write never takes an entry that is still held, so each flit
+  // Entry order per list. Every read releases the oldest entry written to its
+  // list, and a write never takes an entry that is still held, so each flit
   // leaves exactly once and in order.
-  ptr_t        written_q    [NumVcs] [$];
-  ptr_t        oldest       [NumVcs];
-  logic [31:0] written_count[NumVcs];
+  ptr_t        written_q    [NumLists] [$];
+  ptr_t        oldest       [NumLists];
+  logic [31:0] written_count[  NumVcs];
   logic        alloc_held;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unsigned v = 0; v < NumVcs; v++) begin
-        written_q[v].delete();
+      for (int unsigned l = 0; l < NumLists; l++) begin
+        written_q[l].delete();
       end
     end else begin
-      if (rd_valid_i && 32'(rd_vc_i) < NumVcs && written_q[rd_vc_i].size() != 0) begin
-        void'(written_q[rd_vc_i].pop_front());
+      if (rd_valid_i && 32'(rd_index) < NumLists && written_q[rd_index].size() != 0) begin
+        void'(written_q[rd_index].pop_front());
       end
-      if (wr_valid_i && 32'(wr_vc_i) < NumVcs) begin
-        written_q[wr_vc_i].push_back(alloc);
+      if (wr_valid_i && 32'(wr_index) < NumLists) begin
+        written_q[wr_index].push_back(alloc);
       end
     end
   end
@@ -301,11 +409,13 @@ module elh_vc_buf #(
   always_comb begin
     alloc_held = 1'b0;
     for (int unsigned v = 0; v < NumVcs; v++) begin
-      written_count[v] = 32'(written_q[v].size());
-      oldest[v] = written_q[v].size() != 0 ? written_q[v][0] : '0;
-      for (int unsigned n = 0; n < written_q[v].size(); n++) begin
-        if (written_q[v][n] == alloc && !(rd_valid_i && rd_vc_i == elh_pkg::VcWidth'(v) && n == 0))
-        begin
+      written_count[v] = '0;
+    end
+    for (int unsigned l = 0; l < NumLists; l++) begin
+      written_count[l/ListsPerVc] += 32'(written_q[l].size());
+      oldest[l] = written_q[l].size() != 0 ? written_q[l][0] : '0;
+      for (int unsigned n = 0; n < written_q[l].size(); n++) begin
+        if (written_q[l][n] == alloc && !(rd_valid_i && rd_index == index_t'(l) && n == 0)) begin
           alloc_held = 1'b1;
         end
       end
@@ -314,13 +424,38 @@ module elh_vc_buf #(
 
   a_read_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_valid_i |-> (written_count[rd_vc_i] != 0) && (release_ptr == oldest[rd_vc_i]));
+      rd_valid_i |-> (written_q[rd_index].size() != 0) && (release_ptr == oldest[rd_index]));
   a_write_unheld :
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid_i |-> !alloc_held);
 
   for (genvar v = 0; v < NumVcs; v++) begin : g_order
     a_count_written :
     assert property (@(posedge clk) disable iff (!rst_n) 32'(count_q[v]) == written_count[v]);
+  end
+
+  for (genvar l = 0; l < NumLists; l++) begin : g_list
+    a_valid_written :
+    assert property (@(posedge clk) disable iff (!rst_n) valid_q[l] == (written_q[l].size() != 0));
+    a_head_meta :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid_q[l] |-> head_meta_q[l] == meta_q[head_q[l]]);
+  end
+
+  // The marked entry of an open packet is held in a list of its VC
+  for (genvar v = 0; v < NumVcs; v++) begin : g_open
+    logic marked_held;
+
+    always_comb begin
+      marked_held = 1'b0;
+      for (int unsigned l = v * ListsPerVc; l < (v + 1) * ListsPerVc; l++) begin
+        for (int unsigned n = 0; n < written_q[l].size(); n++) begin
+          if (written_q[l][n] == open_ptr_q[v]) marked_held = 1'b1;
+        end
+      end
+    end
+
+    a_open_held :
+    assert property (@(posedge clk) disable iff (!rst_n) open_q[v] |-> marked_held);
   end
 
   // A gated buffer holds nothing and sees no write or read in that cycle

@@ -13,15 +13,18 @@ module tb_vc_buf;
   // --------------------------------------------------------------------------
   // Benches
   // --------------------------------------------------------------------------
-  // The row and column buffer depth, and the depth of the formal preset
+  // A row buffer of the full preset, a column buffer and the row buffer of
+  // the formal preset
   string       test_name;
   int unsigned seed;
   logic        row_done;
+  logic        col_done;
   logic        formal_done;
   int unsigned cycle = 0;
 
   vc_buf_bench #(
-      .Depth(16)
+      .Depth     (16),
+      .ListsPerVc(8)
   ) u_row (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -31,7 +34,19 @@ module tb_vc_buf;
   );
 
   vc_buf_bench #(
-      .Depth(10)
+      .Depth     (16),
+      .ListsPerVc(1)
+  ) u_col (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .test_name(test_name),
+      .seed     (seed + 2000),
+      .done_o   (col_done)
+  );
+
+  vc_buf_bench #(
+      .Depth     (10),
+      .ListsPerVc(2)
   ) u_formal (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -56,7 +71,7 @@ module tb_vc_buf;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    wait (row_done && formal_done);
+    wait (row_done && col_done && formal_done);
     $display("PASS %s", test_name);
     $finish;
   end

@@ -1,0 +1,28 @@
+# Shared flit buffer at the column size of the formal preset: ten entries and
+# one list per VC for eight VCs. Both tasks run on bitwuzla.
+
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 1
+cover: mode cover
+cover: depth 12
+
+[engines]
+prove: smtbmc bitwuzla
+cover: smtbmc bitwuzla
+
+[script]
+read_slang -DSYNTHESIS elh_pkg.sv elh_formal_clk_gate.sv elh_vc_buf.sv elh_formal_vc_buf.sv --top elh_formal_vc_buf -G Depth=10 -G NumVcs=8
+prep -top elh_formal_vc_buf
+memory_map
+opt -fast
+
+[files]
+rtl/elh_pkg.sv
+rtl/common/elh_vc_buf.sv
+dv/formal/elh_formal_clk_gate.sv
+dv/formal/elh_formal_vc_buf.sv
