@@ -26,6 +26,7 @@ module elh_sub #(
   localparam int unsigned Depth = Cfg.row_buf_depth;
   localparam int unsigned CountW = $clog2(Depth + 1);
   localparam int unsigned IdxW = T > 1 ? $clog2(T) : 1;
+  localparam int unsigned NumLists = NumVcs * T;
   localparam int unsigned DataW = $bits(iflit_t) - AgeWidth - PortWidth - 2 * VcWidth - 3;
 
   // --------------------------------------------------------------------------
@@ -33,12 +34,9 @@ module elh_sub #(
   // --------------------------------------------------------------------------
   // The allocator sees the fields below for the head of every list and for
   // the flit behind the proposed head, and reads the payload of one list a
-  // cycle. The input VC is the list
-  // and the output port is the channel within this column, so neither is
-  // stored.
+  // cycle. The list gives the input VC and the channel, so neither is stored.
   typedef struct packed {
     logic [AgeWidth-1:0] age;
-    logic [IdxW-1:0]     chan;
     logic [VcWidth-1:0]  out_vc;
     logic                head;
     logic                tail;
@@ -50,25 +48,27 @@ module elh_sub #(
   } payload_t;
 
   // --------------------------------------------------------------------------
-  // Row buffers, one per input of the row, lists keyed by input VC
+  // Row buffers, one per input of the row, lists by input VC and channel
   // --------------------------------------------------------------------------
-  logic     [ NumVcs-1:0] head_valid[T];
-  logic     [ NumVcs-1:0] head_more [T];
-  meta_t                  head_meta [T] [NumVcs];
-  meta_t                  next_meta [T];
-  payload_t               rd_data   [T];
-  logic     [ CountW-1:0] count     [T] [NumVcs];
-  logic     [      T-1:0] empty;
-  logic                   rd_valid  [T];
-  logic     [VcWidth-1:0] rd_vc     [T];
-  meta_t                  wr_meta   [T];
-  payload_t               wr_data   [T];
-  crd_t                   crd_q     [T];
+  logic     [NumLists-1:0] head_valid [T];
+  logic     [NumLists-1:0] head_open  [T];
+  meta_t                   head_meta  [T] [NumLists];
+  logic     [       T-1:0] next_valid;
+  logic     [       T-1:0] next_open;
+  meta_t                   next_meta  [T];
+  payload_t                rd_data    [T];
+  logic     [  CountW-1:0] count      [T] [  NumVcs];
+  logic     [       T-1:0] empty;
+  logic                    rd_valid   [T];
+  logic     [ VcWidth-1:0] rd_vc      [T];
+  logic     [    IdxW-1:0] rd_chan    [T];
+  meta_t                   wr_meta    [T];
+  payload_t                wr_data    [T];
+  crd_t                    crd_q      [T];
 
   for (genvar i = 0; i < T; i++) begin : g_rowbuf
     assign wr_meta[i] = '{
             age: in_flit_i[i].age,
-            chan: in_flit_i[i].out_port[IdxW+:IdxW],
             out_vc: in_flit_i[i].flit.vc,
             head: in_flit_i[i].flit.head,
             tail: in_flit_i[i].flit.tail
@@ -76,35 +76,41 @@ module elh_sub #(
     assign wr_data[i] = '{poison: in_flit_i[i].flit.poison, data: in_flit_i[i].flit.data};
 
     elh_vc_buf #(
-        .Depth (Depth),
-        .NumVcs(NumVcs),
-        .meta_t(meta_t),
-        .data_t(payload_t)
+        .Depth     (Depth),
+        .NumVcs    (NumVcs),
+        .ListsPerVc(T),
+        .meta_t    (meta_t),
+        .data_t    (payload_t)
     ) u_buf (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .gate_en_i   (gate_en_i),
-        .early_i     (in_early_i[i] || crd_q[i].valid),
-        .wr_valid_i  (in_valid_i[i]),
-        .wr_vc_i     (in_flit_i[i].in_vc),
-        .wr_meta_i   (wr_meta[i]),
-        .wr_data_i   (wr_data[i]),
-        .rd_valid_i  (rd_valid[i]),
-        .rd_vc_i     (rd_vc[i]),
-        .rd_data_vc_i(rd_vc[i]),
-        .rd_data_o   (rd_data[i]),
-        .next_vc_i   (rd_vc[i]),
-        .next_meta_o (next_meta[i]),
-        .head_valid_o(head_valid[i]),
-        .head_meta_o (head_meta[i]),
-        .count_o     (count[i]),
-        .empty_o     (empty[i]),
-        .clk_on_o    (rowbuf_clk_on_o[i])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .gate_en_i     (gate_en_i),
+        .early_i       (in_early_i[i] || crd_q[i].valid),
+        .wr_valid_i    (in_valid_i[i]),
+        .wr_vc_i       (in_flit_i[i].in_vc),
+        .wr_list_i     (in_flit_i[i].out_port[IdxW+:IdxW]),
+        .wr_open_i     (in_flit_i[i].flit.head && !in_flit_i[i].flit.tail),
+        .wr_close_i    (in_flit_i[i].flit.tail),
+        .wr_meta_i     (wr_meta[i]),
+        .wr_data_i     (wr_data[i]),
+        .rd_valid_i    (rd_valid[i]),
+        .rd_vc_i       (rd_vc[i]),
+        .rd_list_i     (rd_chan[i]),
+        .rd_data_vc_i  (rd_vc[i]),
+        .rd_data_list_i(rd_chan[i]),
+        .rd_data_o     (rd_data[i]),
+        .next_vc_i     (rd_vc[i]),
+        .next_list_i   (rd_chan[i]),
+        .next_valid_o  (next_valid[i]),
+        .next_open_o   (next_open[i]),
+        .next_meta_o   (next_meta[i]),
+        .head_valid_o  (head_valid[i]),
+        .head_open_o   (head_open[i]),
+        .head_meta_o   (head_meta[i]),
+        .count_o       (count[i]),
+        .empty_o       (empty[i]),
+        .clk_on_o      (rowbuf_clk_on_o[i])
     );
-
-    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
-      assign head_more[i][v] = count[i][v] > CountW'(1);
-    end
   end
 
   // --------------------------------------------------------------------------
@@ -120,12 +126,15 @@ module elh_sub #(
       .clk         (clk),
       .rst_n       (rst_n),
       .head_valid_i(head_valid),
-      .head_more_i (head_more),
+      .head_open_i (head_open),
       .head_meta_i (head_meta),
+      .next_valid_i(next_valid),
+      .next_open_i (next_open),
       .next_meta_i (next_meta),
       .rd_data_i   (rd_data),
       .rd_valid_o  (rd_valid),
       .rd_vc_o     (rd_vc),
+      .rd_chan_o   (rd_chan),
       .ch_valid_o  (ch_valid_o),
       .ch_flit_o   (ch_flit_o),
       .ch_crd_i    (ch_crd_i)
@@ -189,7 +198,9 @@ module elh_sub #(
     a_early_ahead :
     assert property (@(posedge clk) disable iff (!rst_n) in_valid_i[i] |-> early_q);
     a_read_head :
-    assert property (@(posedge clk) disable iff (!rst_n) rd_valid[i] |-> head_valid[i][rd_vc[i]]);
+    assert property (@(posedge clk) disable iff (!rst_n) rd_valid[i] |-> head_valid[i][{
+      rd_vc[i], rd_chan[i]
+    }]);
     a_fill_bound :
     assert property (@(posedge clk) disable iff (!rst_n) total <= Depth);
     a_empty :
@@ -209,7 +220,11 @@ module elh_sub #(
 
     for (genvar v = 0; v < NumVcs; v++) begin : g_vc
       a_head_count :
-      assert property (@(posedge clk) disable iff (!rst_n) head_valid[i][v] == (count[i][v] != '0));
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (|head_valid[i][v*T+:T]) == (count[i][v] != '0));
+    end
+
+    for (genvar l = 0; l < NumLists; l++) begin : g_list
       // A list never holds a new head behind the body of an unfinished packet
       logic open_q;
 
@@ -217,13 +232,13 @@ module elh_sub #(
         if (!rst_n) begin
           open_q <= 1'b0;
         end else begin
-          open_q <= rd_valid[i] && rd_vc[i] == VcWidth'(v) && !head_meta[i][v].tail;
+          open_q <= rd_valid[i] && 32'({rd_vc[i], rd_chan[i]}) == l && !head_meta[i][l].tail;
         end
       end
 
       a_list_packet :
       assert property (@(posedge clk) disable iff (!rst_n)
-          open_q && head_valid[i][v] |-> !head_meta[i][v].head);
+          open_q && head_valid[i][l] |-> !head_meta[i][l].head);
     end
   end
   /* verilator lint_on SYNCASYNCNET */

@@ -9,17 +9,21 @@ module elh_sub_alloc #(
     parameter  type           payload_t = logic,
     parameter  int unsigned   Col       = 0,
     localparam int unsigned   T         = Cfg.tiles_per_side,
-    localparam int unsigned   IdxW      = T > 1 ? $clog2(T) : 1
+    localparam int unsigned   IdxW      = T > 1 ? $clog2(T) : 1,
+    localparam int unsigned   NumLists  = elh_pkg::NumVcs * T
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
-    input  logic          [ elh_pkg::NumVcs-1:0] head_valid_i[T],
-    input  logic          [ elh_pkg::NumVcs-1:0] head_more_i [T],
-    input  meta_t                                head_meta_i [T][elh_pkg::NumVcs],
+    input  logic          [        NumLists-1:0] head_valid_i[T],
+    input  logic          [        NumLists-1:0] head_open_i [T],
+    input  meta_t                                head_meta_i [T][NumLists],
+    input  logic          [               T-1:0] next_valid_i,
+    input  logic          [               T-1:0] next_open_i,
     input  meta_t                                next_meta_i [T],
     input  payload_t                             rd_data_i   [T],
     output logic                                 rd_valid_o  [T],
     output logic          [elh_pkg::VcWidth-1:0] rd_vc_o     [T],
+    output logic          [            IdxW-1:0] rd_chan_o   [T],
     output logic                                 ch_valid_o  [T],
     output iflit_t                               ch_flit_o   [T],
     input  elh_pkg::crd_t                        ch_crd_i    [T]
@@ -32,6 +36,15 @@ module elh_sub_alloc #(
   typedef logic [IdxW-1:0] idx_t;
   typedef logic [VcWidth-1:0] vc_t;
   typedef logic [AgeWidth-1:0] age_t;
+
+  // List head offered to stage 1. The list of VC v toward channel j is
+  // v x T + j.
+  typedef struct packed {
+    logic  valid;
+    logic  ahead;
+    vc_t   vc;
+    meta_t meta;
+  } offer_t;
 
   // --------------------------------------------------------------------------
   // Column buffer credits and VC ownership
@@ -102,146 +115,236 @@ module elh_sub_alloc #(
   logic [T-1:0] prop_tail_q;
   age_t         prop_age_q   [T];
   logic [T-1:0] prop_live;
+  logic [T-1:0] prop_ok;
 
   assign prop_live = prop_valid_q;
 
   // --------------------------------------------------------------------------
-  // Stage 1: each row buffer proposes one VC head
+  // Stage 1: each row buffer proposes one list head
   // --------------------------------------------------------------------------
-  // Two picks are made while the pending proposal is in stage 2, and its
-  // grant selects one. If it is granted, the candidate of its VC is the
-  // second flit of the list, so a list moves a flit every cycle, also across
-  // a packet boundary. Those checks assume the grant, and stage 2 repeats
-  // them exactly. If it loses, the other pick prefers a channel other than
-  // the one just lost, so the row buffer does not idle behind a busy channel.
-  logic  [NumVcs-1:0] base_req    [T];
-  logic  [NumVcs-1:0] cand_req    [T];
-  logic  [NumVcs-1:0] cand_chained[T];
-  meta_t              cand_meta   [T] [NumVcs];
-  age_t               cand_age    [T] [NumVcs];
-  logic  [     T-1:0] chained_req;
-  logic  [NumVcs-1:0] other_req   [T];
-  logic  [NumVcs-1:0] retry_req   [T];
-  age_t               head_age    [T] [NumVcs];
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The index outputs are used, the one-hot grants are not
-  logic  [NumVcs-1:0] pick        [T];
-  logic  [NumVcs-1:0] retry_pick  [T];
-  /* verilator lint_on UNUSEDSIGNAL */
-  vc_t                pick_vc     [T];
-  vc_t                retry_vc    [T];
+  // Every channel picks the oldest of its eligible heads, leaving out the
+  // list of the pending proposal, while a round-robin pick over the channels
+  // runs beside these picks. In the channel of the pending proposal the
+  // pick then meets one more head, the flit behind the proposal if it is
+  // granted, or the proposal itself if it loses. A granted proposal lets its
+  // list move a flit every cycle, also across a packet boundary, and a lost
+  // one gives way to a channel other than its own where one has a head.
+  //
+  // Two heads of one row buffer have one age only when the ages have
+  // wrapped, so the channels share one round-robin pointer over the VCs.
+  logic   [NumVcs-1:0] vc_mask_q  [T];
+  logic   [     T-1:0] chan_mask_q[T];
+  logic   [NumVcs-1:0] shared_vc  [T];
+  logic   [NumVcs-1:0] rest_req   [T] [T];
+  offer_t              rest       [T] [T];
+  offer_t              rest_own   [T];
+  offer_t              chained    [T];
+  offer_t              pending    [T];
+  offer_t              go_own     [T];
+  offer_t              stay_own   [T];
+  logic   [     T-1:0] go_req     [T];
+  logic   [     T-1:0] stay_req   [T];
+  logic   [     T-1:0] base_chan  [T];
+
+  // Heads with equal ages go by the round-robin pointer and then to the
+  // lower VC, which left holds.
+  function automatic offer_t older(offer_t left, offer_t right);
+    age_t diff;
+    logic right_older;
+    diff = left.meta.age - right.meta.age;
+    right_older = (diff != '0) && !diff[AgeWidth-1];
+    if (right.valid && (!left.valid || right_older ||
+                        ((diff == '0) && right.ahead && !left.ahead))) begin
+      return right;
+    end
+    return left;
+  endfunction
+
+  function automatic offer_t oldest(offer_t leaf[NumVcs]);
+    offer_t node[2*NumVcs-1];
+    for (int k = 0; k < NumVcs; k++) begin
+      node[NumVcs-1+k] = leaf[k];
+    end
+    for (int k = NumVcs - 2; k >= 0; k--) begin
+      node[k] = older(node[2*k+1], node[2*k+2]);
+    end
+    return node[0];
+  endfunction
+
+  function automatic offer_t older_by_vc(offer_t one, offer_t other);
+    return one.vc < other.vc ? older(one, other) : older(other, one);
+  endfunction
+
+  // First request at or after the pointer
+  function automatic logic [T-1:0] round_robin(logic [T-1:0] req, logic [T-1:0] mask);
+    logic [T-1:0] from;
+    from = (|(req & mask)) ? req & mask : req;
+    return from & (~from + 1'b1);
+  endfunction
 
   always_comb begin
     for (int i = 0; i < T; i++) begin
+      idx_t  own_chan;
       meta_t next;
       logic  next_owner;
       logic  next_ok;
 
-      // Flit behind the pending proposal. A chained head may follow the tail
-      // that frees its VC, a chained body flit follows the head that takes it.
-      next = next_meta_i[i];
-      next_owner = owner_row_q[next.chan][next.out_vc] == idx_t'(i) &&
-          owner_vc_q[next.chan][next.out_vc] == prop_vc_q[i];
-      next_ok = !next.head || !held_q[next.chan][next.out_vc] || next_owner;
-      chained_req[i] = head_more_i[i][prop_vc_q[i]] && next_ok && crd_ok[next.chan][next.out_vc];
-
+      // A VC with flits in two lists holds another packet beside any list
       for (int v = 0; v < NumVcs; v++) begin
-        meta_t head;
-        logic  head_owner;
-        logic  head_ok;
-
-        // List heads
-        head = head_meta_i[i][v];
-        head_owner = owner_row_q[head.chan][head.out_vc] == idx_t'(i) &&
-            owner_vc_q[head.chan][head.out_vc] == vc_t'(v);
-        head_ok = head.head ? !held_q[head.chan][head.out_vc]
-                            : held_q[head.chan][head.out_vc] && head_owner;
-        base_req[i][v] = head_valid_i[i][v] && head_ok && crd_ok[head.chan][head.out_vc];
-        other_req[i][v] = base_req[i][v] && (!prop_live[i] || head.chan != prop_chan_q[i]);
-        head_age[i][v] = head.age;
-
-        // Candidates if the pending proposal is granted
-        cand_chained[i][v] = prop_live[i] && (prop_vc_q[i] == vc_t'(v));
-        if (cand_chained[i][v]) begin
-          cand_meta[i][v] = next;
-          cand_req[i][v]  = chained_req[i];
-        end else begin
-          cand_meta[i][v] = head;
-          cand_req[i][v]  = base_req[i][v];
-        end
-        cand_age[i][v] = cand_meta[i][v].age;
+        logic [T-1:0] lists;
+        lists = head_valid_i[i][v*T+:T];
+        shared_vc[i][v] = (lists & (lists - 1'b1)) != '0;
       end
 
-      retry_req[i] = (|other_req[i]) ? other_req[i] : base_req[i];
+      // List heads. The head of an open packet waits while its VC has
+      // another packet in the buffer.
+      for (int j = 0; j < T; j++) begin
+        offer_t leaf[NumVcs];
+        for (int v = 0; v < NumVcs; v++) begin
+          meta_t head;
+          logic  head_owner;
+          logic  head_ok;
+          logic  base;
+
+          head = head_meta_i[i][v*T+j];
+          head_owner = owner_row_q[j][head.out_vc] == idx_t'(i) &&
+              owner_vc_q[j][head.out_vc] == vc_t'(v);
+          head_ok = head.head ? !held_q[j][head.out_vc] &&
+                                !(head_open_i[i][v*T+j] && shared_vc[i][v])
+                              : held_q[j][head.out_vc] && head_owner;
+          base = head_valid_i[i][v*T+j] && head_ok && crd_ok[j][head.out_vc];
+          rest_req[i][j][v] = base &&
+              !(prop_live[i] && prop_chan_q[i] == idx_t'(j) && prop_vc_q[i] == vc_t'(v));
+          leaf[v] = '{
+              valid: rest_req[i][j][v],
+              ahead: vc_mask_q[i][v],
+              vc: vc_t'(v),
+              meta: head
+          };
+        end
+        rest[i][j] = oldest(leaf);
+        base_chan[i][j] = |rest_req[i][j];
+      end
+
+      // Flit behind the pending proposal. A chained head may follow the tail
+      // that frees its VC, a chained body flit follows the head that takes it.
+      // Those checks assume the grant, and stage 2 repeats them exactly.
+      own_chan = prop_chan_q[i];
+      next = next_meta_i[i];
+      next_owner = owner_row_q[own_chan][next.out_vc] == idx_t'(i) &&
+          owner_vc_q[own_chan][next.out_vc] == prop_vc_q[i];
+      next_ok = !next.head ||
+          ((!held_q[own_chan][next.out_vc] || next_owner) &&
+           !(next_open_i[i] && shared_vc[i][prop_vc_q[i]]));
+      chained[i] = '{
+          valid: prop_live[i] && next_valid_i[i] && next_ok && crd_ok[own_chan][next.out_vc],
+          ahead: vc_mask_q[i][prop_vc_q[i]],
+          vc: prop_vc_q[i],
+          meta: next
+      };
+      pending[i] = '{
+          valid: prop_ok[i],
+          ahead: vc_mask_q[i][prop_vc_q[i]],
+          vc: prop_vc_q[i],
+          meta: '{
+              age: prop_age_q[i],
+              out_vc: prop_outvc_q[i],
+              head: prop_head_q[i],
+              tail: prop_tail_q[i]
+          }
+      };
+
+      rest_own[i] = rest[i][own_chan];
+      go_own[i] = older_by_vc(rest_own[i], chained[i]);
+      stay_own[i] = older_by_vc(rest_own[i], pending[i]);
+
+      // Channels with a head if the proposal is granted, and channels other
+      // than its own for a proposal that loses
+      go_req[i] = base_chan[i];
+      stay_req[i] = base_chan[i];
+      if (prop_live[i]) begin
+        go_req[i][own_chan]   = go_own[i].valid;
+        stay_req[i][own_chan] = 1'b0;
+      end
     end
   end
 
-  for (genvar i = 0; i < T; i++) begin : g_stage1
-    elh_arb_age #(
-        .N   (NumVcs),
-        .AgeW(AgeWidth)
-    ) u_arb (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .req_i    (cand_req[i]),
-        .age_i    (cand_age[i]),
-        .advance_i(1'b1),
-        .gnt_o    (pick[i]),
-        .gnt_idx_o(pick_vc[i])
-    );
-
-    elh_arb_age #(
-        .N   (NumVcs),
-        .AgeW(AgeWidth)
-    ) u_retry_arb (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .req_i    (retry_req[i]),
-        .age_i    (head_age[i]),
-        .advance_i(1'b1),
-        .gnt_o    (retry_pick[i]),
-        .gnt_idx_o(retry_vc[i])
-    );
-  end
-
-  // The retry pick is taken when the pending proposal loses stage 2
-  logic  [T-1:0] retry;
-  logic  [T-1:0] next_valid;
-  vc_t           next_vc    [T];
-  meta_t         next_prop  [T];
+  // The pending proposal lost stage 2
+  logic   [T-1:0] retry;
+  logic   [T-1:0] next_valid;
+  idx_t           next_chan  [T];
+  offer_t         next_prop  [T];
 
   always_comb begin
     for (int i = 0; i < T; i++) begin
+      logic [T-1:0] go_pick;
+      logic [T-1:0] stay_pick;
+      idx_t         go_chan;
+      idx_t         stay_chan;
+
+      go_pick   = round_robin(go_req[i], chan_mask_q[i]);
+      stay_pick = round_robin(stay_req[i], chan_mask_q[i]);
+      go_chan   = '0;
+      stay_chan = '0;
+      for (int j = 0; j < T; j++) begin
+        go_chan |= go_pick[j] ? idx_t'(j) : '0;
+        stay_chan |= stay_pick[j] ? idx_t'(j) : '0;
+      end
+
       retry[i] = prop_live[i] && !rd_valid_o[i];
       if (retry[i]) begin
-        next_valid[i] = |retry_req[i];
-        next_vc[i]    = retry_vc[i];
-        next_prop[i]  = head_meta_i[i][retry_vc[i]];
+        if (|stay_req[i]) begin
+          next_chan[i] = stay_chan;
+          next_prop[i] = rest[i][stay_chan];
+        end else begin
+          next_chan[i] = prop_chan_q[i];
+          next_prop[i] = stay_own[i];
+        end
       end else begin
-        next_valid[i] = |cand_req[i];
-        next_vc[i]    = pick_vc[i];
-        next_prop[i]  = cand_meta[i][pick_vc[i]];
+        next_chan[i] = go_chan;
+        if (prop_live[i] && go_chan == prop_chan_q[i]) begin
+          next_prop[i] = go_own[i];
+        end else begin
+          next_prop[i] = rest[i][go_chan];
+        end
       end
+      next_valid[i] = next_prop[i].valid;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prop_valid_q <= '0;
+      for (int i = 0; i < T; i++) begin
+        vc_mask_q[i]   <= '1;
+        chan_mask_q[i] <= '1;
+      end
     end else begin
       prop_valid_q <= next_valid;
+      // A replacement for a lost proposal leaves the channel pointer behind
+      // the channel that lost, so the other channels take their turn first
+      // and a row buffer does not alternate between a busy channel and a
+      // free one.
+      for (int i = 0; i < T; i++) begin
+        if (next_valid[i]) begin
+          vc_mask_q[i] <= ~((NumVcs'(2) << next_prop[i].vc) - 1'b1);
+        end
+        if (next_valid[i] && !retry[i]) begin
+          chan_mask_q[i] <= ~((T'(2) << next_chan[i]) - 1'b1);
+        end
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < T; i++) begin
       if (next_valid[i]) begin
-        prop_vc_q[i]    <= next_vc[i];
-        prop_chan_q[i]  <= next_prop[i].chan;
-        prop_outvc_q[i] <= next_prop[i].out_vc;
-        prop_head_q[i]  <= next_prop[i].head;
-        prop_tail_q[i]  <= next_prop[i].tail;
-        prop_age_q[i]   <= next_prop[i].age;
+        prop_vc_q[i]    <= next_prop[i].vc;
+        prop_chan_q[i]  <= next_chan[i];
+        prop_outvc_q[i] <= next_prop[i].meta.out_vc;
+        prop_head_q[i]  <= next_prop[i].meta.head;
+        prop_tail_q[i]  <= next_prop[i].meta.tail;
+        prop_age_q[i]   <= next_prop[i].meta.age;
       end
     end
   end
@@ -251,7 +354,6 @@ module elh_sub_alloc #(
   // --------------------------------------------------------------------------
   // Credits and ownership are rechecked here against state that already holds
   // every earlier grant, so nothing is granted twice.
-  logic [T-1:0] prop_ok;
   logic [T-1:0] chan_req[T];
   logic [T-1:0] chan_gnt[T];
 
@@ -303,7 +405,8 @@ module elh_sub_alloc #(
       for (int j = 0; j < T; j++) begin
         rd_valid_o[i] |= chan_gnt[j][i];
       end
-      rd_vc_o[i] = prop_vc_q[i];
+      rd_vc_o[i]   = prop_vc_q[i];
+      rd_chan_o[i] = prop_chan_q[i];
     end
   end
 
@@ -311,7 +414,7 @@ module elh_sub_alloc #(
   // Column channel outputs
   // --------------------------------------------------------------------------
   // The flit is rebuilt from the proposal registers and the payload that the
-  // row buffer reads for the proposed VC.
+  // row buffer reads for the proposed list.
   logic [T-1:0] ch_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -355,26 +458,34 @@ module elh_sub_alloc #(
   end
 
   for (genvar i = 0; i < T; i++) begin : g_assert_row
-    meta_t prop_meta;
+    logic  [$clog2(NumLists)-1:0] prop_list;
+    meta_t                        prop_meta;
 
-    assign prop_meta = head_meta_i[i][prop_vc_q[i]];
+    assign prop_list = {prop_vc_q[i], prop_chan_q[i]};
+    assign prop_meta = head_meta_i[i][prop_list];
 
     // The live proposal describes the flit at the head of its list
     a_prop_head_valid :
     assert property (@(posedge clk) disable iff (!rst_n)
-        prop_live[i] |-> head_valid_i[i][prop_vc_q[i]]);
+        prop_live[i] |-> head_valid_i[i][prop_list]);
     a_prop_meta :
     assert property (@(posedge clk) disable iff (!rst_n)
-        prop_live[i] |-> prop_meta.chan == prop_chan_q[i] &&
-                         prop_meta.out_vc == prop_outvc_q[i] &&
+        prop_live[i] |-> prop_meta.out_vc == prop_outvc_q[i] &&
                          prop_meta.head == prop_head_q[i] &&
                          prop_meta.tail == prop_tail_q[i] &&
                          prop_meta.age == prop_age_q[i]);
+    // The head of an open packet is proposed only as the one packet of its VC
+    a_prop_open :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        prop_live[i] && head_open_i[i][prop_list] |-> !shared_vc[i][prop_vc_q[i]]);
     a_read_live :
     assert property (@(posedge clk) disable iff (!rst_n) rd_valid_o[i] |-> prop_live[i]);
     a_retry_other :
     assert property (@(posedge clk) disable iff (!rst_n)
-        retry[i] && (|other_req[i]) && next_valid[i] |-> next_prop[i].chan != prop_chan_q[i]);
+        retry[i] && (|stay_req[i]) |-> next_valid[i] && next_chan[i] != prop_chan_q[i]);
+    a_pick_ready :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !prop_live[i] && (|base_chan[i]) |-> next_valid[i]);
   end
 
   for (genvar j = 0; j < T; j++) begin : g_assert_chan
@@ -403,24 +514,24 @@ module elh_sub_alloc #(
     end
   end
 
-  // A row buffer list owns at most one column channel VC
+  // A list owns at most one VC of its column channel
   for (genvar i = 0; i < T; i++) begin : g_assert_owner
     for (genvar v = 0; v < NumVcs; v++) begin : g_vc
-      int unsigned owned;
+      for (genvar j = 0; j < T; j++) begin : g_chan
+        int unsigned owned;
 
-      always_comb begin
-        owned = 0;
-        for (int j = 0; j < T; j++) begin
+        always_comb begin
+          owned = 0;
           for (int w = 0; w < NumVcs; w++) begin
             if (held_q[j][w] && owner_row_q[j][w] == idx_t'(i) && owner_vc_q[j][w] == vc_t'(v)) begin
               owned++;
             end
           end
         end
-      end
 
-      a_one_owned :
-      assert property (@(posedge clk) disable iff (!rst_n) owned <= 1);
+        a_one_owned :
+        assert property (@(posedge clk) disable iff (!rst_n) owned <= 1);
+      end
     end
   end
 

@@ -1,6 +1,6 @@
 # Subswitch link of the delivery chain: elh_sub of tile (0, 0) on the formal
-# preset, its row buffers replaced by the per-VC FIFO model, with inputs
-# that follow the credit rule of the row buffers
+# preset, its row buffers replaced by the FIFO model with one list per VC
+# and channel, with inputs that follow the credit rule of the row buffers
 
 [tasks]
 prove

@@ -167,60 +167,71 @@ module elh_formal_chain_sub #(
   // Flits held in the subswitch
   // --------------------------------------------------------------------------
   // A flit is held from its row buffer write until it is on the channel
-  // output, in its list or in the channel register.
-  logic [    CntW-1:0] list_count [T][NumVcs];
-  logic                list_head  [T][NumVcs] [Slots];
-  logic                list_tail  [T][NumVcs] [Slots];
-  logic [    IdxW-1:0] list_chan  [T][NumVcs] [Slots];
-  logic [ VcWidth-1:0] list_outvc [T][NumVcs] [Slots];
-  logic [AgeWidth-1:0] list_age   [T][NumVcs] [Slots];
-  logic                list_poison[T][NumVcs] [Slots];
-  logic [DataBits-1:0] list_data  [T][NumVcs] [Slots];
+  // output, in its list or in the channel register. The list of input VC v
+  // toward channel j is v x T + j.
+  localparam int unsigned NumLists = NumVcs * T;
+
+  logic [    CntW-1:0] list_count [T][NumLists];
+  logic                list_head  [T][NumLists] [Slots];
+  logic                list_tail  [T][NumLists] [Slots];
+  logic                list_mark  [T][NumLists] [Slots];
+  logic [ VcWidth-1:0] list_outvc [T][NumLists] [Slots];
+  logic [AgeWidth-1:0] list_age   [T][NumLists] [Slots];
+  logic                list_poison[T][NumLists] [Slots];
+  logic [DataBits-1:0] list_data  [T][NumLists] [Slots];
 
   for (genvar i = 0; i < T; i++) begin : g_list
     always_comb begin
-      for (int v = 0; v < NumVcs; v++) begin
-        list_count[i][v] = u_sub.g_rowbuf[i].u_buf.count_q[v];
+      for (int l = 0; l < NumLists; l++) begin
+        list_count[i][l] = u_sub.g_rowbuf[i].u_buf.count_q[l];
         for (int s = 0; s < Slots; s++) begin
-          list_head[i][v][s]   = u_sub.g_rowbuf[i].u_buf.meta_q[v][s].head;
-          list_tail[i][v][s]   = u_sub.g_rowbuf[i].u_buf.meta_q[v][s].tail;
-          list_chan[i][v][s]   = u_sub.g_rowbuf[i].u_buf.meta_q[v][s].chan;
-          list_outvc[i][v][s]  = u_sub.g_rowbuf[i].u_buf.meta_q[v][s].out_vc;
-          list_age[i][v][s]    = u_sub.g_rowbuf[i].u_buf.meta_q[v][s].age;
-          list_poison[i][v][s] = u_sub.g_rowbuf[i].u_buf.data_q[v][s].poison;
-          list_data[i][v][s]   = u_sub.g_rowbuf[i].u_buf.data_q[v][s].data;
+          list_head[i][l][s]   = u_sub.g_rowbuf[i].u_buf.meta_q[l][s].head;
+          list_tail[i][l][s]   = u_sub.g_rowbuf[i].u_buf.meta_q[l][s].tail;
+          list_mark[i][l][s]   = u_sub.g_rowbuf[i].u_buf.mark_q[l][s];
+          list_outvc[i][l][s]  = u_sub.g_rowbuf[i].u_buf.meta_q[l][s].out_vc;
+          list_age[i][l][s]    = u_sub.g_rowbuf[i].u_buf.meta_q[l][s].age;
+          list_poison[i][l][s] = u_sub.g_rowbuf[i].u_buf.data_q[l][s].poison;
+          list_data[i][l][s]   = u_sub.g_rowbuf[i].u_buf.data_q[l][s].data;
         end
       end
     end
   end
 
-  function automatic logic on_stream(iflit_t flit, idx_t src, vc_t vc);
-    return flit.in_vc == vc && flit.flit.data[SrcLsb+:IdxW] == src;
+  function automatic logic on_stream(iflit_t flit, idx_t src, vc_t vc, idx_t chan);
+    return flit.in_vc == vc && flit.flit.data[SrcLsb+:IdxW] == src &&
+        flit.out_port[IdxW+:IdxW] == chan;
+  endfunction
+
+  function automatic int unsigned list_of(iflit_t flit);
+    return 32'(flit.in_vc) * T + 32'(flit.out_port[IdxW+:IdxW]);
   endfunction
 
   // --------------------------------------------------------------------------
   // Tagged flit
   // --------------------------------------------------------------------------
-  // A stream is one input and input VC. ahead_q counts the flits of the
-  // tagged stream that entered before the tagged flit and have not left.
+  // A stream is one input, input VC and channel, the flits of one list.
+  // ahead_q counts the flits of the tagged stream that entered before the
+  // tagged flit and have not left.
   logic                 stream_out;
   logic                 tag_out;
   logic   [FlightW-1:0] ahead_q;
   iflit_t               tagged_q;
   vc_t                  tagged_vc;
+  idx_t                 tagged_chan;
   logic                 behind_q;
   logic   [FlightW-1:0] held_tags;
   logic   [FlightW-1:0] tag_place;
   logic   [FlightW-1:0] out_count;
 
-  assign tagged_vc = tagged_q.in_vc;
+  assign tagged_vc   = tagged_q.in_vc;
+  assign tagged_chan = tagged_q.out_port[IdxW+:IdxW];
 
   always_comb begin
     stream_out = 1'b0;
     tag_out    = 1'b0;
     out_count  = '0;
     for (int j = 0; j < T; j++) begin
-      if (ch_valid[j] && on_stream(ch_flit[j], watch_in_q, tagged_vc)) begin
+      if (ch_valid[j] && on_stream(ch_flit[j], watch_in_q, tagged_vc, tagged_chan)) begin
         stream_out = 1'b1;
         out_count += 1'b1;
       end
@@ -241,8 +252,8 @@ module elh_formal_chain_sub #(
       if (write_tagged) begin
         tracked_q <= 1'b1;
         tagged_q  <= in_flit[watch_in_q];
-        ahead_q   <= FlightW'(list_count[watch_in_q][in_flit[watch_in_q].in_vc]);
-        behind_q  <= list_count[watch_in_q][in_flit[watch_in_q].in_vc] != '0;
+        ahead_q   <= FlightW'(list_count[watch_in_q][list_of(in_flit[watch_in_q])]);
+        behind_q  <= list_count[watch_in_q][list_of(in_flit[watch_in_q])] != '0;
       end else if (tracked_q && stream_out && ahead_q != '0) begin
         ahead_q <= ahead_q - 1'b1;
       end
@@ -257,9 +268,9 @@ module elh_formal_chain_sub #(
     held_tags = '0;
     tag_place = '0;
     for (int i = 0; i < T; i++) begin
-      for (int v = 0; v < NumVcs; v++) begin
+      for (int l = 0; l < NumLists; l++) begin
         for (int s = 0; s < Slots; s++) begin
-          if (CntW'(s) < list_count[i][v] && list_data[i][v][s][0]) begin
+          if (CntW'(s) < list_count[i][l] && list_data[i][l][s][0]) begin
             held_tags += 1'b1;
             tag_place = FlightW'(s) + out_count;
           end
@@ -275,39 +286,111 @@ module elh_formal_chain_sub #(
   end
 
   // --------------------------------------------------------------------------
+  // Framing
+  // --------------------------------------------------------------------------
+  // framed_q stays set while every input sends the flits of each VC as whole
+  // packets, one at a time and each to one channel. The open-packet rule of
+  // the row buffers rests on this, the other properties do not.
+  logic [NumVcs-1:0] open_in_q  [T];
+  idx_t              open_chan_q[T] [NumVcs];
+  logic              framed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      framed_q <= 1'b1;
+      for (int i = 0; i < T; i++) begin
+        open_in_q[i] <= '0;
+        for (int v = 0; v < NumVcs; v++) begin
+          open_chan_q[i][v] <= '0;
+        end
+      end
+    end else begin
+      for (int i = 0; i < T; i++) begin
+        if (in_valid[i]) begin
+          vc_t  vc;
+          idx_t chan;
+          vc   = in_flit[i].in_vc;
+          chan = in_flit[i].out_port[IdxW+:IdxW];
+          if (in_flit[i].flit.head == open_in_q[i][vc] ||
+              (!in_flit[i].flit.head && chan != open_chan_q[i][vc])) begin
+            framed_q <= 1'b0;
+          end
+          open_in_q[i][vc]   <= !in_flit[i].flit.tail;
+          open_chan_q[i][vc] <= chan;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Invariants
   // --------------------------------------------------------------------------
   // The row credit loop, the proposals against their list heads, the source
   // of every listed flit and the place and fields of the tagged flit
+  logic [CntW-1:0] vc_count[T][NumVcs];
+
+  always_comb begin
+    for (int i = 0; i < T; i++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        vc_count[i][v] = '0;
+        for (int j = 0; j < T; j++) begin
+          vc_count[i][v] += list_count[i][v*T+j];
+        end
+      end
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
       for (int i = 0; i < T; i++) begin
         for (int v = 0; v < NumVcs; v++) begin
-          assert (row_occ[i][v] == list_count[i][v] +
+          assert (row_occ[i][v] == vc_count[i][v] +
                   CntW'(u_sub.crd_q[i].valid && u_sub.crd_q[i].vc == vc_t'(v)));
+        end
+        for (int l = 0; l < NumLists; l++) begin
           for (int s = 0; s < Slots; s++) begin
-            if (CntW'(s) < list_count[i][v]) begin
-              assert (list_data[i][v][s][SrcLsb+:IdxW] == idx_t'(i));
-              if (list_data[i][v][s][0]) begin
-                assert (tracked_q && idx_t'(i) == watch_in_q && vc_t'(v) == tagged_vc);
-                assert (list_age[i][v][s] == tagged_q.age &&
-                        list_chan[i][v][s] == tagged_q.out_port[IdxW+:IdxW] &&
-                        list_outvc[i][v][s] == tagged_q.flit.vc &&
-                        list_head[i][v][s] == tagged_q.flit.head &&
-                        list_tail[i][v][s] == tagged_q.flit.tail &&
-                        list_poison[i][v][s] == tagged_q.flit.poison &&
-                        list_data[i][v][s] == tagged_q.flit.data);
+            if (CntW'(s) < list_count[i][l]) begin
+              assert (list_data[i][l][s][SrcLsb+:IdxW] == idx_t'(i));
+              if (list_data[i][l][s][0]) begin
+                assert (tracked_q && idx_t'(i) == watch_in_q && 32'(l) == list_of(tagged_q));
+                assert (list_age[i][l][s] == tagged_q.age &&
+                        list_outvc[i][l][s] == tagged_q.flit.vc &&
+                        list_head[i][l][s] == tagged_q.flit.head &&
+                        list_tail[i][l][s] == tagged_q.flit.tail &&
+                        list_poison[i][l][s] == tagged_q.flit.poison &&
+                        list_data[i][l][s] == tagged_q.flit.data);
               end
             end
           end
         end
+        // One marked head flit per VC, in the list of the open packet
+        for (int v = 0; v < NumVcs; v++) begin
+          logic [2:0] marks;
+          marks = '0;
+          for (int j = 0; j < T; j++) begin
+            for (int s = 0; s < Slots; s++) begin
+              if (CntW'(s) < list_count[i][v*T+j] && list_mark[i][v*T+j][s]) begin
+                marks += 1'b1;
+                assert (list_head[i][v*T+j][s] && !list_tail[i][v*T+j][s]);
+                if (framed_q) begin
+                  assert (open_in_q[i][v] && open_chan_q[i][v] == idx_t'(j));
+                end
+              end
+            end
+          end
+          assert (marks <= 3'd1);
+        end
         if (u_sub.u_alloc.prop_valid_q[i]) begin
-          assert (list_count[i][u_sub.u_alloc.prop_vc_q[i]] != '0);
-          assert (list_chan[i][u_sub.u_alloc.prop_vc_q[i]][0] == u_sub.u_alloc.prop_chan_q[i]);
-          assert (list_outvc[i][u_sub.u_alloc.prop_vc_q[i]][0] == u_sub.u_alloc.prop_outvc_q[i]);
-          assert (list_head[i][u_sub.u_alloc.prop_vc_q[i]][0] == u_sub.u_alloc.prop_head_q[i]);
-          assert (list_tail[i][u_sub.u_alloc.prop_vc_q[i]][0] == u_sub.u_alloc.prop_tail_q[i]);
-          assert (list_age[i][u_sub.u_alloc.prop_vc_q[i]][0] == u_sub.u_alloc.prop_age_q[i]);
+          logic [$clog2(NumLists)-1:0] prop_list;
+          prop_list = {u_sub.u_alloc.prop_vc_q[i], u_sub.u_alloc.prop_chan_q[i]};
+          assert (list_count[i][prop_list] != '0);
+          if (framed_q && list_mark[i][prop_list][0]) begin
+            assert (vc_count[i][u_sub.u_alloc.prop_vc_q[i]] == list_count[i][prop_list]);
+          end
+          assert (list_outvc[i][prop_list][0] == u_sub.u_alloc.prop_outvc_q[i]);
+          assert (list_head[i][prop_list][0] == u_sub.u_alloc.prop_head_q[i]);
+          assert (list_tail[i][prop_list][0] == u_sub.u_alloc.prop_tail_q[i]);
+          assert (list_age[i][prop_list][0] == u_sub.u_alloc.prop_age_q[i]);
         end
       end
       for (int j = 0; j < T; j++) begin
@@ -332,7 +415,32 @@ module elh_formal_chain_sub #(
   // The tagged flit is held exactly once until it is on its channel, and
   // leaves once, unchanged, after every flit of its stream that entered
   // before it. Row credits return only for held entries, and every channel
-  // flit takes a column credit.
+  // flit takes a column credit. The head of a packet whose tail is not yet
+  // in the row buffer leaves only as the one packet of its VC there, which
+  // holds while the inputs frame their packets as the input port does.
+  logic [T-1:0] read_open;
+  logic [T-1:0] read_alone;
+
+  for (genvar i = 0; i < T; i++) begin : g_read
+    logic [$clog2(NumLists)-1:0] prop_list;
+    vc_t                         prop_vc;
+
+    assign prop_vc = u_sub.u_alloc.prop_vc_q[i];
+    assign prop_list = {prop_vc, u_sub.u_alloc.prop_chan_q[i]};
+    assign read_open[i] = u_sub.rd_valid[i] && list_mark[i][prop_list][0];
+    assign read_alone[i] = vc_count[i][prop_vc] == list_count[i][prop_list];
+  end
+
+  // A flit of input 0 on VC 0 leaves on channel 1 past an older flit of
+  // that VC for channel 0
+  logic [AgeWidth-1:0] pass_gap;
+  logic                passed;
+
+  assign pass_gap = ch_flit[1].age - list_age[0][0][0];
+  assign passed = ch_valid[1] && ch_flit[1].in_vc == '0 &&
+      ch_flit[1].flit.data[SrcLsb+:IdxW] == '0 && list_count[0][0] != '0 &&
+      pass_gap != '0 && !pass_gap[AgeWidth-1];
+
   always_comb begin
     if (rst_n) begin
       p_one_copy : assert (held_tags == FlightW'(tracked_q));
@@ -346,6 +454,7 @@ module elh_formal_chain_sub #(
       end
       for (int i = 0; i < T; i++) begin
         assert (!row_crd[i].valid || row_occ[i][row_crd[i].vc] != '0);
+        assert (!framed_q || !read_open[i] || read_alone[i]);
       end
     end
   end
@@ -360,6 +469,8 @@ module elh_formal_chain_sub #(
       c_delivered_behind : cover (tracked_q && tag_out && behind_q);
       c_stall : cover (!row_ok[0][0] && list_count[0][0] != '0);
       c_vc_full : cover (32'(list_count[0][0]) == Slots);
+      c_passed : cover (passed);
+      c_open_alone : cover (read_open[0]);
     end
   end
 

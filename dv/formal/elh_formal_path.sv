@@ -398,21 +398,25 @@ module elh_formal_path #(
   logic [FlightW-1:0] held_count;
   logic [FlightW-1:0] held_tags;
 
-  // Row buffer list of the input VC
+  // Row buffer list of the input VC toward channel 0
   for (genvar i = 0; i < T; i++) begin : g_row_walk
     always_comb begin
       logic [RowPtrW-1:0] entry;
+      logic [$clog2(NumVcs*T)-1:0] list;
+      logic walking;
       row_count[i] = '0;
       row_tags[i] = '0;
-      entry = u_sub.g_rowbuf[i].u_buf.head_q[watch_vc_q];
+      list = {watch_vc_q, idx_t'(0)};
+      entry = u_sub.g_rowbuf[i].u_buf.head_q[list];
+      walking = u_sub.g_rowbuf[i].u_buf.valid_q[list];
       for (int n = 0; n < RowDepth; n++) begin
-        if (RowCntW'(n) < u_sub.g_rowbuf[i].u_buf.count_q[watch_vc_q]) begin
-          if (u_sub.g_rowbuf[i].u_buf.meta_q[entry].chan == 1'b0 &&
-              u_sub.g_rowbuf[i].u_buf.meta_q[entry].out_vc == watch_outvc_q) begin
+        if (walking) begin
+          if (u_sub.g_rowbuf[i].u_buf.meta_q[entry].out_vc == watch_outvc_q) begin
             row_count[i] += 1'b1;
             row_tags[i] += FlightW'(u_sub.g_rowbuf[i].u_buf.data_q[entry].data[TagBit]);
           end
-          entry = u_sub.g_rowbuf[i].u_buf.next_q[entry];
+          walking = entry != u_sub.g_rowbuf[i].u_buf.tail_q[list];
+          entry   = u_sub.g_rowbuf[i].u_buf.next_q[entry];
         end
       end
     end

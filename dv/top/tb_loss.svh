@@ -212,8 +212,7 @@ for (genvar r = 0; r < T; r++) begin : g_loss_row
       assign tap_sub_blocked[r][c][i] = live && !ok;
       assign tap_sub_none[r][c][i] = !live && !u_dut.g_row[r].g_col[c].u_sub.empty[i];
       assign tap_sub_read[r][c][i] = u_dut.g_row[r].g_col[c].u_sub.rd_valid[i];
-      assign tap_sub_read_chan[r][c][i] = int'(u_dut.g_row[r].g_col[c].u_sub.head_meta[i]
-          [u_dut.g_row[r].g_col[c].u_sub.rd_vc[i]].chan);
+      assign tap_sub_read_chan[r][c][i] = int'(u_dut.g_row[r].g_col[c].u_sub.rd_chan[i]);
 
       int total;
 
@@ -227,7 +226,9 @@ for (genvar r = 0; r < T; r++) begin : g_loss_row
     end
 
     // List heads of the tile's row buffers by channel: any, eligible for a
-    // proposal, short of column credit
+    // proposal, short of column credit. The list of input VC v toward
+    // channel j is v x T + j, and the pending proposal counts while stage 2
+    // would take it.
     logic [T-1:0] chan;
     logic [T-1:0] ready;
     logic [T-1:0] credit;
@@ -237,15 +238,17 @@ for (genvar r = 0; r < T; r++) begin : g_loss_row
       ready  = '0;
       credit = '0;
       for (int i = 0; i < T && loss_on; i++) begin
-        for (int v = 0; v < NumVcs; v++) begin
-          if (u_dut.g_row[r].g_col[c].u_sub.head_valid[i][v]) begin
-            chan[u_dut.g_row[r].g_col[c].u_sub.head_meta[i][v].chan] = 1'b1;
-            if (u_dut.g_row[r].g_col[c].u_sub.u_alloc.base_req[i][v])
-              ready[u_dut.g_row[r].g_col[c].u_sub.head_meta[i][v].chan] = 1'b1;
-            if (!u_dut.g_row[r].g_col[c].u_sub.u_alloc.crd_ok
-                [u_dut.g_row[r].g_col[c].u_sub.head_meta[i][v].chan]
-                [u_dut.g_row[r].g_col[c].u_sub.head_meta[i][v].out_vc])
-              credit[u_dut.g_row[r].g_col[c].u_sub.head_meta[i][v].chan] = 1'b1;
+        ready |= u_dut.g_row[r].g_col[c].u_sub.u_alloc.base_chan[i];
+        if (u_dut.g_row[r].g_col[c].u_sub.u_alloc.prop_ok[i])
+          ready[u_dut.g_row[r].g_col[c].u_sub.u_alloc.prop_chan_q[i]] = 1'b1;
+        for (int j = 0; j < T; j++) begin
+          for (int v = 0; v < NumVcs; v++) begin
+            if (u_dut.g_row[r].g_col[c].u_sub.head_valid[i][v*T+j]) begin
+              chan[j] = 1'b1;
+              if (!u_dut.g_row[r].g_col[c].u_sub.u_alloc.crd_ok
+                  [j][u_dut.g_row[r].g_col[c].u_sub.head_meta[i][v*T+j].out_vc])
+                credit[j] = 1'b1;
+            end
           end
         end
       end

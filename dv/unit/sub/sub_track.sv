@@ -19,7 +19,6 @@ module sub_track #(
   import elh_pkg::*;
 
   localparam int unsigned RowDepth = Cfg.row_buf_depth;
-  localparam int unsigned RowCntW = $clog2(RowDepth + 1);
   localparam int unsigned RowPtrW = $clog2(RowDepth);
   localparam int unsigned IdxW = $clog2(T);
   localparam int unsigned SeqLsb = 8;
@@ -190,16 +189,17 @@ module sub_track #(
   // --------------------------------------------------------------------------
   // Stream flits held on the path
   // --------------------------------------------------------------------------
-  // The row bus stages and the list of the watched input VC in the row
-  // buffer of the watched tile are searched, the list by its own pointers.
+  // The row bus stages and the list of the watched input VC and channel in
+  // each row buffer are searched, the list by its own pointers.
   int unsigned held_count[T][T];
   int unsigned held_tags [T][T];
 
   for (genvar c = 0; c < T; c++) begin : g_tile
     for (genvar i = 0; i < T; i++) begin : g_in
       always_comb begin
-        logic   [RowPtrW-1:0] entry;
-        iflit_t               flit;
+        logic        [RowPtrW-1:0] entry;
+        int unsigned               list;
+        iflit_t                    flit;
         flit             = '0;
         held_count[c][i] = 0;
         held_tags[c][i]  = 0;
@@ -214,21 +214,20 @@ module sub_track #(
           if (tracked_q && seq_of(tb_sub.tile_flit[c][i]) == tagged_seq_q) held_tags[c][i]++;
         end
 
-        entry = tb_sub.g_tile[c].u_sub.g_rowbuf[i].u_buf.head_q[watch_vc[VcWidth-1:0]];
-        for (int n = 0; n < RowDepth; n++) begin
-          if (RowCntW'(n) < tb_sub.g_tile[c].u_sub.g_rowbuf[i].u_buf.count_q[watch_vc[VcWidth-1:0]])
-          begin
+        list  = watch_vc * T + watch_port / T;
+        entry = tb_sub.g_tile[c].u_sub.g_rowbuf[i].u_buf.head_q[list];
+        if (tb_sub.g_tile[c].u_sub.g_rowbuf[i].u_buf.valid_q[list]) begin
+          for (int n = 0; n < RowDepth; n++) begin
             flit = '0;
             flit.in_vc = VcWidth'(watch_vc);
-            flit.out_port = PortWidth'({
-              tb_sub.g_tile[c].u_sub.g_rowbuf[i].u_buf.meta_q[entry].chan, IdxW'(c)
-            });
+            flit.out_port = PortWidth'({idx_t'(watch_port / T), IdxW'(c)});
             flit.flit.vc = tb_sub.g_tile[c].u_sub.g_rowbuf[i].u_buf.meta_q[entry].out_vc;
             flit.flit.data = tb_sub.g_tile[c].u_sub.g_rowbuf[i].u_buf.data_q[entry].data;
             if (in_watched(i, flit)) begin
               held_count[c][i]++;
               if (tracked_q && seq_of(flit) == tagged_seq_q) held_tags[c][i]++;
             end
+            if (entry == tb_sub.g_tile[c].u_sub.g_rowbuf[i].u_buf.tail_q[list]) break;
             entry = tb_sub.g_tile[c].u_sub.g_rowbuf[i].u_buf.next_q[entry];
           end
         end

@@ -64,8 +64,9 @@ module tb_sub;
   );
 
   // Proposal state of each allocator, observed for the arbitration check
-  logic [      T-1:0] peek_live[T];
-  logic [VcWidth-1:0] peek_vc  [T] [T];
+  logic [        T-1:0] peek_live[T];
+  logic [  VcWidth-1:0] peek_vc  [T] [T];
+  logic [$clog2(T)-1:0] peek_chan[T] [T];
 
   for (genvar c = 0; c < T; c++) begin : g_tile
     elh_sub #(
@@ -88,6 +89,7 @@ module tb_sub;
 
     assign peek_live[c] = u_sub.u_alloc.prop_live;
     assign peek_vc[c]   = u_sub.u_alloc.prop_vc_q;
+    assign peek_chan[c] = u_sub.u_alloc.prop_chan_q;
   end
 
   // Tagged flit checker of the path proof
@@ -121,7 +123,8 @@ module tb_sub;
   // --------------------------------------------------------------------------
   // Flits waiting at each input, per input VC
   iflit_t             pending           [T][NumVcs] [     $];
-  // Flits sent to each row buffer and not yet delivered: [tile][input][input VC]
+  // Flits sent to each row buffer and not yet delivered: [tile][input][input VC].
+  // Order is kept per channel, because each channel has a list of its own.
   iflit_t             in_flight         [T][     T] [NumVcs] [$];
   // Row buffer credit mirror of each input: [input][tile][input VC]
   int unsigned        row_occ           [T][     T] [NumVcs];
@@ -210,6 +213,15 @@ module tb_sub;
   // Source input is kept in the low data bits, the sequence number above it
   function automatic int unsigned source_of(iflit_t flit);
     return 32'(flit.flit.data[7:0]);
+  endfunction
+
+  // Oldest flit in flight from one input and input VC toward one channel
+  function automatic int first_for_chan(int unsigned c, int unsigned i, int unsigned vc,
+                                        int unsigned j);
+    for (int n = 0; n < in_flight[c][i][vc].size(); n++) begin
+      if (chan_of(32'(in_flight[c][i][vc][n].out_port)) == j) return n;
+    end
+    return -1;
   endfunction
 
   function automatic void add_packet(int unsigned input_idx, int unsigned in_vc, int unsigned port,
@@ -306,13 +318,18 @@ module tb_sub;
           continue;
         end
 
-        // Exactly once and in order per input and input VC
-        if (in_flight[c][src][vc].size() == 0) begin
-          fail($sformatf("tile %0d channel %0d unexpected flit from input %0d VC %0d", c, j, src, vc
-               ));
-          continue;
+        // Exactly once and in order per input, input VC and channel
+        begin
+          int index;
+          index = first_for_chan(c, src, vc, j);
+          if (index < 0) begin
+            fail($sformatf(
+                 "tile %0d channel %0d unexpected flit from input %0d VC %0d", c, j, src, vc));
+            continue;
+          end
+          expected = in_flight[c][src][vc][index];
+          in_flight[c][src][vc].delete(index);
         end
-        expected = in_flight[c][src][vc].pop_front();
         if (flit !== expected) begin
           fail($sformatf(
                "tile %0d channel %0d flit from input %0d VC %0d out of order or corrupt",
@@ -431,14 +448,17 @@ module tb_sub;
           int unsigned out_vc;
           iflit_t      front;
           bit          own_ok;
+          int          index;
 
-          vc = 32'(peek_vc[c][i]);
-          if (in_flight[c][i][vc].size() == 0) begin
-            fail($sformatf("tile %0d row buffer %0d proposes empty VC %0d", c, i, vc));
+          vc    = 32'(peek_vc[c][i]);
+          j     = 32'(peek_chan[c][i]);
+          index = first_for_chan(c, i, vc, j);
+          if (index < 0) begin
+            fail($sformatf(
+                 "tile %0d row buffer %0d proposes empty list VC %0d channel %0d", c, i, vc, j));
             continue;
           end
-          front  = in_flight[c][i][vc][0];
-          j      = chan_of(32'(front.out_port));
+          front  = in_flight[c][i][vc][index];
           out_vc = 32'(front.flit.vc);
           if (front.flit.head) begin
             own_ok = !open_valid[c][j][out_vc];
