@@ -38,7 +38,8 @@ module elh_in_port #(
     output logic                                            row_valid_o,
     output iflit_t                                          row_flit_o,
     input  elh_pkg::crd_t                                   row_crd_i    [T],
-    output elh_pkg::in_event_t                              event_o
+    output elh_pkg::in_event_t                              event_o,
+    output elh_pkg::in_scan_t                               scan_o
 );
 
   import elh_pkg::*;
@@ -53,6 +54,8 @@ module elh_in_port #(
   localparam int unsigned AddrW = BankDepth > 1 ? $clog2(BankDepth) : 1;
   localparam int unsigned WordW = DataW + 1 + secded_check_bits(DataW + 1);
   localparam int unsigned ColW = T > 1 ? $clog2(T) : 1;
+  localparam int unsigned NumQueues = NumVcs * T;
+  localparam int unsigned QueueW = $clog2(NumQueues);
   localparam int unsigned CountW = $clog2(BufDepth + 1);
   localparam int unsigned EccAddrW = $bits(event_o.ecc_addr);
   localparam int unsigned FreeW = $clog2(BankDepth + 1);
@@ -91,7 +94,6 @@ module elh_in_port #(
     logic                last;
     logic                miss;
     logic                bad;
-    logic [ColW-1:0]     col;
     logic [AgeWidth-1:0] age;
   } front_t;
 
@@ -325,6 +327,23 @@ module elh_in_port #(
     end
   end
 
+  // Banks of the data and route RAM writes of the next cycle, decoded here
+  // for the read scheduler
+  logic [NumBanks-1:0] write_busy_q;
+  logic [NumBanks-1:0] route_busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_busy_q <= '0;
+      route_busy_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        write_busy_q[b] <= store && alloc_bank == BankW'(b);
+        route_busy_q[b] <= write_valid_q && write_head_q && write_ptr_q.bank == BankW'(b);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (store) begin
       write_ptr_q  <= '{bank: alloc_bank, addr: alloc_addr};
@@ -340,25 +359,30 @@ module elh_in_port #(
   // --------------------------------------------------------------------------
   // Queues and read scheduling
   // --------------------------------------------------------------------------
-  logic   [  NumVcs-1:0] row_ok        [     T];
-  logic   [  NumVcs-1:0] dropping;
-  logic   [  CountW-1:0] count         [NumVcs];
-  logic                  read_valid;
-  logic   [ VcWidth-1:0] read_vc;
-  logic                  pop_first;
-  logic                  pop_last;
-  logic                  pop_miss;
-  logic   [    ColW-1:0] pop_col;
-  logic   [AgeWidth-1:0] pop_age;
-  logic                  pop_discard;
-  logic   [       T-1:0] column_wanted;
-  logic   [    ColW-1:0] follow_col    [NumVcs];
-  logic   [AgeWidth-1:0] follow_age    [NumVcs];
+  logic   [   NumVcs-1:0] row_ok        [        T];
+  logic   [NumQueues-1:0] dropping;
+  logic   [   CountW-1:0] count         [NumQueues];
+  logic   [NumQueues-1:0] queue_empty;
+  logic   [   NumVcs-1:0] vc_empty;
+  logic                   read_valid;
+  logic   [  VcWidth-1:0] read_vc;
+  logic   [     ColW-1:0] read_col;
+  logic                   pop_first;
+  logic                   pop_last;
+  logic                   pop_miss;
+  logic   [     ColW-1:0] pop_col;
+  logic   [ AgeWidth-1:0] pop_age;
+  logic                   pop_discard;
+  logic   [        T-1:0] column_wanted;
+  logic   [ AgeWidth-1:0] follow_age    [NumQueues];
+  logic   [   NumVcs-1:0] packet_open;
+  logic   [     ColW-1:0] open_col      [   NumVcs];
+  logic   [     ColW-1:0] link_col;
   /* verilator lint_off UNUSEDSIGNAL */
   // Read only by the bank power slice, which a build without sleep leaves out.
-  logic   [  NumVcs-1:0] blocked;
+  logic   [NumQueues-1:0] blocked;
   /* verilator lint_on UNUSEDSIGNAL */
-  front_t                link_front;
+  front_t                 link_front;
 
   elh_in_queue #(
       .Cfg    (Cfg),
@@ -369,32 +393,38 @@ module elh_in_port #(
       .rst_n          (rst_n),
       .append_i       (link_valid),
       .append_vc_i    (link_vc),
+      .append_col_i   (link_col),
       .append_ptr_i   (link_ptr_q),
       .append_front_i (link_front),
       .cut_i          (cut),
-      .write_i        (write_valid_q),
-      .write_bank_i   (write_ptr_q.bank),
+      .open_i         (packet_open),
+      .open_col_i     (open_col),
+      .write_busy_i   (write_busy_q),
+      .route_busy_i   (route_busy_q),
       .read_valid_i   (read_valid),
       .read_vc_i      (read_vc),
+      .read_col_i     (read_col),
       .drop_i         (dropping),
       .row_ok_i       (row_ok),
       .pop_o          (pop),
       .pop_vc_o       (pop_vc),
+      .pop_col_o      (pop_col),
       .pop_ptr_o      (pop_ptr),
       .pop_first_o    (pop_first),
       .pop_last_o     (pop_last),
       .pop_miss_o     (pop_miss),
-      .pop_col_o      (pop_col),
       .pop_age_o      (pop_age),
       .pop_discard_o  (pop_discard),
       .blocked_o      (blocked),
       .column_wanted_o(column_wanted),
-      .follow_col_o   (follow_col),
+      .empty_o        (queue_empty),
+      .vc_empty_o     (vc_empty),
       .follow_age_o   (follow_age),
       .avoid_o        (bank_avoid),
       .avoid_queued_o (bank_avoid_queued),
       .avoid_read_o   (bank_avoid_read),
-      .count_o        (count)
+      .count_o        (count),
+      .scan_o         (scan_o)
   );
 
   assign pop_read = pop && !pop_discard;
@@ -443,20 +473,23 @@ module elh_in_port #(
       .route_eligible_i (route_eligible),
       .cost_i           (cost_i),
       .pop_i            (pop),
-      .count_i          (count),
+      .empty_i          (queue_empty),
+      .vc_empty_i       (vc_empty),
       .drop_i           (dropping),
       .row_ok_i         (row_ok),
       .column_wanted_i  (column_wanted),
-      .follow_col_i     (follow_col),
       .follow_age_i     (follow_age),
       .link_valid_o     (link_valid),
       .link_vc_o        (link_vc),
+      .link_col_o       (link_col),
       .link_front_o     (link_front),
       .link_route_o     (link_route),
       .divert_o         (divert),
       .restore_o        (restore_o),
       .sel_o            (sel_o),
       .commit_o         (commit_o),
+      .open_o           (packet_open),
+      .open_col_o       (open_col),
       .cut_o            (cut),
       .cut_take_o       (cut_take),
       .cut_col_o        (cut_col),
@@ -576,10 +609,10 @@ module elh_in_port #(
       .rst_n            (rst_n),
       .pop_i            (pop),
       .pop_vc_i         (pop_vc),
+      .pop_col_i        (pop_col),
       .pop_ptr_i        (pop_ptr),
       .pop_first_i      (pop_first),
       .pop_last_i       (pop_last),
-      .pop_col_i        (pop_col),
       .pop_age_i        (pop_age),
       .pop_discard_i    (pop_discard),
       .cut_i            (cut),
@@ -597,6 +630,7 @@ module elh_in_port #(
       .row_flit_o       (row_flit_o),
       .read_valid_o     (read_valid),
       .read_vc_o        (read_vc),
+      .read_col_o       (read_col),
       .drop_o           (dropping),
       .squash_o         (squash),
       .squash_col_o     (squash_col),
@@ -680,26 +714,38 @@ module elh_in_port #(
     else $fatal(1, "elh_in_port: port index out of range");
   end
 
-  logic [31:0] listed;
-  logic [31:0] in_flight [NumVcs];
-  logic        out_open_q[NumVcs];
+  logic [         31:0] listed;
+  logic [         31:0] in_flight  [   NumVcs];
+  logic [         31:0] queued     [   NumVcs];
+  logic [NumQueues-1:0] out_open_q;
+  logic [  VcWidth-1:0] out_vc_q   [NumQueues];
+  logic [   QueueW-1:0] row_queue;
 
   always_comb begin
     listed = '0;
     for (int unsigned v = 0; v < NumVcs; v++) begin
-      listed += 32'(count[v]);
-      in_flight[v] = 32'(count[v]) + 32'(write_valid_q && write_vc_q == VcWidth'(v)) +
+      queued[v] = '0;
+      for (int unsigned c = 0; c < T; c++) begin
+        queued[v] += 32'(count[v*T+c]);
+      end
+      listed += queued[v];
+      in_flight[v] = queued[v] + 32'(write_valid_q && write_vc_q == VcWidth'(v)) +
                      32'(link_valid && link_vc == VcWidth'(v));
     end
   end
 
+  // Packets of one input VC may interleave on the row bus only toward
+  // different row buffers, so framing is kept per VC and column.
+  assign row_queue = {row_flit_o.in_vc, row_flit_o.out_port[ColW-1:0]};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unsigned v = 0; v < NumVcs; v++) begin
-        out_open_q[v] <= 1'b0;
-      end
+      out_open_q <= '0;
     end else if (row_valid_o) begin
-      out_open_q[row_flit_o.in_vc] <= !row_flit_o.flit.tail;
+      out_open_q[row_queue] <= !row_flit_o.flit.tail;
+      if (row_flit_o.flit.head) begin
+        out_vc_q[row_queue] <= row_flit_o.flit.vc;
+      end
     end
   end
 
@@ -709,6 +755,9 @@ module elh_in_port #(
   assert property (@(posedge clk) disable iff (!rst_n) (bank_write & bank_read) == '0);
   a_route_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) (route_bank_write & route_bank_read) == '0);
+  a_busy_decoded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_busy_q == bank_write && route_busy_q == route_bank_write);
   a_arrival_placed :
   assert property (@(posedge clk) disable iff (!rst_n)
       ingress_valid_q && link_ok[ingress_vc] && (store || drop_no_credit) |-> place_ok);
@@ -722,7 +771,10 @@ module elh_in_port #(
       write_valid_q |-> bank_usable[write_ptr_q.bank]);
   a_row_framing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      row_valid_o |-> row_flit_o.flit.head == !out_open_q[row_flit_o.in_vc]);
+      row_valid_o |-> row_flit_o.flit.head == !out_open_q[row_queue]);
+  a_row_packet_vc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_valid_o && !row_flit_o.flit.head |-> row_flit_o.flit.vc == out_vc_q[row_queue]);
   a_row_level :
   assert property (@(posedge clk) disable iff (!rst_n)
       row_valid_o |-> row_flit_o.flit.vc[VcWidth-1] == row_flit_o.in_vc[VcWidth-1] &&
@@ -853,6 +905,118 @@ module elh_in_port #(
     a_owed_held :
     assert property (@(posedge clk) disable iff (!rst_n) owed[v] == held[v]);
   end
+
+  // Queue order model. Every flit in the link stage takes the next arrival
+  // number of its queue, and every flit leaving a queue, by a grant or a
+  // cut-through, must carry the next departure number of that queue.
+  logic [QueueW-1:0] link_queue;
+  logic [QueueW-1:0] pop_queue;
+  logic [      31:0] arrived_q    [NumQueues];
+  logic [      31:0] departed_q   [NumQueues];
+  logic [      31:0] entry_order_q[ NumBanks] [BankDepth];
+
+  assign link_queue = {link_vc, link_col};
+  assign pop_queue  = {pop_vc, pop_col};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned q = 0; q < NumQueues; q++) begin
+        arrived_q[q]  <= '0;
+        departed_q[q] <= '0;
+      end
+    end else begin
+      if (link_valid) begin
+        arrived_q[link_queue] <= arrived_q[link_queue] + 1'b1;
+        entry_order_q[link_ptr_q.bank][link_ptr_q.addr] <= arrived_q[link_queue];
+      end
+      if (pop) begin
+        departed_q[pop_queue] <= departed_q[pop_queue] + 1'b1;
+      end else if (cut) begin
+        departed_q[link_queue] <= departed_q[link_queue] + 1'b1;
+      end
+    end
+  end
+
+  a_queue_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop |-> entry_order_q[pop_ptr.bank][pop_ptr.addr] == departed_q[pop_queue]);
+  a_cut_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cut |-> arrived_q[link_queue] == departed_q[link_queue]);
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_queue_check
+    a_queue_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        arrived_q[q] - departed_q[q] == 32'(count[q]));
+  end
+
+  // An open packet leaves alone. Each entry keeps its packet number, and a
+  // head whose packet's tail has not reached the link stage is granted or
+  // cut through only while no other flit of its VC is queued.
+  logic [      31:0] packet_number_q[  NumVcs];
+  logic [NumVcs-1:0] packet_open_q;
+  logic [      31:0] entry_packet_q [NumBanks] [BankDepth];
+  logic              pop_open;
+
+  assign pop_open = packet_open_q[pop_vc] &&
+      entry_packet_q[pop_ptr.bank][pop_ptr.addr] == packet_number_q[pop_vc] &&
+      !(link_valid && link_vc == pop_vc && link_front.last);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      packet_open_q <= '0;
+      for (int unsigned v = 0; v < NumVcs; v++) begin
+        packet_number_q[v] <= '0;
+      end
+    end else if (link_valid) begin
+      if (link_front.first) begin
+        packet_number_q[link_vc] <= packet_number_q[link_vc] + 1'b1;
+        entry_packet_q[link_ptr_q.bank][link_ptr_q.addr] <= packet_number_q[link_vc] + 1'b1;
+      end else begin
+        entry_packet_q[link_ptr_q.bank][link_ptr_q.addr] <= packet_number_q[link_vc];
+      end
+      packet_open_q[link_vc] <= !link_front.last;
+    end
+  end
+
+  a_open_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop && pop_first && pop_open |-> queued[pop_vc] == 32'(count[pop_queue]));
+  a_cut_open_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cut && link_front.first |-> queued[link_vc] == '0);
+
+  // Watchdog scan, checked one cycle late against a pointer of its own
+  logic [QueueW-1:0] scan_model_q;
+  logic              scan_expect_valid_q;
+  logic              scan_expect_waiting_q;
+  logic              scan_expect_step_q;
+  logic              scan_granted;
+  logic              scan_discard;
+
+  assign scan_granted = pop && pop_queue == scan_model_q;
+  assign scan_discard = u_queue.front_q[scan_model_q].first ? u_queue.front_q[scan_model_q].bad :
+      dropping[scan_model_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_model_q        <= '0;
+      scan_expect_valid_q <= 1'b0;
+    end else begin
+      scan_expect_valid_q   <= 1'b1;
+      scan_expect_waiting_q <= count[scan_model_q] != '0 && !scan_discard && !scan_granted;
+      scan_expect_step_q    <= count[scan_model_q] == '0 || scan_granted;
+      if (count[scan_model_q] == '0 || scan_granted) begin
+        scan_model_q <= scan_model_q + 1'b1;
+      end
+    end
+  end
+
+  a_scan_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_expect_valid_q |-> scan_o.waiting == scan_expect_waiting_q &&
+                              scan_o.step == scan_expect_step_q &&
+                              {scan_o.vc, ColW'(scan_o.column)} == scan_model_q - QueueW'(scan_o.step));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -1,231 +1,390 @@
 // ============================================================================
-// elh_in_queue.sv : input-port VC queues and read scheduler
+// elh_in_queue.sv : input-port queues per VC and tile column
 // ============================================================================
 
 module elh_in_queue #(
-    parameter  elh_pkg::cfg_t Cfg      = elh_pkg::CfgDefault,
-    parameter  type           ptr_t    = logic,
-    parameter  type           front_t  = logic,
-    localparam int unsigned   T        = Cfg.tiles_per_side,
-    localparam int unsigned   NumVcs   = elh_pkg::NumVcs,
-    localparam int unsigned   NumBanks = elh_pkg::NumBanks,
-    localparam int unsigned   VcWidth  = elh_pkg::VcWidth,
-    localparam int unsigned   AgeWidth = elh_pkg::AgeWidth,
-    localparam int unsigned   BankW    = $clog2(NumBanks),
-    localparam int unsigned   ColW     = T > 1 ? $clog2(T) : 1,
-    localparam int unsigned   CountW   = $clog2(elh_pkg::in_buf_depth(Cfg.bank_depth) + 1)
+    parameter  elh_pkg::cfg_t Cfg       = elh_pkg::CfgDefault,
+    parameter  type           ptr_t     = logic,
+    parameter  type           front_t   = logic,
+    localparam int unsigned   T         = Cfg.tiles_per_side,
+    localparam int unsigned   NumVcs    = elh_pkg::NumVcs,
+    localparam int unsigned   NumQueues = NumVcs * T,
+    localparam int unsigned   NumBanks  = elh_pkg::NumBanks,
+    localparam int unsigned   VcWidth   = elh_pkg::VcWidth,
+    localparam int unsigned   AgeWidth  = elh_pkg::AgeWidth,
+    localparam int unsigned   BankW     = $clog2(NumBanks),
+    localparam int unsigned   ColW      = T > 1 ? $clog2(T) : 1,
+    localparam int unsigned   CountW    = $clog2(elh_pkg::in_buf_depth(Cfg.bank_depth) + 1)
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  append_i,
-    input  logic   [ VcWidth-1:0] append_vc_i,
-    input  ptr_t                  append_ptr_i,
-    input  front_t                append_front_i,
-    input  logic                  cut_i,
-    input  logic                  write_i,
-    input  logic   [   BankW-1:0] write_bank_i,
-    input  logic                  read_valid_i,
-    input  logic   [ VcWidth-1:0] read_vc_i,
-    input  logic   [  NumVcs-1:0] drop_i,
-    input  logic   [  NumVcs-1:0] row_ok_i       [     T],
-    output logic                  pop_o,
-    output logic   [ VcWidth-1:0] pop_vc_o,
-    output ptr_t                  pop_ptr_o,
-    output logic                  pop_first_o,
-    output logic                  pop_last_o,
-    output logic                  pop_miss_o,
-    output logic   [    ColW-1:0] pop_col_o,
-    output logic   [AgeWidth-1:0] pop_age_o,
-    output logic                  pop_discard_o,
-    output logic   [  NumVcs-1:0] blocked_o,
-    output logic   [       T-1:0] column_wanted_o,
-    output logic   [    ColW-1:0] follow_col_o   [NumVcs],
-    output logic   [AgeWidth-1:0] follow_age_o   [NumVcs],
-    output logic   [NumBanks-1:0] avoid_o,
-    output logic   [NumBanks-1:0] avoid_queued_o,
-    output logic   [NumBanks-1:0] avoid_read_o,
-    output logic   [  CountW-1:0] count_o        [NumVcs]
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              append_i,
+    input  logic              [  VcWidth-1:0] append_vc_i,
+    input  logic              [     ColW-1:0] append_col_i,
+    input  ptr_t                              append_ptr_i,
+    input  front_t                            append_front_i,
+    input  logic                              cut_i,
+    input  logic              [   NumVcs-1:0] open_i,
+    input  logic              [     ColW-1:0] open_col_i     [   NumVcs],
+    input  logic              [ NumBanks-1:0] write_busy_i,
+    input  logic              [ NumBanks-1:0] route_busy_i,
+    input  logic                              read_valid_i,
+    input  logic              [  VcWidth-1:0] read_vc_i,
+    input  logic              [     ColW-1:0] read_col_i,
+    input  logic              [NumQueues-1:0] drop_i,
+    input  logic              [   NumVcs-1:0] row_ok_i       [        T],
+    output logic                              pop_o,
+    output logic              [  VcWidth-1:0] pop_vc_o,
+    output logic              [     ColW-1:0] pop_col_o,
+    output ptr_t                              pop_ptr_o,
+    output logic                              pop_first_o,
+    output logic                              pop_last_o,
+    output logic                              pop_miss_o,
+    output logic              [ AgeWidth-1:0] pop_age_o,
+    output logic                              pop_discard_o,
+    output logic              [NumQueues-1:0] blocked_o,
+    output logic              [        T-1:0] column_wanted_o,
+    output logic              [NumQueues-1:0] empty_o,
+    output logic              [   NumVcs-1:0] vc_empty_o,
+    output logic              [ AgeWidth-1:0] follow_age_o   [NumQueues],
+    output logic              [ NumBanks-1:0] avoid_o,
+    output logic              [ NumBanks-1:0] avoid_queued_o,
+    output logic              [ NumBanks-1:0] avoid_read_o,
+    output logic              [   CountW-1:0] count_o        [NumQueues],
+    output elh_pkg::in_scan_t                 scan_o
 );
 
   localparam int unsigned BankDepth = Cfg.bank_depth;
+  localparam int unsigned QueueW = $clog2(NumQueues);
+  localparam int unsigned OpenW = $clog2(elh_pkg::MaxPacketFlits + 1);
+
+  // Next entry of a queue and its front, stored beside the entry before it
+  typedef struct packed {
+    ptr_t   next;
+    front_t front;
+  } link_t;
 
   // --------------------------------------------------------------------------
-  // Per-entry state beside the banks
+  // Queue state
   // --------------------------------------------------------------------------
-  // The scheduler needs the next entry's front in the cycle of the pop, so
-  // only that part is in flops. The rest of the route sits in the route RAMs.
-  ptr_t                 head_q      [  NumVcs];
-  ptr_t                 tail_q      [  NumVcs];
-  logic   [ CountW-1:0] count_q     [  NumVcs];
-  front_t               front_q     [  NumVcs];
+  ptr_t                   head_q      [NumQueues];
+  ptr_t                   tail_q      [NumQueues];
+  logic   [   CountW-1:0] count_q     [NumQueues];
+  front_t                 front_q     [NumQueues];
+  logic   [ AgeWidth-1:0] follow_age_q[NumQueues];
+  logic   [NumQueues-1:0] occupied;
+  logic   [NumQueues-1:0] remove;
 
-  logic                 pop;
-  logic   [VcWidth-1:0] pop_vc;
-  ptr_t                 pop_ptr;
-  ptr_t                 stream_head;
-  ptr_t                 pop_next;
-  front_t               next_front;
-  ptr_t                 bank_next   [NumBanks];
-  ptr_t                 bank_stream [NumBanks];
-  front_t               bank_front  [NumBanks];
+  logic                   pop;
+  logic   [  VcWidth-1:0] pop_vc;
+  logic   [     ColW-1:0] pop_col;
+  ptr_t                   pop_ptr;
+  front_t                 pop_front;
+  link_t                  pop_link;
+  ptr_t                   stream_head;
+  logic   [    BankW-1:0] stream_bank;
 
-  for (genvar b = 0; b < NumBanks; b++) begin : g_entry
-    ptr_t   next_mem [BankDepth];
-    front_t front_mem[BankDepth];
-
-    always_ff @(posedge clk) begin
-      if (append_i && append_ptr_i.bank == BankW'(b)) begin
-        front_mem[append_ptr_i.addr] <= append_front_i;
-      end
-      if (append_i && count_q[append_vc_i] != '0 && tail_q[append_vc_i].bank == BankW'(b)) begin
-        next_mem[tail_q[append_vc_i].addr] <= append_ptr_i;
-      end
-    end
-
-    assign bank_next[b]   = next_mem[pop_ptr.addr];
-    assign bank_stream[b] = next_mem[stream_head.addr];
-    assign bank_front[b]  = front_mem[pop_next.addr];
+  for (genvar q = 0; q < NumQueues; q++) begin : g_occupied
+    assign occupied[q] = count_q[q] != '0;
   end
 
   // --------------------------------------------------------------------------
-  // Queues per VC
+  // Links beside the banks
   // --------------------------------------------------------------------------
-  assign pop_next   = bank_next[pop_ptr.bank];
-  assign next_front = bank_front[pop_next.bank];
+  // The queue of a link-stage flit is known only after the adaptive choice,
+  // so the link into the old tail is written one cycle later from flops, and
+  // a read of that tail in the meantime takes the held link instead.
+  logic              pend_valid_q;
+  ptr_t              pend_at_q;
+  link_t             pend_link_q;
+  ptr_t              link_tail    [       T];
+  logic  [    T-1:0] link_busy;
+  link_t             bank_link    [NumBanks];
+  logic  [BankW-1:0] bank_stream  [NumBanks];
 
-  for (genvar v = 0; v < NumVcs; v++) begin : g_queue
+  always_comb begin
+    for (int unsigned c = 0; c < T; c++) begin
+      link_tail[c] = tail_q[{append_vc_i, ColW'(c)}];
+      link_busy[c] = occupied[{append_vc_i, ColW'(c)}];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_valid_q <= 1'b0;
+    end else begin
+      pend_valid_q <= append_i && link_busy[append_col_i];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pend_at_q         <= link_tail[append_col_i];
+    pend_link_q.next  <= append_ptr_i;
+    pend_link_q.front <= append_front_i;
+  end
+
+  // Every queue keeps the link of its head in flops, so a pop takes the next
+  // head without a RAM read. The link of the new head is read in the cycle
+  // after the pop from a registered address, and a second pop of the same
+  // queue in that cycle takes it straight from the read.
+  logic               refill_valid_q;
+  logic  [QueueW-1:0] refill_queue_q;
+  ptr_t               refill_at_q;
+  link_t              refill_link;
+  logic               refill_needed;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_entry
+    link_t link_mem[BankDepth];
+
+    always_ff @(posedge clk) begin
+      if (pend_valid_q && pend_at_q.bank == BankW'(b)) begin
+        link_mem[pend_at_q.addr] <= pend_link_q;
+      end
+    end
+
+    assign bank_link[b]   = link_mem[refill_at_q.addr];
+    assign bank_stream[b] = link_mem[stream_head.addr].next.bank;
+  end
+
+  assign refill_link = pend_valid_q && pend_at_q == refill_at_q ? pend_link_q :
+      bank_link[refill_at_q.bank];
+  assign stream_bank = pend_valid_q && pend_at_q == stream_head ? pend_link_q.next.bank :
+      bank_stream[stream_head.bank];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refill_valid_q <= 1'b0;
+    end else begin
+      refill_valid_q <= pop && refill_needed;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    refill_queue_q <= {pop_vc, pop_col};
+    refill_at_q    <= pop_link.next;
+  end
+
+  // --------------------------------------------------------------------------
+  // Queues per VC and column
+  // --------------------------------------------------------------------------
+  link_t                 head_link_q  [NumQueues];
+  link_t                 head_link    [NumQueues];
+  logic  [NumQueues-1:0] refill_after;
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_queue
     logic append;
-    logic remove;
+    logic renew;
+    logic refilling;
 
-    assign append = append_i && append_vc_i == VcWidth'(v);
-    assign remove = pop && pop_vc == VcWidth'(v);
+    assign append = append_i && {append_vc_i, append_col_i} == QueueW'(q);
+    assign renew = count_q[q] == '0 || (count_q[q] == CountW'(1) && remove[q]);
+    assign refilling = refill_valid_q && refill_queue_q == QueueW'(q);
+    assign head_link[q] = refilling ? refill_link : head_link_q[q];
+
+    // A pop leaves a head with a link to read when two flits stay behind it
+    assign refill_after[q] = count_q[q] > CountW'(2) || (count_q[q] == CountW'(2) && append);
+
+    always_ff @(posedge clk) begin
+      if (append && count_q[q] == CountW'(1) && !remove[q]) begin
+        head_link_q[q].next  <= append_ptr_i;
+        head_link_q[q].front <= append_front_i;
+      end else if (refilling) begin
+        head_link_q[q] <= refill_link;
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        head_q[v]  <= '0;
-        tail_q[v]  <= '0;
-        count_q[v] <= '0;
-        front_q[v] <= '0;
+        head_q[q]       <= '0;
+        tail_q[q]       <= '0;
+        count_q[q]      <= '0;
+        front_q[q]      <= '0;
+        follow_age_q[q] <= '0;
       end else begin
         // A cut-through meets no pop and takes an empty queue, so it holds the
         // count, and the pointers and front it writes are unused. The late
         // decision then reaches only this enable.
-        if (!cut_i) begin
-          count_q[v] <= count_q[v] + CountW'(append) - CountW'(remove);
+        if (append && !remove[q] && !cut_i) begin
+          count_q[q] <= count_q[q] + 1'b1;
+        end else if (remove[q] && !append) begin
+          count_q[q] <= count_q[q] - 1'b1;
         end
         if (append) begin
-          tail_q[v] <= append_ptr_i;
+          tail_q[q] <= append_ptr_i;
         end
-        if (append && (count_q[v] == '0 || (count_q[v] == CountW'(1) && remove))) begin
-          head_q[v]  <= append_ptr_i;
-          front_q[v] <= append_front_i;
-        end else if (remove) begin
-          head_q[v]  <= pop_next;
-          front_q[v] <= next_front;
+        if (append && renew) begin
+          head_q[q]  <= append_ptr_i;
+          front_q[q] <= append_front_i;
+        end else if (remove[q]) begin
+          head_q[q]  <= pop_link.next;
+          front_q[q] <= pop_link.front;
+        end
+
+        // Age of the packet being read, from its head's grant or cut-through
+        if (remove[q] && pop_front.first) begin
+          follow_age_q[q] <= pop_front.age;
+        end else if (append && cut_i && append_front_i.first) begin
+          follow_age_q[q] <= append_front_i.age;
         end
       end
     end
   end
 
-  assign count_o = count_q;
+  assign empty_o      = ~occupied;
+  assign count_o      = count_q;
+  assign follow_age_o = follow_age_q;
+
+  // --------------------------------------------------------------------------
+  // Open packet per VC
+  // --------------------------------------------------------------------------
+  // Only the youngest packet of a VC can still wait for its tail, and its
+  // flits are the last ones of its queue, so the queue holds nothing else
+  // exactly when its count equals the packet's queued flits. The count is
+  // compared in every queue of the VC at once, so no column select comes
+  // before the compare.
+  logic [   CountW-1:0] total_q     [NumVcs];
+  logic [    OpenW-1:0] open_count_q[NumVcs];
+  logic [   NumVcs-1:0] open_now;
+  logic [   NumVcs-1:0] open_others;
+  logic [NumQueues-1:0] open_alone;
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_alone
+    assign open_alone[q] = open_col_i[q/T] == ColW'(q % T) &&
+        count_q[q] == CountW'(open_count_q[q/T]);
+  end
+
+  for (genvar v = 0; v < NumVcs; v++) begin : g_open
+    logic arrive;
+    logic leave;
+    logic open_leave;
+
+    assign arrive = append_i && append_vc_i == VcWidth'(v);
+    assign leave = pop && pop_vc == VcWidth'(v);
+    assign open_leave = open_i[v] && (remove[v*T+:T] & open_alone[v*T+:T]) != '0;
+
+    assign open_now[v] = open_i[v] && !(arrive && append_front_i.last);
+    assign open_others[v] = total_q[v] != CountW'(open_count_q[v]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        total_q[v]      <= '0;
+        open_count_q[v] <= '0;
+      end else begin
+        if (arrive && !leave && !cut_i) begin
+          total_q[v] <= total_q[v] + 1'b1;
+        end else if (leave && !(arrive && !cut_i)) begin
+          total_q[v] <= total_q[v] - 1'b1;
+        end
+
+        if (arrive && (append_front_i.first || append_front_i.last)) begin
+          open_count_q[v] <= OpenW'(append_front_i.first && !append_front_i.last && !cut_i);
+        end else if (arrive && !cut_i && !open_leave) begin
+          open_count_q[v] <= open_count_q[v] + 1'b1;
+        end else if (open_leave && !(arrive && !cut_i)) begin
+          open_count_q[v] <= open_count_q[v] - 1'b1;
+        end
+      end
+    end
+
+    assign vc_empty_o[v] = total_q[v] == '0;
+  end
+
+  // --------------------------------------------------------------------------
+  // Eligible heads
+  // --------------------------------------------------------------------------
+  // The bank written in this cycle was fixed a cycle ago, so the read goes
+  // elsewhere and never collides with the write. A header read also stays
+  // away from the route RAM that the link stage writes. Both banks arrive
+  // decoded from flops, because every queue head compares against them.
+  logic [NumQueues-1:0] discard;
+  logic [NumQueues-1:0] want;
+  logic [ AgeWidth-1:0] want_age  [NumQueues];
+  logic [ NumBanks-1:0] head_busy;
+
+  assign head_busy = write_busy_i | route_busy_i;
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_head
+    localparam int unsigned V = q / T;
+    localparam int unsigned C = q % T;
+    logic clash;
+    logic hold;
+
+    assign discard[q] = front_q[q].first ? front_q[q].bad : drop_i[q];
+    assign want_age[q] = front_q[q].first ? front_q[q].age : follow_age_q[q];
+    assign clash = front_q[q].first ? head_busy[head_q[q].bank] : write_busy_i[head_q[q].bank];
+    assign hold = open_now[V] && open_others[V] && open_alone[q] && front_q[q].first;
+    assign want[q] = occupied[q] && !hold && (discard[q] || (!clash && row_ok_i[C][V]));
+    assign blocked_o[q] = occupied[q] && !hold && !discard[q] && clash && row_ok_i[C][V];
+  end
 
   // --------------------------------------------------------------------------
   // Read scheduling
   // --------------------------------------------------------------------------
-  logic [    ColW-1:0] follow_col_q[NumVcs];
-  logic [AgeWidth-1:0] follow_age_q[NumVcs];
+  logic [  NumVcs-1:0] vc_grant;
+  logic [       T-1:0] col_grant[NumVcs];
+  logic [    ColW-1:0] col_pick [NumVcs];
+  logic [AgeWidth-1:0] pick_age [NumVcs];
 
-  logic [  NumVcs-1:0] discard;
-  logic [    ColW-1:0] want_col    [NumVcs];
-  logic [AgeWidth-1:0] want_age    [NumVcs];
-  logic [  NumVcs-1:0] want;
-  logic [  NumVcs-1:0] grant;
-  logic                route_write;
-
-  assign route_write = append_i && append_front_i.first;
-
-  for (genvar v = 0; v < NumVcs; v++) begin : g_head
-    logic occupied;
-    logic clash;
-
-    assign occupied = count_q[v] != '0;
-    assign discard[v] = front_q[v].first ? front_q[v].bad : drop_i[v];
-    assign want_col[v] = front_q[v].first ? front_q[v].col : follow_col_q[v];
-    assign want_age[v] = front_q[v].first ? front_q[v].age : follow_age_q[v];
-
-    // The bank written in this cycle was fixed a cycle ago, so the read goes
-    // elsewhere and never collides with the write. A header read also stays
-    // away from the route RAM that the link stage writes.
-    assign clash = (write_i && write_bank_i == head_q[v].bank) ||
-        (front_q[v].first && route_write && append_ptr_i.bank == head_q[v].bank);
-    assign want[v] = occupied && (discard[v] || (!clash && row_ok_i[want_col[v]][v]));
-    assign blocked_o[v] = occupied && !discard[v] && clash && row_ok_i[want_col[v]][v];
-  end
-
-  elh_arb_age #(
-      .N   (NumVcs),
-      .AgeW(AgeWidth)
-  ) u_sched_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req_i    (want),
-      .age_i    (want_age),
-      .advance_i(pop),
-      .gnt_o    (grant),
-      .gnt_idx_o(pop_vc)
+  elh_in_sched #(
+      .T(T)
+  ) u_sched (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .want_i     (want),
+      .age_i      (want_age),
+      .pop_o      (pop),
+      .pop_vc_o   (pop_vc),
+      .vc_grant_o (vc_grant),
+      .col_grant_o(col_grant),
+      .col_pick_o (col_pick),
+      .pick_age_o (pick_age)
   );
 
-  front_t pop_front;
-
-  // The arbiter grants whenever any head wants, so the pop and the
-  // cut-through decision behind it skip the age tree.
-  assign pop       = |want;
-  assign pop_ptr   = head_q[pop_vc];
-  assign pop_front = front_q[pop_vc];
-
-  // Route of the open packet, from its head's grant or cut-through, which
-  // never meet in one cycle
-  logic                follow_pop;
-  logic                follow_load;
-  logic [ VcWidth-1:0] follow_vc;
-  logic [    ColW-1:0] follow_col;
-  logic [AgeWidth-1:0] follow_age;
-
-  assign follow_pop  = pop && !discard[pop_vc] && pop_front.first;
-  assign follow_load = follow_pop || (cut_i && append_front_i.first);
-  assign follow_vc   = pop ? pop_vc : append_vc_i;
-  assign follow_col  = pop ? pop_front.col : append_front_i.col;
-  assign follow_age  = pop ? pop_front.age : append_front_i.age;
-
-  always_ff @(posedge clk) begin
-    if (follow_load) begin
-      follow_col_q[follow_vc] <= follow_col;
-      follow_age_q[follow_vc] <= follow_age;
-    end
+  for (genvar q = 0; q < NumQueues; q++) begin : g_remove
+    assign remove[q] = pop && vc_grant[q/T] && col_grant[q/T][q%T];
   end
 
-  assign follow_col_o = follow_col_q;
-  assign follow_age_o = follow_age_q;
+  // The head of each VC's pick is selected beside the age comparison, so
+  // only the last step waits for the granted VC.
+  ptr_t pick_head[NumVcs];
+  front_t pick_front[NumVcs];
+  link_t pick_link[NumVcs];
+  logic [NumVcs-1:0] pick_refill;
+
+  for (genvar v = 0; v < NumVcs; v++) begin : g_pick
+    assign pick_head[v]   = head_q[{VcWidth'(v), col_pick[v]}];
+    assign pick_front[v]  = front_q[{VcWidth'(v), col_pick[v]}];
+    assign pick_link[v]   = head_link[{VcWidth'(v), col_pick[v]}];
+    assign pick_refill[v] = refill_after[{VcWidth'(v), col_pick[v]}];
+  end
+
+  assign pop_col       = col_pick[pop_vc];
+  assign pop_ptr       = pick_head[pop_vc];
+  assign pop_front     = pick_front[pop_vc];
+  assign pop_link      = pick_link[pop_vc];
+  assign refill_needed = pick_refill[pop_vc];
 
   // Columns that a queued head waits for, closed to cut-through
   always_comb begin
-    column_wanted_o = '0;
-    for (int unsigned v = 0; v < NumVcs; v++) begin
-      if (count_q[v] != '0 && !discard[v]) begin
-        column_wanted_o[want_col[v]] = 1'b1;
+    for (int unsigned c = 0; c < T; c++) begin
+      column_wanted_o[c] = 1'b0;
+      for (int unsigned v = 0; v < NumVcs; v++) begin
+        if (occupied[v*T+c] && !discard[v*T+c]) begin
+          column_wanted_o[c] = 1'b1;
+        end
       end
     end
   end
 
   assign pop_o         = pop;
   assign pop_vc_o      = pop_vc;
+  assign pop_col_o     = pop_col;
   assign pop_ptr_o     = pop_ptr;
   assign pop_first_o   = pop_front.first;
   assign pop_last_o    = pop_front.last;
   assign pop_miss_o    = pop_front.miss;
-  assign pop_col_o     = want_col[pop_vc];
-  assign pop_age_o     = want_age[pop_vc];
-  assign pop_discard_o = discard[pop_vc];
+  assign pop_age_o     = pick_age[pop_vc];
+  assign pop_discard_o = discard[{pop_vc, pop_col}];
 
   // --------------------------------------------------------------------------
   // Bank steering
@@ -237,18 +396,18 @@ module elh_in_queue #(
   // of the flit in the link stage, which is read if it fails to cut through.
   logic stream_follows;
 
-  assign stream_head    = head_q[read_vc_i];
-  assign stream_follows = read_valid_i && count_q[read_vc_i] > CountW'(1);
+  assign stream_head    = head_q[{read_vc_i, read_col_i}];
+  assign stream_follows = read_valid_i && count_q[{read_vc_i, read_col_i}] > CountW'(1);
 
   always_comb begin
     avoid_read_o = '0;
     if (stream_follows) begin
-      avoid_read_o[bank_stream[stream_head.bank].bank] = 1'b1;
+      avoid_read_o[stream_bank] = 1'b1;
     end
     avoid_queued_o = avoid_read_o;
-    for (int unsigned v = 0; v < NumVcs; v++) begin
-      if (count_q[v] != '0) begin
-        avoid_queued_o[head_q[v].bank] = 1'b1;
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      if (occupied[q]) begin
+        avoid_queued_o[head_q[q].bank] = 1'b1;
       end
     end
     avoid_o = avoid_queued_o;
@@ -258,44 +417,113 @@ module elh_in_queue #(
   end
 
   // --------------------------------------------------------------------------
+  // Watchdog scan
+  // --------------------------------------------------------------------------
+  // The pointer stays on a queue that holds a flit until its head is granted.
+  // The report leaves from flops one cycle late.
+  logic              [QueueW-1:0] scan_q;
+  logic                           scan_step;
+  elh_pkg::in_scan_t              scan_out_q;
+
+  assign scan_step = !occupied[scan_q] || remove[scan_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_q     <= '0;
+      scan_out_q <= '0;
+    end else begin
+      if (scan_step) begin
+        scan_q <= scan_q + 1'b1;
+      end
+      scan_out_q.waiting <= occupied[scan_q] && !discard[scan_q] && !remove[scan_q];
+      scan_out_q.step    <= scan_step;
+      scan_out_q.vc      <= scan_q[QueueW-1:ColW];
+      scan_out_q.column  <= elh_pkg::ColumnWidth'(scan_q[ColW-1:0]);
+    end
+  end
+
+  assign scan_o = scan_out_q;
+
+  // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
   // The reset also disables the checks, which is not a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
-  front_t stored_front[NumBanks];
+  initial begin
+    assert (NumQueues == (1 << QueueW))
+    else $fatal(1, "elh_in_queue: the queue count must be a power of two");
+  end
 
-  for (genvar b = 0; b < NumBanks; b++) begin : g_stored
-    assign stored_front[b] = g_entry[b].front_mem[pop_ptr.addr];
+  // Front of every entry as appended, against the front that reaches the
+  // scheduler through the links
+  front_t entry_front_q[NumBanks] [BankDepth];
+  int     open_sum     [  NumVcs];
+  int     total_sum    [  NumVcs];
+
+  always_ff @(posedge clk) begin
+    if (append_i) begin
+      entry_front_q[append_ptr_i.bank][append_ptr_i.addr] <= append_front_i;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned v = 0; v < NumVcs; v++) begin
+      total_sum[v] = 0;
+      for (int unsigned c = 0; c < T; c++) begin
+        total_sum[v] += int'(count_q[v*T+c]);
+      end
+      open_sum[v] = int'(count_q[{VcWidth'(v), open_col_i[v]}]);
+    end
   end
 
   a_pop_listed :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> count_q[pop_vc] != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> occupied[{pop_vc, pop_col}]);
   a_pop_first_discard :
   assert property (@(posedge clk) disable iff (!rst_n)
       pop && pop_front.first |-> pop_discard_o == pop_front.bad);
-  a_front_marks :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pop |-> pop_front.first == stored_front[pop_ptr.bank].first &&
-              pop_front.last == stored_front[pop_ptr.bank].last);
-  a_pop_granted :
-  assert property (@(posedge clk) disable iff (!rst_n) pop == (grant != '0));
+  a_pop_one_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(remove) && pop == (remove != '0));
+  a_pop_wanted :
+  assert property (@(posedge clk) disable iff (!rst_n) (remove & ~want) == '0);
   a_cut_alone :
   assert property (@(posedge clk) disable iff (!rst_n) cut_i |-> append_i && !pop);
   a_cut_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) cut_i |-> count_q[append_vc_i] == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) cut_i |-> !occupied[{
+    append_vc_i, append_col_i
+  }]);
+  a_cut_head_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cut_i && append_front_i.first |-> total_q[append_vc_i] == '0);
   a_read_routed :
   assert property (@(posedge clk) disable iff (!rst_n)
       pop && !pop_discard_o && pop_front.first |-> !pop_front.bad);
+  a_front_stored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop |-> pop_front == entry_front_q[pop_ptr.bank][pop_ptr.addr]);
+  a_hold_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop && pop_front.first && open_now[pop_vc] && open_alone[{pop_vc, pop_col}] |->
+      total_q[pop_vc] == count_q[{pop_vc, pop_col}]);
+  a_scan_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(scan_out_q.column) < T);
 
-  for (genvar v = 0; v < NumVcs; v++) begin : g_check
+  for (genvar v = 0; v < NumVcs; v++) begin : g_vc_check
+    a_total_sum :
+    assert property (@(posedge clk) disable iff (!rst_n) total_sum[v] == int'(total_q[v]));
+    a_open_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        int'(open_count_q[v]) <= open_sum[v] && (open_i[v] || open_count_q[v] == '0));
+  end
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_check
     a_count_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(count_q[v]) <= elh_pkg::in_buf_depth(
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(count_q[q]) <= elh_pkg::in_buf_depth(
         Cfg.bank_depth
     ));
     a_single_entry :
     assert property (@(posedge clk) disable iff (!rst_n)
-        count_q[v] == CountW'(1) |-> head_q[v] == tail_q[v]);
+        count_q[q] == CountW'(1) |-> head_q[q] == tail_q[q]);
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif

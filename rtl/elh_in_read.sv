@@ -3,51 +3,54 @@
 // ============================================================================
 
 module elh_in_read #(
-    parameter  elh_pkg::cfg_t Cfg      = elh_pkg::CfgDefault,
-    parameter  type           iflit_t  = elh_pkg::iflit_default_t,
-    parameter  type           ptr_t    = logic,
-    parameter  type           route_t  = logic,
-    parameter  int unsigned   DataW    = 256,
-    localparam int unsigned   T        = Cfg.tiles_per_side,
-    localparam int unsigned   NumVcs   = elh_pkg::NumVcs,
-    localparam int unsigned   NumBanks = elh_pkg::NumBanks,
-    localparam int unsigned   VcWidth  = elh_pkg::VcWidth,
-    localparam int unsigned   AgeWidth = elh_pkg::AgeWidth,
-    localparam int unsigned   ColW     = T > 1 ? $clog2(T) : 1,
-    localparam int unsigned   WordW    = DataW + 1 + elh_pkg::secded_check_bits(DataW + 1)
+    parameter  elh_pkg::cfg_t Cfg       = elh_pkg::CfgDefault,
+    parameter  type           iflit_t   = elh_pkg::iflit_default_t,
+    parameter  type           ptr_t     = logic,
+    parameter  type           route_t   = logic,
+    parameter  int unsigned   DataW     = 256,
+    localparam int unsigned   T         = Cfg.tiles_per_side,
+    localparam int unsigned   NumVcs    = elh_pkg::NumVcs,
+    localparam int unsigned   NumQueues = NumVcs * T,
+    localparam int unsigned   NumBanks  = elh_pkg::NumBanks,
+    localparam int unsigned   VcWidth   = elh_pkg::VcWidth,
+    localparam int unsigned   AgeWidth  = elh_pkg::AgeWidth,
+    localparam int unsigned   ColW      = T > 1 ? $clog2(T) : 1,
+    localparam int unsigned   QueueW    = $clog2(NumQueues),
+    localparam int unsigned   WordW     = DataW + 1 + elh_pkg::secded_check_bits(DataW + 1)
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         pop_i,
-    input  logic          [ VcWidth-1:0] pop_vc_i,
-    input  ptr_t                         pop_ptr_i,
-    input  logic                         pop_first_i,
-    input  logic                         pop_last_i,
-    input  logic          [    ColW-1:0] pop_col_i,
-    input  logic          [AgeWidth-1:0] pop_age_i,
-    input  logic                         pop_discard_i,
-    input  logic                         cut_i,
-    input  logic          [ VcWidth-1:0] cut_vc_i,
-    input  logic                         cut_first_i,
-    input  logic                         cut_last_i,
-    input  logic          [    ColW-1:0] cut_col_i,
-    input  logic          [AgeWidth-1:0] cut_age_i,
-    input  logic          [   DataW-1:0] cut_data_i,
-    input  logic                         cut_poison_i,
-    input  route_t                       cut_route_i,
-    input  logic          [   WordW-1:0] bank_rdata_i     [NumBanks],
-    input  route_t                       route_rdata_i    [NumBanks],
-    output logic                         row_valid_o,
-    output iflit_t                       row_flit_o,
-    output logic                         read_valid_o,
-    output logic          [ VcWidth-1:0] read_vc_o,
-    output logic          [  NumVcs-1:0] drop_o,
-    output logic                         squash_o,
-    output logic          [    ColW-1:0] squash_col_o,
-    output elh_pkg::sel_t                release_o,
-    output logic                         ecc_corrected_o,
-    output logic                         ecc_uncorrected_o,
-    output ptr_t                         ecc_ptr_o
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          pop_i,
+    input  logic          [  VcWidth-1:0] pop_vc_i,
+    input  logic          [     ColW-1:0] pop_col_i,
+    input  ptr_t                          pop_ptr_i,
+    input  logic                          pop_first_i,
+    input  logic                          pop_last_i,
+    input  logic          [ AgeWidth-1:0] pop_age_i,
+    input  logic                          pop_discard_i,
+    input  logic                          cut_i,
+    input  logic          [  VcWidth-1:0] cut_vc_i,
+    input  logic                          cut_first_i,
+    input  logic                          cut_last_i,
+    input  logic          [     ColW-1:0] cut_col_i,
+    input  logic          [ AgeWidth-1:0] cut_age_i,
+    input  logic          [    DataW-1:0] cut_data_i,
+    input  logic                          cut_poison_i,
+    input  route_t                        cut_route_i,
+    input  logic          [    WordW-1:0] bank_rdata_i     [NumBanks],
+    input  route_t                        route_rdata_i    [NumBanks],
+    output logic                          row_valid_o,
+    output iflit_t                        row_flit_o,
+    output logic                          read_valid_o,
+    output logic          [  VcWidth-1:0] read_vc_o,
+    output logic          [     ColW-1:0] read_col_o,
+    output logic          [NumQueues-1:0] drop_o,
+    output logic                          squash_o,
+    output logic          [     ColW-1:0] squash_col_o,
+    output elh_pkg::sel_t                 release_o,
+    output logic                          ecc_corrected_o,
+    output logic                          ecc_uncorrected_o,
+    output ptr_t                          ecc_ptr_o
 );
 
   import elh_pkg::*;
@@ -55,21 +58,20 @@ module elh_in_read #(
   // --------------------------------------------------------------------------
   // Read stage
   // --------------------------------------------------------------------------
-  logic                  pop_read;
-  logic                  check_valid_q;
-  logic                  check_cut_q;
-  logic   [   DataW-1:0] cut_data_q;
-  logic                  cut_poison_q;
-  route_t                cut_route_q;
-  ptr_t                  check_ptr_q;
-  logic   [ VcWidth-1:0] check_vc_q;
-  logic                  check_first_q;
-  logic                  check_last_q;
-  logic   [    ColW-1:0] check_col_q;
-  logic   [AgeWidth-1:0] check_age_q;
-  route_t                current_q     [NumVcs];
-  route_t                check_route;
-  logic   [  NumVcs-1:0] drop_q;
+  logic                   pop_read;
+  logic                   check_valid_q;
+  logic                   check_cut_q;
+  logic   [    DataW-1:0] cut_data_q;
+  logic                   cut_poison_q;
+  route_t                 cut_route_q;
+  ptr_t                   check_ptr_q;
+  logic   [  VcWidth-1:0] check_vc_q;
+  logic                   check_first_q;
+  logic                   check_last_q;
+  logic   [     ColW-1:0] check_col_q;
+  logic   [ AgeWidth-1:0] check_age_q;
+  route_t                 check_route;
+  logic   [NumQueues-1:0] drop_q;
 
   assign pop_read = pop_i && !pop_discard_i;
 
@@ -137,13 +139,27 @@ module elh_in_read #(
   assign single_error = single_found && !check_cut_q;
   assign double_error = double_found && !check_cut_q;
 
-  // A flit read right behind a failing one of the same packet is squashed.
-  assign squash = check_valid_q && drop_q[check_vc_q] && !check_first_q;
+  // Route of the packet being read from each queue. A flit that is not a
+  // head needs only the output port and VC of its packet.
+  typedef struct packed {
+    logic [PortWidth-1:0] port;
+    logic [VcWidth-1:0]   vc;
+  } follow_t;
+
+  logic    [QueueW-1:0] check_queue;
+  follow_t              follow_q    [NumQueues];
+
+  assign check_queue = {check_vc_q, check_col_q};
+
+  // A flit of the failing packet's queue read right behind it is squashed.
+  assign squash = check_valid_q && drop_q[check_queue] && !check_first_q;
   assign deliver = check_valid_q && !squash;
 
   always_comb begin
     if (!check_first_q) begin
-      check_route = current_q[check_vc_q];
+      check_route      = '0;
+      check_route.port = follow_q[check_queue].port;
+      check_route.vc   = follow_q[check_queue].vc;
     end else if (check_cut_q) begin
       check_route = cut_route_q;
     end else begin
@@ -153,7 +169,8 @@ module elh_in_read #(
 
   always_ff @(posedge clk) begin
     if (check_valid_q && check_first_q) begin
-      current_q[check_vc_q] <= check_route;
+      follow_q[check_queue].port <= check_route.port;
+      follow_q[check_queue].vc   <= check_route.vc;
     end
   end
 
@@ -203,24 +220,32 @@ module elh_in_read #(
   end
 
   // --------------------------------------------------------------------------
-  // Packet discard state per VC
+  // Packet discard state per queue
   // --------------------------------------------------------------------------
+  // The state covers only flits that are not heads, so a head behind the
+  // failing packet is handled by its own route result.
+  logic [QueueW-1:0] pop_queue;
+  logic              fail;
+
+  assign pop_queue = {pop_vc_i, pop_col_i};
+  assign fail      = deliver && double_error && !check_last_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drop_q <= '0;
     end else begin
-      for (int unsigned v = 0; v < NumVcs; v++) begin
-        if (pop_i && pop_vc_i == VcWidth'(v) && (pop_first_i || (pop_discard_i && pop_last_i))) begin
-          drop_q[v] <= 1'b0;
+      for (int unsigned q = 0; q < NumQueues; q++) begin
+        if (pop_i && pop_queue == QueueW'(q) && (pop_first_i || (pop_discard_i && pop_last_i))) begin
+          drop_q[q] <= 1'b0;
         end
-        if (squash && check_vc_q == VcWidth'(v) && check_last_q) begin
-          drop_q[v] <= 1'b0;
+        if (squash && check_queue == QueueW'(q) && check_last_q) begin
+          drop_q[q] <= 1'b0;
         end
-        if (pop_i && pop_vc_i == VcWidth'(v) && pop_first_i && pop_discard_i && !pop_last_i) begin
-          drop_q[v] <= 1'b1;
+        if (pop_i && pop_queue == QueueW'(q) && pop_first_i && pop_discard_i && !pop_last_i) begin
+          drop_q[q] <= 1'b1;
         end
-        if (deliver && double_error && !check_last_q && check_vc_q == VcWidth'(v)) begin
-          drop_q[v] <= 1'b1;
+        if (fail && check_queue == QueueW'(q)) begin
+          drop_q[q] <= 1'b1;
         end
       end
     end
@@ -234,10 +259,10 @@ module elh_in_read #(
   // cycle longer than a squash, so the two never meet. A squash comes one
   // cycle after a read or a cut-through, and neither shares a cycle with a
   // discard grant.
-  logic [   NumVcs-1:0] drop_counted_q;
+  logic [NumQueues-1:0] drop_counted_q;
   logic                 discard_counted_q;
-  logic [  VcWidth-1:0] discard_vc_q;
-  logic [  VcWidth-1:0] release_vc;
+  logic [   QueueW-1:0] discard_queue_q;
+  logic [   QueueW-1:0] release_queue;
   logic                 release_valid_q;
   logic [PortWidth-1:0] release_port_q;
 
@@ -247,26 +272,26 @@ module elh_in_read #(
       discard_counted_q <= 1'b0;
       release_valid_q   <= 1'b0;
     end else begin
-      for (int unsigned v = 0; v < NumVcs; v++) begin
-        if (pop_i && pop_vc_i == VcWidth'(v) && pop_first_i && pop_discard_i) begin
-          drop_counted_q[v] <= 1'b0;
+      for (int unsigned q = 0; q < NumQueues; q++) begin
+        if (pop_i && pop_queue == QueueW'(q) && pop_first_i && pop_discard_i) begin
+          drop_counted_q[q] <= 1'b0;
         end
-        if (deliver && double_error && !check_last_q && check_vc_q == VcWidth'(v)) begin
-          drop_counted_q[v] <= 1'b1;
+        if (fail && check_queue == QueueW'(q)) begin
+          drop_counted_q[q] <= 1'b1;
         end
       end
-      discard_counted_q <= pop_i && pop_discard_i && !pop_first_i && drop_counted_q[pop_vc_i];
+      discard_counted_q <= pop_i && pop_discard_i && !pop_first_i && drop_counted_q[pop_queue];
       release_valid_q   <= squash || discard_counted_q;
     end
   end
 
-  assign release_vc = squash ? check_vc_q : discard_vc_q;
+  assign release_queue = squash ? check_queue : discard_queue_q;
 
   always_ff @(posedge clk) begin
     if (pop_i) begin
-      discard_vc_q <= pop_vc_i;
+      discard_queue_q <= pop_queue;
     end
-    release_port_q <= current_q[release_vc].port;
+    release_port_q <= follow_q[release_queue].port;
   end
 
   assign release_o.valid   = release_valid_q;
@@ -277,6 +302,7 @@ module elh_in_read #(
   // --------------------------------------------------------------------------
   assign read_valid_o      = check_valid_q && !check_cut_q;
   assign read_vc_o         = check_vc_q;
+  assign read_col_o        = check_col_q;
   assign drop_o            = drop_q;
   assign squash_o          = squash;
   assign squash_col_o      = check_col_q;
@@ -290,28 +316,48 @@ module elh_in_read #(
 `ifndef SYNTHESIS
   // The reset also disables the checks, which is not a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
-  logic [NumVcs-1:0] route_known_q;
+  logic [NumQueues-1:0] route_known_q;
+  logic [NumQueues-1:0] failed_q;
 
+  // Queues whose packet failed, from the decode outcome alone
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       route_known_q <= '0;
-    end else if (check_valid_q && check_first_q) begin
-      route_known_q[check_vc_q] <= 1'b1;
+      failed_q      <= '0;
+    end else begin
+      if (check_valid_q && check_first_q) begin
+        route_known_q[check_queue] <= 1'b1;
+      end
+      if (check_valid_q && check_last_q) begin
+        failed_q[check_queue] <= 1'b0;
+      end
+      if (pop_i && pop_discard_i && pop_last_i) begin
+        failed_q[pop_queue] <= 1'b0;
+      end
+      if (fail) begin
+        failed_q[check_queue] <= 1'b1;
+      end
     end
   end
 
   a_head_not_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
-      check_valid_q && check_first_q |-> !drop_q[check_vc_q]);
+      check_valid_q && check_first_q |-> !drop_q[check_queue]);
   a_cut_alone :
   assert property (@(posedge clk) disable iff (!rst_n) !(cut_i && pop_i));
   a_route_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      check_valid_q && !check_first_q |-> route_known_q[check_vc_q]);
+      check_valid_q && !check_first_q |-> route_known_q[check_queue]);
   a_release_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(squash && discard_counted_q));
   a_squash_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) squash |-> drop_counted_q[check_vc_q]);
+  assert property (@(posedge clk) disable iff (!rst_n) squash |-> drop_counted_q[check_queue]);
+  a_squash_failed_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_valid_q && !check_first_q |-> squash == failed_q[check_queue]);
+  a_discard_failed_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop_i && pop_discard_i && !pop_first_i && drop_counted_q[pop_queue] |-> failed_q[pop_queue]);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -4,6 +4,7 @@ rtl/elh_in_check.sv
 rtl/elh_in_free.sv
 rtl/elh_in_credit.sv
 rtl/elh_in_row_credit.sv
+rtl/elh_in_sched.sv
 rtl/elh_in_queue.sv
 rtl/elh_in_read.sv
 rtl/elh_pwr_bank.sv

@@ -16,6 +16,7 @@ module elh_in_port_gate_tb;
   localparam int unsigned PortCfgW = 21;
   localparam int unsigned CostW = 33;
   localparam int unsigned RunCycles = 64;
+  localparam int unsigned Queues = 16;
 
   // The table sweep runs for groups - 1 cycles from the release of reset
   localparam int unsigned SweepCycles = Groups - 1;
@@ -45,6 +46,7 @@ module elh_in_port_gate_tb;
   logic [RowFlitW-1:0] row_flit;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [  EventW-1:0] event_out;
+  logic [         7:0] scan;
 
   `include "syn/gate_reset.svh"
 
@@ -72,7 +74,8 @@ elh_in_port u_dut (
       .row_valid_o  (row_valid),
       .row_flit_o   (row_flit),
       .row_crd_i    (8'd0),
-      .event_o      (event_out)
+      .event_o      (event_out),
+      .scan_o       (scan)
   );
 
   // Valid, copy, restore and event outputs are low in every cycle with idle
@@ -87,9 +90,19 @@ elh_in_port u_dut (
   //
   // Every bank is awake when reset ends. Shutting one down would leave 18
   // flits against the margin of 24 plus a packet, so all four stay awake.
+  //
+  // The queue scan reports one cycle late. With every queue empty it steps
+  // in every cycle, from queue (0, 0) after the release, and never waits.
   task automatic check_outputs();
-    logic sweeping;
+    logic       sweeping;
+    logic [3:0] scanned;
     sweeping = phase == "reset" || cycle < SweepCycles;
+    scanned  = 4'((cycle - 1) % Queues);
+    expect_bits("scan_o waiting", scan, '0, 128'h80);
+    expect_bits("scan_o step", scan, {phase == "run" && cycle > 0, 6'd0}, 128'h40);
+    if (phase == "run" && cycle > 0) begin
+      expect_bits("scan_o queue", scan, {2'b00, scanned[3:1], 2'b00, scanned[0]}, 128'h3f);
+    end
     expect_bits("crd_o valid", crd, '0, 128'h8);
     expect_bits("tbl_rd_rsp_o valid", tbl_rd_rsp, '0, 128'h100);
     expect_bits("copy_busy_o", copy_busy, '0, '1);

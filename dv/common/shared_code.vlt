@@ -32,6 +32,7 @@ no_inline -module "elh_in_check"
 no_inline -module "elh_in_credit"
 no_inline -module "elh_in_free"
 no_inline -module "elh_in_queue"
+no_inline -module "elh_in_sched"
 no_inline -module "elh_in_read"
 no_inline -module "elh_in_row_credit"
 no_inline -module "elh_pwr_bank"
