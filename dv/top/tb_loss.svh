@@ -162,18 +162,31 @@ logic              tap_out_full   [P];
 int                tap_tokens     [P];
 
 for (genvar p = 0; p < P; p++) begin : g_loss_in
+  // A VC's head waits when the head of any of its column queues waits
   for (genvar v = 0; v < NumVcs; v++) begin : g_vc
-    logic occupied;
-    logic [$clog2(T > 1 ? T : 2)-1:0] column;
+    logic [T-1:0] occupied;
+    logic [T-1:0] waiting;
+    logic [T-1:0] blocked;
+    logic         first;
 
-    assign occupied = u_dut.g_port[p].u_in_port.u_queue.count_q[v] != '0 &&
-        !u_dut.g_port[p].u_in_port.u_queue.discard[v];
-    assign column = u_dut.g_port[p].u_in_port.u_queue.want_col[v];
-    assign tap_head_live[p][v] = occupied;
-    assign tap_head_first[p][v] = u_dut.g_port[p].u_in_port.u_queue.front_q[v].first;
-    assign tap_head_wait[p][v] = occupied &&
-        !u_dut.g_port[p].u_in_port.u_queue.row_ok_i[column][v];
-    assign tap_head_bank[p][v] = u_dut.g_port[p].u_in_port.u_queue.blocked_o[v];
+    for (genvar c = 0; c < T; c++) begin : g_col
+      assign occupied[c] = u_dut.g_port[p].u_in_port.u_queue.count_q[v*T+c] != '0 &&
+          !u_dut.g_port[p].u_in_port.u_queue.discard[v*T+c];
+      assign waiting[c] = occupied[c] && !u_dut.g_port[p].u_in_port.u_queue.row_ok_i[c][v];
+      assign blocked[c] = u_dut.g_port[p].u_in_port.u_queue.blocked_o[v*T+c];
+    end
+
+    // Front of the lowest column queue that holds a head to read
+    always_comb begin
+      first = 1'b0;
+      for (int c = T - 1; c >= 0; c--)
+        if (occupied[c]) first = u_dut.g_port[p].u_in_port.u_queue.front_q[v*T+c].first;
+    end
+
+    assign tap_head_live[p][v]  = |occupied;
+    assign tap_head_first[p][v] = first;
+    assign tap_head_wait[p][v]  = |waiting;
+    assign tap_head_bank[p][v]  = |blocked;
   end
 
   assign tap_append[p]      = u_dut.g_port[p].u_in_port.u_link.link_valid_q;
@@ -185,8 +198,8 @@ for (genvar p = 0; p < P; p++) begin : g_loss_in
 
   always_comb begin
     queued = 0;
-    for (int v = 0; v < NumVcs && loss_on; v++)
-      queued += int'(u_dut.g_port[p].u_in_port.u_queue.count_q[v]);
+    for (int q = 0; q < NumVcs * T && loss_on; q++)
+      queued += int'(u_dut.g_port[p].u_in_port.u_queue.count_q[q]);
   end
 
   assign tap_queue_total[p] = queued;
