@@ -67,6 +67,7 @@ module tb_in_port;
   iflit_t                        row_flit;
   crd_t                          row_crd     [T];
   in_event_t                     event_bits;
+  in_scan_t                      scan;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -102,7 +103,8 @@ module tb_in_port;
       .row_valid_o  (row_valid),
       .row_flit_o   (row_flit),
       .row_crd_i    (row_crd),
-      .event_o      (event_bits)
+      .event_o      (event_bits),
+      .scan_o       (scan)
   );
 
   // --------------------------------------------------------------------------
@@ -286,6 +288,8 @@ module tb_in_port;
   int                         link_occ           [  NumVcs];
   int                         row_occ            [       T] [NumVcs];
   bit                         row_hold           [       T];
+  logic        [  NumVcs-1:0] row_hold_vc        [       T];
+  int                         row_allow          [       T] [NumVcs];
   int                         row_delay_min;
   int                         row_delay_max;
   row_return_t                row_pending        [       T] [     $];
@@ -336,6 +340,10 @@ module tb_in_port;
   bit                         age_known;
   int                         age_offset;
   int                         packet_choice      [int];
+  logic        [       T-1:0] packet_columns     [int];
+  logic        [       T-1:0] packet_passed      [int];
+  int                         packet_column      [int];
+  longint                     packet_closed      [int];
   int                         last_latency;
   int                         divert_port        [int];
   logic        [ VcWidth-1:0] divert_vc          [int];
@@ -606,7 +614,14 @@ module tb_in_port;
       route_alt[next_packet]  = alt ? other.port : route.port;
       route_open[next_packet] = vc_state[vc].eligible;
       expect_commit(vc, 1'b0);
+
+      // Columns the packet may take, all of them for a head that may divert
+      packet_columns[next_packet] = T'(1) << (route.port % int'(T));
+      if (alt) packet_columns[next_packet][other.port%int'(T)] = 1'b1;
+      if (vc_state[vc].eligible) packet_columns[next_packet] = '1;
+      packet_passed[next_packet] = '0;
     end
+    if (flit.tail) packet_closed[next_packet] = cycle;
     next_packet++;
     case (route.kind)
       OutMalformed: events_expected[EvMalformed]++;
@@ -648,6 +663,7 @@ module tb_in_port;
       return;
     end
     vc_state[vc].count++;
+    if (flit.tail || vc_state[vc].count == MaxPacketFlits) packet_closed[vc_state[vc].pkt] = cycle;
     if (vc_state[vc].discard) begin
       // The rest of a packet cut by a double-bit error is committed and
       // dropped, up to its ninth flit.
@@ -747,17 +763,107 @@ module tb_in_port;
            "cycle %0d: diverted head data %h, expected %h", cycle, seen.flit.data, expected));
   endfunction
 
+  // A head as it may leave: a diverted head differs only in nonmin and
+  // inter_group
+  function automatic bit same_head(expect_t item, iflit_t seen);
+    data_t expected;
+    data_t left;
+    if (!seen.flit.head || !item.head) return 1'b0;
+    expected                          = item.data;
+    left                              = seen.flit.data;
+    expected[HdrNonminBit]            = 1'b0;
+    left[HdrNonminBit]                = 1'b0;
+    expected[HdrInterLsb+:GroupWidth] = '0;
+    left[HdrInterLsb+:GroupWidth]     = '0;
+    return left === expected;
+  endfunction
+
+  // The flit owed next by queue (v, c), c the column of the seen flit. The
+  // flits of one VC are kept in arrival order, and a packet belongs to the
+  // column of its first flit seen. A packet whose column is still open is
+  // taken when the seen flit is its head, and is otherwise known to have gone
+  // to another column.
+  function automatic int find_expect(int vc, iflit_t seen);
+    int column;
+    int pkt;
+    column = int'(seen.out_port) % int'(T);
+    foreach (expect_q[vc][i]) begin
+      pkt = expect_q[vc][i].pkt;
+      if (packet_column.exists(pkt)) begin
+        if (packet_column[pkt] == column) return i;
+        continue;
+      end
+      if (!packet_columns.exists(pkt))
+        fail($sformatf("testbench: packet %0d without columns", pkt));
+      if (!packet_columns[pkt][column]) begin
+        if (packet_passed[pkt][column] && same_head(expect_q[vc][i], seen))
+          fail($sformatf(
+               "cycle %0d: packet %0d leaves for column %0d after younger flits of VC %0d: %s",
+               cycle,
+               pkt,
+               column,
+               vc,
+               describe(
+                   seen
+               )
+               ));
+        continue;
+      end
+      if (packet_columns[pkt] == T'(1) << column || same_head(expect_q[vc][i], seen)) return i;
+      packet_columns[pkt][column] = 1'b0;
+      packet_passed[pkt][column]  = 1'b1;
+      if (packet_columns[pkt] == '0)
+        fail($sformatf(
+             "cycle %0d: packet %0d of VC %0d passed in every column: %s",
+             cycle,
+             pkt,
+             vc,
+             describe(
+                 seen
+             )
+             ));
+    end
+    return -1;
+  endfunction
+
   function automatic void check_row_flit(iflit_t seen);
     expect_t               item;
     int                    vc;
+    int                    index;
     int                    choice;
     int                    port;
     int                    age_delta;
+    bit                    open;
     logic    [VcWidth-1:0] out_vc;
-    vc = int'(seen.in_vc);
-    if (expect_q[vc].size() == 0)
-      fail($sformatf("cycle %0d: unexpected flit: %s", cycle, describe(seen)));
-    item = expect_q[vc].pop_front();
+    vc    = int'(seen.in_vc);
+    index = find_expect(vc, seen);
+    if (index < 0)
+      fail($sformatf(
+           "cycle %0d: unexpected flit for column %0d: %s",
+           cycle,
+           int'(seen.out_port) % int'(T),
+           describe(
+               seen
+           )
+           ));
+    item = expect_q[vc][index];
+    expect_q[vc].delete(index);
+
+    // A head that cut through, or whose tail had not reached the link stage
+    // when it was granted, leaves only behind every older flit of its VC
+    if (item.head) begin
+      open = !packet_closed.exists(item.pkt) || packet_closed[item.pkt] >= cycle - 4;
+      if (index > 0 && (open || cycle - item.taken == longint'(ClaimedLatency)))
+        fail($sformatf(
+             "cycle %0d: %s head of packet %0d passed packet %0d flit %0d of VC %0d",
+             cycle,
+             open ? "open" : "cut-through",
+             item.pkt,
+             expect_q[vc][0].pkt,
+             expect_q[vc][0].index,
+             vc
+             ));
+    end
 
     // Route, possibly from either copy around a swap
     if (packet_choice.exists(item.pkt)) choice = packet_choice[item.pkt];
@@ -788,6 +894,7 @@ module tb_in_port;
     if (item.head) begin
       if (!sel_count.exists(port)) sel_count[port] = 0;
       sel_count[port]--;
+      packet_column[item.pkt] = int'(seen.out_port) % int'(T);
     end
 
     if (int'(seen.out_port) != port || seen.flit.vc !== out_vc || seen.flit.head !== item.head ||
@@ -941,7 +1048,9 @@ module tb_in_port;
     for (int c = 0; c < T; c++) begin
       row_pending[c].delete();
       row_hold[c]     = 1'b0;
+      row_hold_vc[c]  = '0;
       column_flits[c] = 0;
+      for (int v = 0; v < NumVcs; v++) row_allow[c][v] = 0;
     end
     for (int kind = 0; kind < EvCount; kind++) begin
       events_expected[kind] = 0;
@@ -952,6 +1061,10 @@ module tb_in_port;
     ecc_bank_q.delete();
     ecc_addr_q.delete();
     packet_choice.delete();
+    packet_columns.delete();
+    packet_passed.delete();
+    packet_column.delete();
+    packet_closed.delete();
     divert_port.delete();
     divert_vc.delete();
     sel_count.delete();
@@ -980,12 +1093,24 @@ module tb_in_port;
     clear_table_model();
   endfunction
 
+  // One credit per column and cycle, in order, past the VCs held alone. A
+  // VC held alone still returns the credits that row_allow grants it.
   function automatic void drive_row_credits();
+    int vc;
+    int index;
     for (int c = 0; c < T; c++) begin
       row_crd[c] <= '0;
-      if (!row_hold[c] && row_pending[c].size() > 0 && row_pending[c][0].due <= cycle) begin
-        row_crd[c] <= '{valid: 1'b1, vc: row_pending[c][0].vc};
-        void'(row_pending[c].pop_front());
+      if (row_hold[c]) continue;
+      index = -1;
+      for (int i = 0; i < row_pending[c].size() && index < 0; i++) begin
+        vc = int'(row_pending[c][i].vc);
+        if (!row_hold_vc[c][vc] || row_allow[c][vc] > 0) index = i;
+      end
+      if (index >= 0 && row_pending[c][index].due <= cycle) begin
+        vc = int'(row_pending[c][index].vc);
+        row_crd[c] <= '{valid: 1'b1, vc: row_pending[c][index].vc};
+        if (row_hold_vc[c][vc]) row_allow[c][vc]--;
+        row_pending[c].delete(index);
       end
     end
   endfunction
@@ -1449,7 +1574,10 @@ module tb_in_port;
 
   task automatic drain();
     longint start;
-    for (int c = 0; c < T; c++) row_hold[c] = 1'b0;
+    for (int c = 0; c < T; c++) begin
+      row_hold[c]    = 1'b0;
+      row_hold_vc[c] = '0;
+    end
     start = cycle;
     while (!quiet()) begin
       @(posedge clk);

@@ -48,7 +48,7 @@ package tb_in_port_pkg;
     data_t              data;
   } route_t;
 
-  // One flit the row bus must carry, in input-VC order
+  // One flit the row bus must carry, in the order of its input VC and column
   typedef struct {
     int                 pkt;
     int                 index;
