@@ -1520,6 +1520,7 @@ module tb_in_port;
 
       watch_banks();
       watch_cut();
+      watch_queues();
       if (sel.valid === 1'bx) fail("sel_o unknown");
       if (sel.valid) begin
         if (!sel_count.exists(int'(sel.port))) sel_count[int'(sel.port)] = 0;
@@ -3006,6 +3007,8 @@ module tb_in_port;
     wait_random_done();
   endtask
 
+  `include "dv/unit/in_port/tb_in_port_queues.svh"
+
   // --------------------------------------------------------------------------
   // Main
   // --------------------------------------------------------------------------
@@ -3111,6 +3114,13 @@ module tb_in_port;
       "reset_train":  test_reset_train();
       "release_dbe":  test_release_dbe();
       "limit_divert": test_limit_divert();
+      "col_block":    test_col_block();
+      "alternate":    test_alternate();
+      "dbe_other":    test_dbe_other();
+      "vc_full":      test_vc_full();
+      "bank_queues":  test_bank_queues();
+      "miss_beside":  test_miss_beside();
+      "scan_stuck":   test_scan_stuck();
       default:        fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
