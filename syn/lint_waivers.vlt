@@ -11,3 +11,4 @@
 // The package declares every preset and the shared field positions, and each
 // build uses only some of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/elh_pkg.sv"
+
