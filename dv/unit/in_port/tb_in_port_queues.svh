@@ -109,7 +109,11 @@ function automatic void watch_scan();
   if (scan.waiting && scan.step)
     fail($sformatf(
          "cycle %0d: scanned queue (%0d, %0d) waits and steps", cycle, scan.vc, scan.column));
-  if (scan_exact && scan.waiting == scan.step)
+
+  // Without discards a queue either waits or steps. A registered scan output
+  // still shows its reset value in the first cycle after a reset, so that
+  // cycle is let through.
+  if (scan_exact && scan.waiting == scan.step && cycle != release_cycle)
     fail($sformatf(
          "cycle %0d: scanned queue (%0d, %0d) neither waits nor steps", cycle, scan.vc, scan.column
          ));
@@ -137,7 +141,7 @@ function automatic void watch_scan();
   end
 
   // A queue of a VC without traffic is empty
-  if (!scan_busy[scan.vc] && (scan.waiting || !scan.step))
+  if (!scan_busy[scan.vc] && (scan.waiting || (!scan.step && cycle != release_cycle)))
     fail($sformatf("cycle %0d: empty queue (%0d, %0d) held the scan", cycle, scan.vc, scan.column));
   scan_prev       = scan;
   scan_prev_valid = 1'b1;
@@ -371,9 +375,9 @@ task automatic col_block_case(int delay);
   $display("MEASURE col_block: VC %0d held on column %0d, row loop %0d, %.3f flits per cycle", vc,
            column, delay, rate);
   if (left < 20) fail($sformatf("backlog ran out during the window, %0d left", left));
-  if (rate < 0.95)
+  if (rate < 0.98)
     fail($sformatf(
-         "VC %0d held on column %0d: %.3f flits per cycle to the other columns, target 0.95",
+         "VC %0d held on column %0d: %.3f flits per cycle to the other columns, target 0.98",
          vc,
          column,
          rate
@@ -527,15 +531,13 @@ endtask
 // and is squashed. The packet is open when it is read, so the other queue
 // of its VC is emptied first and gets the next packet right behind the
 // failing packet's tail.
-task automatic dbe_cut_beside_case(int gap, output bit hit);
-  flit_t failing[$];
-  flit_t beside [$];
-  int    vc;
-  int    column;
-  int    beside_column;
-  int    length;
-  int    target;
-  int    pkt;
+task automatic dbe_cut_beside_case(int length, int target, int gap, output bit hit);
+  flit_t  failing       [$];
+  flit_t  beside        [$];
+  int     vc;
+  int     column;
+  int     beside_column;
+  int     pkt;
   longint row;
   longint arrived;
   vc            = rand_below(NumVcs);
@@ -545,8 +547,6 @@ task automatic dbe_cut_beside_case(int gap, output bit hit);
   use_row_credits(beside_column, vc, 1);
   build_packet(vc, probe_head(beside_column, vc), 4, beside);
   foreach (beside[i]) queue_flit(beside[i]);
-  length = rand_range(3, 6);
-  target = rand_range(1, length - 2);
   build_packet(vc, probe_head(column, vc), length, failing);
   for (int i = 0; i <= target; i++) queue_flit(failing[i]);
   wait_sent();
@@ -574,6 +574,8 @@ task automatic dbe_cut_beside_case(int gap, output bit hit);
   end
   if (arrived < 0) fail("no release for the flit behind the failing flit");
   hit = arrived + 4 == row;
+  $display("dbe_other: flit %0d of %0d failed on VC %0d column %0d, left in cycle %0d, %s", target,
+           length, vc, column, row, $sformatf("next flit taken in cycle %0d", arrived));
   check_events();
   check_commit_sums();
 endtask
@@ -581,7 +583,7 @@ endtask
 task automatic test_dbe_other();
   bit hit;
   int beside_hits;
-  int cut_hits;
+  int cut_hits   [2];
   row_delay_min = 1;
   row_delay_max = 3;
   beside_hits   = 0;
@@ -589,18 +591,23 @@ task automatic test_dbe_other();
     dbe_beside_case(hit);
     beside_hits += int'(hit);
   end
-  cut_hits = 0;
+
+  // The flit behind the failing flit is a body flit in the first half of the
+  // rounds and the tail in the second
+  cut_hits = '{default: 0};
   for (int round = 0; round < 32; round++) begin
-    if (round % 16 == 0) keep_banks_awake(round >= 16);
-    dbe_cut_beside_case(round % 16, hit);
-    cut_hits += int'(hit);
+    if (round % 8 == 0) keep_banks_awake(round % 16 >= 8);
+    dbe_cut_beside_case(round < 16 ? 6 : 4, 2, round % 8, hit);
+    cut_hits[round/16] += int'(hit);
   end
   $display("dbe_other: other queue read in the squash cycle in %0d of 12 rounds, %s", beside_hits,
-           $sformatf("next flit in the link stage in the decode cycle in %0d of 32", cut_hits));
+           $sformatf("next flit in the link stage in the decode cycle in %0d and %0d of 16",
+                     cut_hits[0], cut_hits[1]));
   if (beside_hits != 12)
     fail($sformatf("other queue of the VC read in the squash cycle in %0d of 12 rounds", beside_hits
          ));
-  if (cut_hits == 0) fail("no flit of a failing packet reached the link stage in its decode cycle");
+  if (cut_hits[0] == 0 || cut_hits[1] == 0)
+    fail("no flit behind a failing flit reached the link stage in its decode cycle");
 endtask
 
 // --------------------------------------------------------------------------
