@@ -81,7 +81,8 @@ The testbenches below are run by ``make test``.
    in_port      elh_in_port, elh_route             random traffic, every error case, one bank awake,
                                                    buffer one entry from full, ECC, swap, sweep, reset,
                                                    latency, cut-through (Table 1a), status timing of
-                                                   the choice (Table 1c)
+                                                   the choice (Table 1c), queues per VC and column
+                                                   and the queue scan (Table 1d)
    sub          elh_row, elh_sub                   random traffic, hot VC, stream, the four-packet
                                                    deadlock case, latency, a list head held by column
                                                    credits and passed by packets of its VC
@@ -129,6 +130,70 @@ and the timing checks come from the cut-through rules of the specification.
                 through, and the next packet must arrive whole
    reset_train  core reset 0 to 7 cycles after a head of a line-rate train is taken, then
                 random traffic. No credit or flit from before the reset may appear
+   ===========  ===========================================================================
+
+The order model owes the flits of each input VC and tile column in arrival
+order. A packet belongs to the column of its first flit on the row bus, which
+for a head that may divert is known only from that flit. A head that cut
+through, or whose tail had not reached the link stage when it was granted,
+fails the model when an older flit of its VC is still owed. The tests of the
+queues per VC and column are listed in the table below. The bench holds the
+row credits of one VC toward one column without holding the other VCs.
+
+.. table:: Table 1d. Column-queue tests of the in_port bench
+
+   ===========  ===========================================================================
+   Test         Case and check
+   ===========  ===========================================================================
+   col_block    the row credits of one VC toward one column are held with 13 flits
+                queued behind them, and 28 packets of 9 flits of that VC for the other
+                columns are released, once each with row credits returned 1, 7 and 1
+                to 7 cycles after their flits. The other columns must take at least
+                0.98 flit per cycle over 150 cycles while their backlog lasts, and no
+                flit may leave for the held column
+   alternate    12 rounds of two whole packets of one VC in two column queues, read
+                flit by flit in turn as one row credit is returned to each column in
+                turn. Each flit must leave within 40 cycles of its credit with the
+                output port, output VC and framing of its own packet. In every second
+                round the second packet goes to a global port one level up
+   dbe_other    12 rounds of a double-bit error on a body flit while the scheduler
+                alternates with another queue of the VC, whose flit must be in the
+                decode stage in the squash cycle of every round and be delivered. Then
+                32 rounds in which the next flit of an open failing packet arrives 0 to
+                7 cycles after the release, with one and three banks awake, and the next
+                packets of both queues follow its tail. The flit behind the failing
+                flit is a body flit in half the rounds and the tail in the others, and
+                in each half at least one round must put it in the link stage in the
+                decode cycle of the failing flit. Only the failing packet's later flits
+                may be missing, with exact link credits, row credits, commits and
+                releases
+   vc_full      every queue of one VC holds flits and the VC's link credits are used up
+                with an open packet. A flit of the VC without a credit is dropped once,
+                and a flit of another VC leaves. The open packet's column drains up to
+                the open packet, which must stay until its tail is taken and then pass
+                the older packets. After a refill to the credit limit each held column
+                is released alone and must drain while the others keep every flit
+   bank_queues  4 rounds of three held queues under low load, a burst into two more held
+                queues that wakes a bank, the burst queues drained so that their bank
+                shuts down, then a second burst with the first queues released in turn.
+                At most one bank may shut down in a cycle and none as a bank wakes, a
+                bank must wake within 4 cycles of the free space falling below the
+                margin, the free columns must drain after each quiet period, and a wake
+                and a shutdown must occur while two queues hold flits
+   miss_beside  8 rounds of a route-miss packet (a level error in every fourth) behind a
+                packet of queue (v, 0) whose head has left and whose rest waits for row
+                credits, beside such a packet in another column and ahead of a packet
+                for column 0. The dropped packet must keep its link credits until the
+                packet ahead of it leaves and then return them without a row credit. It
+                must be counted once and take no commit, and a packet for a free column
+                must leave meanwhile
+   scan_stuck   after a core reset the scan must stand at queue (0, 0), and a queue of
+                an idle VC must step in one cycle. One queue is held on its row credits
+                while 120 packets of its VC go to the other columns. The scan must reach
+                it within 8 x T cycles plus 40 for each other column, report it waiting
+                without a step for 300 cycles while at least 60 flits of its VC leave,
+                and step within 40 cycles of its release. A step must move the scan to
+                the next queue, and without discards a queue must either wait or step
    ===========  ===========================================================================
 
 The adapt bench places a status unit in front of ``elh_adapt`` and another
@@ -195,8 +260,9 @@ them into the port. The cost broadcast cases of both benches are listed below.
 
 Every test of the unit lists (``dv/unit/<bench>/tests.txt``) is named in the
 table below with the seeds it runs. A test without a seed runs on the
-default seed 1. The cut-through tests are those of Table 1a, the err tests
-those of Table 7 and the pwr tests are described in Section 4.
+default seed 1. The cut-through tests are those of Table 1a, the column-queue
+tests those of Table 1d, the err tests those of Table 7 and the pwr tests are
+described in Section 4.
 
 .. table:: Table 1b. Unit tests
 
@@ -257,6 +323,10 @@ those of Table 7 and the pwr tests are described in Section 4.
                                                  a second, a middle and a last flit, each at its cycle, and
                                                  commits less releases equal to the flits sent per port
                 limit_divert (33)                the limit rule through the input port
+                col_block (34), alternate (35),  Table 1d
+                dbe_other (36), vc_full (37),
+                bank_queues (38), miss_beside
+                (39), scan_stuck (40)
    sub          latency                          zero-load latency from the row bus to the column channel
                 dr1 (1, 2)                       review case DR1, two inputs whose packets meet on one output
                                                  VC level
