@@ -702,6 +702,7 @@ task automatic test_watchdog();
   int dst;
   int vc;
   logic [31:0] data;
+  int queue_events;
   elh_tb_packet stuck[$];
   boot_awake();
   ports_of(RoleLocal, local_ports);
@@ -717,11 +718,25 @@ task automatic test_watchdog();
   reg_expect(IrqStatusOffset, cause_bit(CauseWatchdog), "IRQ_STATUS");
   reg_expect(WdCaptureOffset, 32'h1 | (32'(dst) << 8) | (32'(vc) << 16), "WD_CAPTURE");
 
-  // The count holds until the VC moves, so a cleared stall stays quiet
+  // The VC's count holds until the VC moves, so a cleared stall raises no
+  // output-VC event again. The input queues that wait behind it are scanned
+  // on their own and report the stall as queue (vc, column of dst) of a
+  // source port.
   irq_clear(cause_bit(CauseWatchdog));
-  expect_invalid(WdCaptureOffset, "WD_CAPTURE after its clear");
-  run_cycles((Limit + 3) << Shift);
-  reg_expect(IrqStatusOffset, 32'h0, "IRQ_STATUS while the same stall lasts");
+  queue_events = 0;
+  for (int k = 0; k < 4; k++) begin
+    run_cycles((Limit + 3) << Shift);
+    reg_read(WdCaptureOffset, data);
+    if (data[0]) begin
+      if (!data[1] || data[18:16] != 3'(vc) || 32'(data[26:24]) != dst % T ||
+          !(int'(data[13:8]) inside {sources}))
+        env.fail($sformatf("WD_CAPTURE %08h while the stall of port %0d VC %0d lasts", data, dst, vc
+                 ));
+      queue_events++;
+      irq_clear(cause_bit(CauseWatchdog));
+    end
+  end
+  if (queue_events == 0) env.fail("no input queue behind the stall raised the watchdog event");
   release_stall(dst, stuck);
 
   // A limit of 0 turns the watchdog off

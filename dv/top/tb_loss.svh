@@ -81,9 +81,11 @@ int          loss_slow;
 int          loss_queued     [P];
 int          loss_transit    [P];
 int          loss_held       [P];
-int          loss_route      [P] [NumVcs][$];
-int          loss_current    [P] [NumVcs];
+// Packets by input queue (vc x T + column), and the queue each VC appends to
+int          loss_route      [P] [NumVcs*T][$];
+int          loss_current    [P] [NumVcs*T];
 int          loss_appending  [P] [NumVcs];
+int          loss_append_queue[P] [NumVcs];
 loss_cause_e loss_cause_q    [P];
 
 // Flits of each row buffer by channel
@@ -134,6 +136,7 @@ logic              tap_append     [P];
 logic              tap_append_head[P];
 logic [VcWidth-1:0] tap_append_vc [P];
 int                tap_append_port[P];
+logic              tap_append_bad [P];
 logic              tap_cut        [P];
 int                tap_queue_total[P];
 logic              tap_pop        [P];
@@ -141,10 +144,10 @@ logic [VcWidth-1:0] tap_pop_vc    [P];
 logic              tap_pop_first  [P];
 int                tap_pop_col    [P];
 logic              tap_pop_read   [P];
-logic [ NumVcs-1:0] tap_head_live [P];
-logic [ NumVcs-1:0] tap_head_first[P];
-logic [ NumVcs-1:0] tap_head_wait [P];
-logic [ NumVcs-1:0] tap_head_bank [P];
+logic [NumVcs*T-1:0] tap_head_live [P];
+logic [NumVcs*T-1:0] tap_head_first[P];
+logic [NumVcs*T-1:0] tap_head_wait [P];
+logic [NumVcs*T-1:0] tap_head_bank [P];
 logic [      T-1:0] tap_sub_lost   [T][T];
 logic [      T-1:0] tap_sub_blocked[T][T];
 logic [      T-1:0] tap_sub_none   [T][T];
@@ -162,37 +165,21 @@ logic              tap_out_full   [P];
 int                tap_tokens     [P];
 
 for (genvar p = 0; p < P; p++) begin : g_loss_in
-  // A VC's head waits when the head of any of its column queues waits
-  for (genvar v = 0; v < NumVcs; v++) begin : g_vc
-    logic [T-1:0] occupied;
-    logic [T-1:0] waiting;
-    logic [T-1:0] blocked;
-    logic         first;
-
-    for (genvar c = 0; c < T; c++) begin : g_col
-      assign occupied[c] = u_dut.g_port[p].u_in_port.u_queue.count_q[v*T+c] != '0 &&
-          !u_dut.g_port[p].u_in_port.u_queue.discard[v*T+c];
-      assign waiting[c] = occupied[c] && !u_dut.g_port[p].u_in_port.u_queue.row_ok_i[c][v];
-      assign blocked[c] = u_dut.g_port[p].u_in_port.u_queue.blocked_o[v*T+c];
-    end
-
-    // Front of the lowest column queue that holds a head to read
-    always_comb begin
-      first = 1'b0;
-      for (int c = T - 1; c >= 0; c--)
-        if (occupied[c]) first = u_dut.g_port[p].u_in_port.u_queue.front_q[v*T+c].first;
-    end
-
-    assign tap_head_live[p][v]  = |occupied;
-    assign tap_head_first[p][v] = first;
-    assign tap_head_wait[p][v]  = |waiting;
-    assign tap_head_bank[p][v]  = |blocked;
+  // Heads of the input queues
+  for (genvar q = 0; q < NumVcs * T; q++) begin : g_queue
+    assign tap_head_live[p][q] = u_dut.g_port[p].u_in_port.u_queue.count_q[q] != '0 &&
+        !u_dut.g_port[p].u_in_port.u_queue.discard[q];
+    assign tap_head_first[p][q] = u_dut.g_port[p].u_in_port.u_queue.front_q[q].first;
+    assign tap_head_wait[p][q] = tap_head_live[p][q] &&
+        !u_dut.g_port[p].u_in_port.u_queue.row_ok_i[q%T][q/T];
+    assign tap_head_bank[p][q] = u_dut.g_port[p].u_in_port.u_queue.blocked_o[q];
   end
 
   assign tap_append[p]      = u_dut.g_port[p].u_in_port.u_link.link_valid_q;
   assign tap_append_head[p] = u_dut.g_port[p].u_in_port.u_link.link_head_q;
   assign tap_append_vc[p]   = u_dut.g_port[p].u_in_port.u_link.link_vc_q;
   assign tap_append_port[p] = int'(u_dut.g_port[p].u_in_port.u_link.chosen.port);
+  assign tap_append_bad[p]  = u_dut.g_port[p].u_in_port.u_link.link_front.bad;
 
   int queued;
 
@@ -342,14 +329,14 @@ bit loss_for_want[P];
 bit loss_for_slow_row[P];
 bit loss_for_slow_behind[P];
 
-// Output port of the packet at the head of an input VC, or -1
-function automatic int loss_head_port(int input_port, int vc);
-  if (!tap_head_first[input_port][vc]) return loss_current[input_port][vc];
-  if (loss_route[input_port][vc].size() > 0) return loss_route[input_port][vc][0];
+// Output port of the packet at the head of an input queue, or -1
+function automatic int loss_head_port(int input_port, int queue);
+  if (!tap_head_first[input_port][queue]) return loss_current[input_port][queue];
+  if (loss_route[input_port][queue].size() > 0) return loss_route[input_port][queue][0];
   return -1;
 endfunction
 
-// Input VC heads by the output port of their packet
+// Input queue heads by the output port of their packet
 function automatic void loss_heads();
   int port;
   int row;
@@ -363,7 +350,7 @@ function automatic void loss_heads();
   loss_slow_waiting = 0;
   for (int p = 0; p < P; p++) begin
     row = p / T;
-    for (int v = 0; v < NumVcs; v++) begin
+    for (int v = 0; v < NumVcs * T; v++) begin
       if (!tap_head_live[p][v]) continue;
       port = loss_head_port(p, v);
       if (port < 0) continue;
@@ -439,10 +426,13 @@ always @(negedge clk) begin
       loss_transit[p] = 0;
       loss_held[p]    = 0;
       loss_cause_q[p] = LossOther;
-      foreach (loss_route[p][v]) begin
-        loss_route[p][v].delete();
-        loss_current[p][v]   = 0;
-        loss_appending[p][v] = 0;
+      foreach (loss_route[p][q]) begin
+        loss_route[p][q].delete();
+        loss_current[p][q] = 0;
+      end
+      foreach (loss_appending[p][v]) begin
+        loss_appending[p][v]    = 0;
+        loss_append_queue[p][v] = 0;
       end
     end
     foreach (loss_row_count[r, c, i, k]) loss_row_count[r][c][i][k] = 0;
@@ -506,13 +496,13 @@ always @(negedge clk) begin
     // the row bus, held in a row buffer
     for (int p = 0; p < P; p++) begin
       if (tap_pop[p]) begin
-        int vc;
-        vc = int'(tap_pop_vc[p]);
-        if (tap_pop_first[p] && loss_route[p][vc].size() > 0)
-          loss_current[p][vc] = loss_route[p][vc].pop_front();
+        int queue;
+        queue = int'(tap_pop_vc[p]) * T + tap_pop_col[p];
+        if (tap_pop_first[p] && loss_route[p][queue].size() > 0)
+          loss_current[p][queue] = loss_route[p][queue].pop_front();
         else if (tap_pop_first[p] && env.window_on) loss_tracking_errors++;
-        port = loss_current[p][vc];
-        if (port % T != tap_pop_col[p] && env.window_on) loss_tracking_errors++;
+        port = loss_current[p][queue];
+        if (tap_pop_read[p] && port % T != tap_pop_col[p] && env.window_on) loss_tracking_errors++;
         loss_queued[port]--;
         if (tap_pop_read[p]) loss_transit[port]++;
       end
@@ -520,11 +510,13 @@ always @(negedge clk) begin
         int vc;
         vc = int'(tap_append_vc[p]);
 
-        // A head that cuts through is never popped, so its packet opens here
+        // A head that cuts through is never popped, so its packet opens here.
+        // A route miss or level error joins the queue of column 0.
         if (tap_append_head[p]) begin
-          loss_appending[p][vc] = tap_append_port[p];
-          if (tap_cut[p]) loss_current[p][vc] = tap_append_port[p];
-          else loss_route[p][vc].push_back(tap_append_port[p]);
+          loss_appending[p][vc]    = tap_append_port[p];
+          loss_append_queue[p][vc] = vc * T + (tap_append_bad[p] ? 0 : tap_append_port[p] % T);
+          if (tap_cut[p]) loss_current[p][loss_append_queue[p][vc]] = tap_append_port[p];
+          else loss_route[p][loss_append_queue[p][vc]].push_back(tap_append_port[p]);
         end
         if (tap_cut[p]) loss_transit[loss_appending[p][vc]]++;
         else loss_queued[loss_appending[p][vc]]++;
