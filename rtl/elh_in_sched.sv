@@ -89,22 +89,83 @@ module elh_in_sched #(
   // --------------------------------------------------------------------------
   // Oldest pick over the VCs
   // --------------------------------------------------------------------------
-  // The arbiter grants whenever any head wants, so the pop and the
-  // cut-through decision behind it skip the age tree.
-  assign pop_o = |want_i;
+  // This is the tournament of elh_arb_age, with every match that can occur
+  // compared at once from the leaves instead of level by level, so only one
+  // age comparison lies on the pop path. A VC wins a level when it won the
+  // level below and beats the winner of the other half.
+  localparam int unsigned Levels = $clog2(NumVcs);
 
-  elh_arb_age #(
-      .N   (NumVcs),
-      .AgeW(AgeWidth)
-  ) u_vc_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req_i    (vc_want),
-      .age_i    (pick_age_o),
-      .advance_i(pop_o),
-      .gnt_o    (vc_grant_o),
-      .gnt_idx_o(pop_vc_o)
-  );
+  logic [NumVcs-1:0] ahead_q;
+  logic [NumVcs-1:0] beats    [  NumVcs];
+  logic [NumVcs-1:0] win      [Levels+1];
+  logic [NumVcs-1:0] vc_grant;
+
+  // The right contestant takes a match when it is older, or as old and
+  // ahead of the round-robin mask while the left one is not.
+  function automatic logic right_takes(
+      logic left_req, logic right_req, logic [AgeWidth-1:0] left_age,
+      logic [AgeWidth-1:0] right_age, logic left_ahead, logic right_ahead);
+    logic [AgeWidth-1:0] diff;
+    diff = left_age - right_age;
+    return right_req && (!left_req || (diff != '0 && !diff[AgeWidth-1]) ||
+                         (diff == '0 && right_ahead && !left_ahead));
+  endfunction
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumVcs; i++) begin
+      for (int unsigned k = 0; k < NumVcs; k++) begin
+        if (i < k) begin
+          beats[i][k] = !right_takes(vc_want[i], vc_want[k], pick_age_o[i], pick_age_o[k],
+                                     ahead_q[i], ahead_q[k]);
+        end else if (i > k) begin
+          beats[i][k] = right_takes(vc_want[k], vc_want[i], pick_age_o[k], pick_age_o[i],
+                                    ahead_q[k], ahead_q[i]);
+        end else begin
+          beats[i][k] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    win[0] = '1;
+    for (int unsigned level = 1; level <= Levels; level++) begin
+      for (int unsigned i = 0; i < NumVcs; i++) begin
+        logic rival;
+        rival = 1'b0;
+        for (int unsigned k = 0; k < NumVcs; k++) begin
+          if ((k >> level) == (i >> level) && (k >> (level - 1)) != (i >> (level - 1))) begin
+            rival |= win[level-1][k] && beats[i][k];
+          end
+        end
+        win[level][i] = win[level-1][i] && rival;
+      end
+    end
+  end
+
+  // The arbiter grants whenever any head wants, so the pop and the
+  // cut-through decision behind it skip the comparison.
+  assign pop_o    = |want_i;
+  assign vc_grant = pop_o ? win[Levels] : '0;
+
+  always_comb begin
+    pop_vc_o = '0;
+    for (int unsigned v = 0; v < NumVcs; v++) begin
+      if (vc_grant[v]) begin
+        pop_vc_o |= VcWidth'(v);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_q <= '1;
+    end else if (pop_o) begin
+      ahead_q <= ~(vc_grant | (vc_grant - 1'b1));
+    end
+  end
+
+  assign vc_grant_o = vc_grant;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -139,9 +200,30 @@ module elh_in_sched #(
     ) << 1) - 1'b1));
   end
 
+  // The tournament against the arbiter it unrolls
+  logic [ NumVcs-1:0] model_grant;
+  logic [VcWidth-1:0] model_vc;
+
+  elh_arb_age #(
+      .N   (NumVcs),
+      .AgeW(AgeWidth)
+  ) u_model_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_i    (vc_want),
+      .age_i    (pick_age_o),
+      .advance_i(pop_o),
+      .gnt_o    (model_grant),
+      .gnt_idx_o(model_vc)
+  );
+
   a_vc_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      vc_grant_o
+  ) && pop_o == (vc_grant_o != '0) && (!pop_o || vc_grant_o[pop_vc_o]));
+  a_vc_tournament :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pop_o == (vc_grant_o != '0) && (!pop_o || vc_grant_o[pop_vc_o]));
+      vc_grant_o == model_grant && (!pop_o || pop_vc_o == model_vc));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
