@@ -333,17 +333,18 @@ queues of one VC share the VC's credits and its reserved entry.
 
 A packet is placed in one queue when its head is in the link stage, and all
 of its flits join that queue. The column of a routable head is the tile
-column of the output port chosen by the adaptive stage in that cycle (Section
-8.7). A head with a route miss or a level error joins queue (v, 0), where it
-is discarded (Section 6.6.4). The port keeps, for every VC, the open packet:
-the output port of the last head of that VC in the link stage, its column
-(the open column, 0 for a route miss or a level error) and whether its tail
-has reached the link stage. Both are set at the end of the head's link-stage
-cycle. A flit that is not a head joins queue (v, open column of v) and is
-committed to the open packet's output port (Section 7.5). The link delivers
-the flits of one VC without interleaving, so the flit behind a head in the
-link stage always finds the column and port of its own packet, and only the
-youngest packet of a VC in the buffer can still wait for its tail.
+column of the output port chosen by the adaptive stage in that cycle
+(Section 8.7). A head with a route miss or a level error joins queue (v, 0),
+where it is discarded (Section 6.6.4). The port keeps, for every VC, the
+open packet: the output port of the last head of that VC in the link stage,
+its column (the open column, 0 for a route miss or a level error) and
+whether its tail has reached the link stage. Both are set at the end of the
+head's link-stage cycle. A flit that is not a head joins queue (v, open
+column of v) and is committed to the open packet's output port (Section
+7.5). The link delivers the flits of one VC without interleaving, so the
+flit behind a head in the link stage always finds the column and port of its
+own packet, and only the youngest packet of a VC in the buffer can still
+wait for its tail.
 
 For every queue the port keeps the route of the packet being read from it:
 the output port, the output VC and the age of the packet. It is set when the
@@ -360,12 +361,14 @@ The read scheduler grants at most one queue head per cycle. A head is
 eligible when it is to be discarded, or when the row credit it needs is free
 and its bank is not written in that cycle (for a head flit, its route RAM is
 not written either). A head flit whose packet is still open, because its
-tail has not reached the link stage, is eligible only while every other queue
-of its VC is empty. A packet can therefore pass older packets of its VC that
-wait for other columns only once all of its flits are in the buffer. The row credit of a flit in queue (v, c) is the credit
-of input VC v toward the row buffer of the subswitch in tile column c, under
-the rule of Section 6.2 with N = 16 (10 on the formal preset). A discard
-reads nothing and takes no row credit.
+tail has not reached the link stage, is eligible only while every other
+queue of its VC is empty. A packet is closed from the cycle in which its
+tail is in the link stage, and the rule also holds for a head that is to be
+discarded. A packet can therefore pass older packets of its VC that wait for
+other columns only once all of its flits are in the buffer. The row credit
+of a flit in queue (v, c) is the credit of input VC v toward the row buffer
+of the subswitch in tile column c, under the rule of Section 6.2 with N = 16
+(10 on the formal preset). A discard reads nothing and takes no row credit.
 
 The pick is made in two steps in one cycle. Within each VC, the T column
 queues with an eligible head are taken in round-robin order: each VC keeps a
@@ -375,8 +378,8 @@ their picked heads is then granted, and ties go round-robin over the VCs.
 The age of a head flit is the cycle in which it was taken at ingress, and
 the age of any other flit is that of its packet, kept per queue from the
 cycle in which its head was granted or cut through. Ages are 10-bit values
-and are compared modulo 1024, so a head that has waited more than 511
-cycles ranks as younger than new heads until it has waited 1024 cycles.
+and are compared modulo 1024, so a head that has waited more than 511 cycles
+ranks as younger than new heads until it has waited 1024 cycles.
 
 A head that waits for one column never holds up a complete packet of its VC
 toward another column, because the two queues take different row credits.
@@ -417,11 +420,11 @@ holds in cycle t. Column c is the column of the flit's packet (Section
    ===  ======================================================================================
 
 A flit of v in the write or check stage is younger than the flit in the link
-stage, and a flit of queue (v, c) in the decode or row stage has already left
-the queue in order, so neither enters the decision.
+stage, and a flit of queue (v, c) in the decode or row stage has already
+left the queue in order, so neither enters the decision.
 
-For a head, conditions 2, 5 and 6 are evaluated in cycle t for the column
-of the minimal port and the column of every offered candidate at once. The
+For a head, conditions 2, 5 and 6 are evaluated in cycle t for the column of
+the minimal port and the column of every offered candidate at once. The
 adaptive choice of cycle t then selects one of these results, and the row
 credit is taken only in the selected column. The column of a candidate that
 is not offered is never selected. The outcome is that of a check of the
@@ -432,17 +435,17 @@ chosen column alone, but the lookups never wait for the choice.
 
 A flit that cuts through is written to its entry in the write stage like
 every other flit, because its bank and entry are fixed in the check stage,
-two cycles before the route result and the row credit that decide the
-cut-through are known. The write lets a flit that fails a condition be
-appended without a stall or a second write. Its word is never read.
+two cycles before the route result and the row credit that decide the cut-
+through are known. The write lets a flit that fails a condition be appended
+without a stall or a second write. Its word is never read.
 
 The entry is freed in cycle t, the cycle of the cut-through, and the free
 takes effect in cycle t + 1 like the free of a granted flit. The flit
 therefore holds its entry from its allocation in cycle 1 to cycle t, and its
 bank counts it as stored for the same cycles (Section 11.2). When the flit
-arrived with occ[v] = 0 it holds the reserved entry of v (Section 6.2) for the
-same cycles. The link credit of the flit is owed from cycle t and is returned
-under Section 6.3, at the earliest in cycle t + 2.
+arrived with occ[v] = 0 it holds the reserved entry of v (Section 6.2) for
+the same cycles. The link credit of the flit is owed from cycle t and is
+returned under Section 6.3, at the earliest in cycle t + 2.
 
 A cut-through happens only in a cycle without a grant, so the input buffer
 still frees at most one entry and takes at most one row credit per cycle.
@@ -453,10 +456,10 @@ back from the row buffer as for a granted flit.
 ~~~~~~~~~~~
 
 A granted flit and a flit that cuts through in cycle t both enter the decode
-stage in cycle t + 1, and conditions 1 and 4 keep every earlier flit of queue
-(v, c) ahead of the flit that cuts through. Table 6d gives the outcome for
-the flit of queue (v, c) in the link stage in cycle t, with g the cycle in
-which the last flit queued in (v, c) is granted.
+stage in cycle t + 1, and conditions 1 and 4 keep every earlier flit of
+queue (v, c) ahead of the flit that cuts through. Table 6d gives the outcome
+for the flit of queue (v, c) in the link stage in cycle t, with g the cycle
+in which the last flit queued in (v, c) is granted.
 
 .. table:: Table 6d. Queue that empties around a link-stage flit
 
@@ -484,10 +487,10 @@ route lookup starts in the check stage, and the route result and the
 adaptive choice are made in the link stage. The route result is written
 beside its entry, the select for the port wake (Section 11.1) and the route
 events are raised, and the packet is committed to its output port (Section
-7.5), as for a buffered head. The route result passes from the link stage
-to the decode stage with the flit, where the header rewrite of Section 8.5
-is applied, and it becomes the route of the packet being read from queue
-(v, c) (Section 6.5.1).
+7.5), as for a buffered head. The route result passes from the link stage to
+the decode stage with the flit, where the header rewrite of Section 8.5 is
+applied, and it becomes the route of the packet being read from queue (v, c)
+(Section 6.5.1).
 
 The open column of v is set in the link stage of the head, so the flit of v
 one cycle behind it already joins the head's queue, whether the head was
@@ -517,29 +520,30 @@ checks set (Table 9).
 
 The discard state is kept per queue and applies only to flits that are not
 heads. A head at the front of a discarding queue is handled by its own route
-result. When a buffered flit of queue q that is not a tail shows a
-double-bit error in the decode stage in cycle d, q discards from cycle d + 1
-until the packet's tail is discarded or squashed. The flit in the decode
-stage in cycle d + 1 is squashed exactly when it belongs to q and is not a
-head: the next flit of q granted in cycle d, or the next flit of the same
-packet that cut through in cycle d, which is possible because q is empty
-then. A flit of another queue in the decode stage in cycle d + 1, also one
-of the same VC, is delivered. A squashed flit is not sent, its entry and
-link credit have already been released, and its row credit is given back
-through a pending count, free again from cycle d + 3 at the earliest, or one
-cycle after the first later cycle in which its column returns no credit.
-From cycle d + 1 condition 2 fails for q, so the rest of the packet is
-appended to q and discarded from it. A double-bit error on a tail squashes
-nothing, and the next packet of q is handled as if no error had occurred.
+result. When a buffered flit of queue q that is not a tail shows a double-
+bit error in the decode stage in cycle d, q discards from cycle d + 1 until
+the packet's tail is discarded or squashed. The flit in the decode stage in
+cycle d + 1 is squashed exactly when it belongs to q and is not a head: the
+next flit of q granted in cycle d, or the next flit of the same packet that
+cut through in cycle d, which is possible because q is empty then. A flit of
+another queue in the decode stage in cycle d + 1, also one of the same VC,
+is delivered. A squashed flit is not sent, its entry and link credit have
+already been released, and its row credit is given back through a pending
+count, free again from cycle d + 3 at the earliest, or one cycle after the
+first later cycle in which its column returns no credit. From cycle d + 1
+condition 2 fails for q, so the rest of the packet is appended to q and
+discarded from it. A double-bit error on a tail squashes nothing, and the
+next packet of q is handled as if no error had occurred.
 
 A malformed header, a headless flit, a flit without a credit and the flits
 after the ninth of an over-long packet are dropped in the check stage and
 never reach the link stage. A head with a route miss or a level error never
-cuts through (condition 3). It is appended to queue (v, 0) and discarded when
-it reaches the front of that queue, as in Table 9, and the rest of its
+cuts through (condition 3). It is appended to queue (v, 0) and discarded
+when it reaches the front of that queue, as in Table 9, and the rest of its
 packet is appended to (v, 0) and discarded behind it. A discard needs no row
-credit, but it waits behind the routable flits ahead of it in queue (v, 0). The ninth flit of an over-long packet can cut
-through with the tail and poison marks set.
+credit, but it waits behind the routable flits ahead of it in queue (v, 0).
+The ninth flit of an over-long packet can cut through with the tail and
+poison marks set.
 
 6.6.5 Grants and cut-through
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -550,21 +554,21 @@ appended (condition 4). The grants never depend on whether the flit in the
 link stage cuts through. A queue head that waits for column c, whether for
 its row credit or for a cycle in which its bank is not written, keeps every
 flit toward c from cutting through (condition 6), so a flit that cuts
-through never takes a row credit that an older buffered head needs, and
-cut-through never delays a buffered head. A flit that loses is read later
-under the scheduler's own order.
+through never takes a row credit that an older buffered head needs, and cut-
+through never delays a buffered head. A flit that loses is read later under
+the scheduler's own order.
 
 6.6.6 Banks and reset
 ~~~~~~~~~~~~~~~~~~~~~
 
-Cut-through reads no bank, so a bank that wakes or shuts down during a
-train does not change which flits cut through. The entry of a flit that
-cuts through is allocated from the usable banks in the check stage as for
-every flit. The bank power slice (Section 11.2) sees the allocation in
-cycle 1, the write in cycle 2 and the entry as stored until the free, and
-sees no read and no queued flit for it. A bank is therefore never shut down
-with the flit in flight, including in the cycles between the free of one
-flit and the allocation of the next.
+Cut-through reads no bank, so a bank that wakes or shuts down during a train
+does not change which flits cut through. The entry of a flit that cuts
+through is allocated from the usable banks in the check stage as for every
+flit. The bank power slice (Section 11.2) sees the allocation in cycle 1,
+the write in cycle 2 and the entry as stored until the free, and sees no
+read and no queued flit for it. A bank is therefore never shut down with the
+flit in flight, including in the cycles between the free of one flit and the
+allocation of the next.
 
 A core reset during a train discards every flit in the input port, including
 flits between the link stage and the row bus, as Section 3.2 describes.
@@ -590,16 +594,20 @@ its output port has a credit for its output VC and the column channel's
 output VC is free (for a head flit) or held by this list (for a body or tail
 flit). Among the output ports with an eligible head, the row buffer takes
 one in round-robin order, and within that output port it proposes the oldest
-eligible head over the VCs. A head flit whose packet's tail has not yet been
-written to the row buffer is eligible only while no flit of another packet
-of its input VC is in the row buffer. In the second stage each column
-channel grants one of the proposals made to it, the oldest first with ties
-broken round-robin. A row buffer reads at most one flit per cycle. A
-proposal that loses the second stage is replaced in the next cycle by a
-proposal for another output port, when one has an eligible head, so the row
-buffer does not idle behind a busy channel. While a proposal waits in the
-second stage, the first stage already picks among the heads as they will be
-if that proposal is granted, so one list can move a flit every cycle.
+eligible head over the VCs. Each row buffer keeps one round-robin pointer
+over the output ports, which moves past the proposed port with every
+proposal except the replacement of a proposal that lost. A head flit whose
+packet's tail has not yet been written to the row buffer is eligible only
+while no flit of another packet of its input VC is in the row buffer. In the
+second stage each column channel grants one of the proposals made to it, the
+oldest first with ties broken round-robin. A row buffer reads at most one
+flit per cycle. A proposal that loses the second stage is replaced in the
+next cycle by a proposal for another output port, when one has an eligible
+head, so the row buffer does not idle behind a busy channel. While a
+proposal waits in the second stage, the first stage already picks among the
+heads as they will be if that proposal is granted, so one list can move a
+flit every cycle while no other output port of the row buffer has an
+eligible head.
 
 A list head that waits for a busy output port never holds up a complete
 packet for another output port of the column, because that packet heads a
@@ -635,20 +643,27 @@ its own input VC, as in a buffer with one queue per VC. A held column VC
 therefore never waits for a packet of another output VC, and deadlock
 freedom rests on the VC levels alone (Section 8.4).
 
-The queue and list state kept in flops is given below for the full preset.
+The queue and list state kept in flops grows as listed below for the full
+preset. The flop counts of whole units come from ``make synth PRESET=full``.
 
 .. table:: Table 6j. Queue state in flops, full preset
 
-   ===============================  ===============  ===============
-   State                            Before           After
-   ===============================  ===============  ===============
-   input port, queue pointers,      8 queues,        64 queues,
-   counts and head fields           about 350 bits   about 2,800 bits
-   input port, route of the packet  8 x 40 bits      64 x 19 bits
+   ==================================  ==================  ====================
+   State                               Before              After
+   ==================================  ==================  ====================
+   input port, queue pointers, counts  8 queues,           64 queues,
+   and head fields                     about 350 bits      2,624 bits
+   input port, next pointer and front  none                1,472 bits
+   of each queue head
+   input port, route of the packet     8 x 40 bits         64 x 19 bits
    being read
-   row buffer, list pointers and    8 lists,         64 lists,
-   counts                           about 110 bits   about 900 bits
-   ===============================  ===============  ===============
+   input port, whole unit              18,633 flops        22,634 flops
+   row buffer, list pointers, valid    8 lists,            64 lists,
+   bits and open marks                 about 110 bits      616 bits
+   row buffer, head fields of every    none (read mux)     960 bits
+   list
+   subswitch, whole unit               40,720 flops        52,048 flops
+   ==================================  ==================  ====================
 
 7. Congestion Status
 ====================
@@ -1420,16 +1435,16 @@ Each input port scans its 8 x T queues (Section 6.5.1) with one pointer. The
 scanned queue is waiting in a cycle when it holds a flit and is not granted,
 and it moves when its head is granted. The pointer stays on a waiting queue
 and steps to the next queue, in the order (v, c) = (0, 0), (0, 1) and so on
-to (7, T - 1) and back, in every cycle in which the scanned queue is empty or
-moves. The port has one count of ticks, cleared in every cycle in which the
-pointer steps, that counts a tick in which the scanned queue is waiting. The
-count holds while any output port in the queue's column is entering sleep,
-asleep or waking, because such a queue may wait for row credits held by
-flits for that port. A queue whose head is to be discarded is not waiting.
-After a core reset the pointer is at queue (0, 0). A queue whose head
-waits for the row credit of column c is therefore reported even while the
-other queues of its VC move. The pointer reaches a queue within one move of
-every other queue that holds flits and one cycle for every empty queue.
+to (7, T - 1) and back, in every cycle in which the scanned queue is empty
+or moves. The port has one count of ticks, cleared in every cycle in which
+the pointer steps, that counts a tick in which the scanned queue is waiting.
+The count holds while any output port in the queue's column is entering
+sleep, asleep or waking, because such a queue may wait for row credits held
+by flits for that port. A queue whose head is to be discarded is not
+waiting. After a core reset the pointer is at queue (0, 0). A queue whose
+head waits for the row credit of column c is therefore reported even while
+the other queues of its VC move. The pointer reaches a queue within one move
+of every other queue that holds flits and one cycle for every empty queue.
 
 For both kinds of count, the first counted tick of a stall only arms the
 count, because it can fall one cycle after the stall began, and every later
@@ -1438,12 +1453,12 @@ watchdog event occurs once: cause bit 4 is set and WD_CAPTURE takes the
 port, the VC, the side (output VC or input queue) and, for an input queue,
 its column (0 for an output VC), if its valid bit is clear. The count then
 holds until the VC or queue moves, so one stall gives one event, and the
-pointer of an input port stays on a stuck queue until it moves. A limit of 0 turns the watchdog
-off. A VC or scanned queue waiting with its port awake therefore raises the
-event after between limit times 2^shift and (limit + 1) times 2^shift cycles
-without a move. A write to WD_CFG that changes the limit or the shift clears
-every count, so the new setting applies from the write, and leaves the scan
-pointers where they are.
+pointer of an input port stays on a stuck queue until it moves. A limit of 0
+turns the watchdog off. A VC or scanned queue waiting with its port awake
+therefore raises the event after between limit times 2^shift and (limit + 1)
+times 2^shift cycles without a move. A write to WD_CFG that changes the
+limit or the shift clears every count, so the new setting applies from the
+write, and leaves the scan pointers where they are.
 
 The watchdog only reports. It never drops or flushes a flit, because the
 only wait inside the router is for downstream credits on the VC's own output
