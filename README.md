@@ -339,42 +339,50 @@ its netlist at the slow corner in OpenSTA. `make synth UNIT=elh_sub` runs one
 unit and `PRESET=mid` the mid preset. The results, the timing report and every
 failing path (unit, start, end and slack) are written to `build/synth/full/`.
 The figures below were measured by `make synth PRESET=full`, unit by unit.
-The `elh_in_port`, `elh_status`, `elh_sub`, `elh_csr` and `elh_pwr` rows come
-from this release's RTL. The `elh_col` row was measured by
-`make synth UNIT=elh_col PRESET=full` after its output arbitration was
-rebuilt. The other rows come from earlier RTL, and their units have changed
-since only in assertions and parameters that synthesis leaves out, or in the
-split of a file into two modules. The totals count every instance of a unit in
+The `elh_in_port`, `elh_sub`, `elh_col` and `elh_err` rows come from this
+release's RTL, each by `make synth UNIT=<unit> PRESET=full`. The
+`elh_status`, `elh_csr` and `elh_pwr` rows come from the RTL before the
+input queues per column, and of these units only the watchdog read of
+`elh_csr` has changed since. The other rows come from earlier RTL, and their
+units have changed since only in assertions and parameters that synthesis
+leaves out, or in the split of a file into two modules. The totals count every instance of a unit in
 the full top and leave out the top's own logic.
 
 | Unit           |   Cells | Macros | Area (um2) | Setup WNS (ps) | Failing ends | Instances | Total cells |
 |----------------|--------:|-------:|-----------:|---------------:|-------------:|----------:|------------:|
-| `elh_in_port`  | 115,572 |     26 |   24,631.3 |         +343.7 |            0 |        64 |   7,396,608 |
-| `elh_sub`      | 336,567 |      0 |   42,356.6 |         +369.4 |            0 |        64 |  21,540,288 |
-| `elh_col`      | 268,932 |      0 |   36,435.6 |         +573.7 |            0 |        64 |  17,211,648 |
+| `elh_in_port`  | 158,455 |     26 |   29,374.1 |         +531.9 |            0 |        64 |  10,141,120 |
+| `elh_sub`      | 414,496 |      0 |   52,577.5 |         +668.2 |            0 |        64 |  26,527,744 |
+| `elh_col`      | 253,341 |      0 |   34,798.4 |         +611.6 |            0 |        64 |  16,213,824 |
 | `elh_out_port` |   5,866 |      0 |      859.2 |        +1108.8 |            0 |        64 |     375,424 |
 | `elh_row`      |  69,992 |      0 |   12,071.0 |        +1720.9 |            0 |         8 |     559,936 |
 | `elh_csr`      |  77,033 |      8 |   13,368.6 |        +1003.8 |            0 |         1 |      77,033 |
 | `elh_pwr`      |  51,996 |      0 |    6,771.6 |         +841.0 |            0 |         1 |      51,996 |
-| `elh_err`      |  35,042 |      0 |    5,115.0 |        +1567.8 |            0 |         1 |      35,042 |
+| `elh_err`      |  41,475 |      0 |    6,005.6 |        +1572.0 |            0 |         1 |      41,475 |
 | `elh_status`   |  90,904 |      0 |   11,579.2 |         +792.3 |            0 |         1 |      90,904 |
-| Total          |         |  1,672 |  6,807,495 |                |              |           |  47,338,879 |
+| Total          |         |  1,672 |  7,661,282 |                |              |           |  54,079,456 |
 
 A unit's cells include its macros. Every unit meets 333 MHz. The adaptive
 choice of the input port selects registered cost fields that `elh_status`
 forms once for every output port (specification, section 7.3), so no
 arithmetic follows the select in the choice cycle. The worst path of
-`elh_in_port` now runs from `cost_i` through the choice into the idle flags of
-the link-credit mirror (+343.7 ps). The committed count adds 34,751 cells to
+`elh_in_port` runs from `cost_i` through the choice into the idle flags of
+the link-credit mirror (+531.9 ps). Its read pick over 64 queues is a
+round robin per VC beside an oldest-first tournament over the eight VCs with
+every match compared at once, and each queue keeps the next pointer and
+front of its head in flops, so a pop reads no RAM (+607 ps on that path).
+The queues per column add 42,883 cells and 4,001 flops to the unit. The committed count adds 34,751 cells to
 `elh_status` at the full preset, one gate per input and output pair for the
 commits and one for the releases, and its worst path runs from `commit_i`
 through the port decode and the population count into the add registers
 (+792.3 ps).
 The output arbiter of `elh_col` picks the next flit a cycle ahead from
 registered state, so only the egress ready and the credit of the picked VC
-reach the grant, and its worst path runs from `vc_credit_ok_i` to
-`grant_valid_o` (+573.7 ps). The worst path of `elh_sub` stays within the
-allocator, from `prop_vc_q` to `prop_head_q` (+369.4 ps), and that of
+reach the grant, and its worst path runs to `grant_valid_o` (+611.6 ps).
+Its column buffers now keep their list head fields in flops, as the row
+buffers do. The row-buffer lists per input VC and output port add 77,929
+cells and 11,328 flops to `elh_sub` (+4.99 million cells over 64 tiles), and
+its worst path runs from the second allocation stage into the column credit
+mirror (+668.2 ps). That of
 `elh_pwr` runs from `pwr_cfg_i` into the idle counters of the sleep logic
 (+841.0 ps).
 
@@ -388,9 +396,9 @@ synchronizers, and the congestion status network sits in its own unit,
 with its units as black boxes, because they take `flit_t` and `iflit_t` as
 type parameters and `read_slang` refuses a black box with a type parameter.
 
-The next-pointer and queue-front arrays of `elh_in_port` are declared per
-bank (1,632 and 864 bits each), so the unit is synthesized with the memory
-limit of `syn/config.mk`. Its 26 macros are 24 `fakeram7_128x64` (the data
+The link array of `elh_in_port`, which holds the next entry and front beside
+each entry, is declared per bank (2,208 bits each), so the unit is
+synthesized with the memory limit of `syn/config.mk`. Its 26 macros are 24 `fakeram7_128x64` (the data
 and route RAMs of the four banks) and the two `fakeram_512x8` of the group
 tables. The counters of `elh_csr` sit in eight `fakeram7_128x64`, two words
 of 512 bits for each port.
@@ -439,17 +447,19 @@ Hold is repaired twice. The clock tree stage repairs it to zero slack, and
 the repair on global-route parasitics keeps a margin of 10 ps
 (`ELH_GRT_HOLD_MARGIN` in `syn/config.mk`, applied by `syn/grt_hold.tcl`).
 Detailed routing then takes a few picoseconds off the fast corner, and in
-`elh_col` up to 13 ps, so `elh_col` keeps a margin of 20 ps. The worst hold paths are short flop-to-flop
+`elh_col` up to 13 ps, so `elh_col` keeps a margin of 20 ps and `elh_csr`
+one of 15 ps. The worst hold paths are short flop-to-flop
 and input-to-flop paths at BC, where the 50 ps clock uncertainty also applies.
 
 The figures below were measured by `make pnr UNIT=<unit> NUM_CORES=2` with
-this release's flow settings, with three to five layouts at a time on one
-8-core machine with 24 GB. The `elh_in_port`, `elh_csr` and `elh_status` rows
-come from the RTL before the committed count, which has changed these units
-since, and were not repeated. The `elh_col` row was measured on this
-release's RTL and settings beside the other builds of this release. The layouts of `elh_in_port` and `elh_csr` were
-resumed at detailed routing from the global route of an earlier run with the
-same RTL and settings. Run time is the sum of the flow's stage times, and peak
+this release's flow settings, one layout at a time beside other builds on
+one 8-core machine with 24 GB. The `elh_status`, `elh_csr` and `elh_err` rows
+were laid out on this release's RTL. The `elh_in_port`, `elh_sub` and
+`elh_col` rows come from the RTL before the input queues per column and the
+row-buffer lists per output, which have changed these units since, and the
+`elh_in_port` row also from the RTL before the committed count. They were
+not repeated. The layout of `elh_in_port` was resumed at detailed routing
+from the global route of an earlier run with the same RTL and settings. Run time is the sum of the flow's stage times, and peak
 memory is that of the largest stage.
 
 | Unit           | Preset |  Cells | Area (um2) | Setup WC and BC (ps) | Hold WC and BC (ps)  | Reset test    | Run time | Peak memory |
@@ -459,16 +469,15 @@ memory is that of the largest stage.
 | `elh_col`      | formal | 29,961 |    3,589.9 | +277.8 and +990.8    | +31.6 and +6.9       | PASS, PASS    |  189 min |     10.2 GB |
 | `elh_row`      | formal |  3,051 |      421.7 | +1637.3 and +1848.4  | +43.7 and +5.7       | PASS, PASS    |    6 min |      2.2 GB |
 | `elh_out_port` | mid    |  7,239 |      985.7 | +1053.0 and +1104.1  | +42.2 and +5.7       | PASS, PASS    |   30 min |      2.7 GB |
-| `elh_csr`      | mid    | 31,666 |    5,517.0 | +893.9 and +1035.0   | +31.9 and +0.6       | PASS, PASS    |   93 min |      8.9 GB |
+| `elh_csr`      | mid    | 34,627 |    5,760.8 | +889.8 and +1033.9   | +34.8 and +2.9       | PASS, PASS    |   70 min |     10.0 GB |
 | `elh_pwr`      | mid    | 10,699 |    1,343.7 | +1061.4 and +1582.6  | +39.6 and +3.8       | PASS, PASS    |   39 min |      3.6 GB |
-| `elh_err`      | mid    | 12,220 |    1,576.9 | +1379.5 and +1728.4  | +38.1 and +2.1       | PASS, PASS    |   49 min |      3.8 GB |
-| `elh_status`   | mid    |  6,379 |      758.6 | +702.8 and +948.9    | +37.7 and +5.4       | PASS, PASS    |   33 min |      3.1 GB |
+| `elh_err`      | mid    | 14,315 |    1,832.0 | +1413.9 and +1739.9  | +38.6 and +3.1       | PASS, PASS    |   28 min |      4.6 GB |
+| `elh_status`   | mid    | 18,297 |    2,193.5 | +862.5 and +1478.5   | +23.4 and +3.9       | PASS, PASS    |   31 min |      5.6 GB |
 
 Every unit passes. Cells leave out fill and tap cells. The reset test column
 gives the verdict on the synthesized and on the routed netlist. The worst
-hold slack is +0.6 ps, at BC in `elh_csr`, where 2,280 hold buffers were
-added after global routing, and `elh_col` ends with +6.9 ps with its margin
-of 20 ps.
+hold slack of this release's layouts is +2.9 ps, at BC in `elh_csr` with its
+margin of 15 ps, and of all rows +2.2 ps, at BC in `elh_in_port`.
 
 ### 6.5 Continuous integration time
 
