@@ -573,13 +573,17 @@ is charged to exactly one cause, found in the state of the cycle before and
 taken in the order of Table 3a, nearest the output first. A flit is bound
 for a port by the route result written at the link stage of its input port.
 A flit that cuts through the input buffer goes from the link stage straight
-to row transit.
+to row transit. The testbench follows the packets of every input queue (input
+VC and tile column) in order, and ``loss_tracking_errors`` counts every
+window cycle in which its count of queued or row-buffer flits differs from
+the design's, which must stay 0.
 
 In the congestion tests the slow port is the global port whose link model
 drains at a quarter of line rate. Every other local and global port is a
-non-minimal candidate of the hot traffic. A head of an input VC is stuck
+non-minimal candidate of the hot traffic. A head of an input queue is stuck
 when its packet goes to the slow port and it has no row credit for the slow
-port's tile column. The causes that name the slow port or the candidates are
+port's tile column. The causes below that name an input VC head are charged
+per input queue head. The causes that name the slow port or the candidates are
 never charged in the throughput tests, which have neither.
 
 .. table:: Table 3a. Causes of a lost output slot (``loss_slot_<cause>_percent``)
