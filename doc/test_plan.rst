@@ -576,7 +576,7 @@ A flit that cuts through the input buffer goes from the link stage straight
 to row transit. The testbench follows the packets of every input queue (input
 VC and tile column) in order, and ``loss_tracking_errors`` counts every
 window cycle in which its count of queued or row-buffer flits differs from
-the design's, which must stay 0.
+the design's.
 
 In the congestion tests the slow port is the global port whose link model
 drains at a quarter of line rate. Every other local and global port is a
