@@ -177,10 +177,13 @@ applied to the mid preset. The mid-preset figures are listed below.
 | Zero-load latency, diverted, every pair                 | at most 20 cycles                               | 14 cycles (132 pairs)                                                                           | `make test` (top latency_nonmin)          |
 | Latency at line rate, one bank awake                    | 18 and 20 cycles                                | 14 and 14 cycles                                                                                | `make test` (top latency_paced)           |
 | Header through one input port, line rate, one bank      | at most 5 cycles (zero-load)                    | 5 cycles, queue at most 4 flits                                                                 | `make test` (in_port bank_return)         |
-| Throughput, 4-flit                                      | at least 95 % (full)                            | 95.69 % mean (94.50 to 96.80), 2 of 4 seeds missed                                              | `make measure PRESET=mid` (throughput4)   |
-| Throughput, 9-flit                                      | at least 92 % (full)                            | 92.48 % mean (91.77 to 93.08), 1 of 4 seeds missed                                              | `make measure PRESET=mid` (throughput9)   |
-| Throughput under congestion                             | at least 80 %                                   | 62.35 %, missed (bound 83.58 %)                                                                | `make test` (top congestion)              |
-| Same, cold start with every port asleep                 | at least 80 %                                   | 50.30 %, missed                                                                                | `make test` (top congestion +cold=1)      |
+| Throughput, 4-flit (RTL before the column queues)       | at least 95 % (full)                            | 95.69 % mean (94.50 to 96.80), 2 of 4 seeds missed                                              | `make measure PRESET=mid` (throughput4)   |
+| Throughput, 9-flit (RTL before the column queues)       | at least 92 % (full)                            | 92.48 % mean (91.77 to 93.08), 1 of 4 seeds missed                                              | `make measure PRESET=mid` (throughput9)   |
+| Throughput under congestion                             | at least 80 %                                   | 65.18 %, missed (bound 83.58 %)                                                                 | `make test` (top congestion)              |
+| Same, cold start with every port asleep                 | at least 80 %                                   | 67.22 %, missed                                                                                 | `make test` (top congestion +cold=1)      |
+| Ordered flow beside a backed-up column, same input VC   | test bound: 80 % of its share, in order         | met                                                                                             | `make test` (top ordered_share)           |
+| Other columns of an input VC behind a backed-up one     | test bound: 80 % of the rate beside it          | met                                                                                             | `make test` (top column_block)            |
+| Fast output passing a blocked row-buffer list           | test bound: 80 % of line rate                   | met                                                                                             | `make test` (top row_pass)                |
 | Committed flits of the slow port at a burst             | at most L - 1 + P x (4 + 8n), 270 here          | 140 (limit 64)                                                                                  | `make test` (top commit_burst)            |
 | Committed count and peak read over APB                  | exact                                           | met, and every count 0 once traffic drains, in every test                                       | `make test` (top commit_peak, all)        |
 | Wait for a sleeping port, random wake times             | at most W + 64 cycles                           | met                                                                                             | `make test` (top wake_random)             |
@@ -219,7 +222,8 @@ gone (m024, m035, m036, m043, m045, m046, m051, m055, m056 and m059).
 
 The throughput rows come from the throughput and congestion seeds that
 `make measure PRESET=mid` runs (`dv/top/tests_measure_mid.txt`), on models
-of this release's RTL. The figure of each seed is given below.
+of the RTL before the input queues per column. They were not run on this
+release's RTL. The figure of each seed is given below.
 
 | Test            | Seeds          | Accepted throughput in seed order |
 |-----------------|----------------|-----------------------------------|
@@ -250,14 +254,17 @@ cycles of use case 3 more than two hours.
 Each line names a missing part, a missed target or a known weakness, with its
 reason. Failing tests are also listed in `dv/known_issues.txt`.
 
-- Use case 2 misses on the mid preset: 62.35 % of offered against 80 % (bound 83.58 %) and 50.30 % from a cold start (`make test`, top congestion seeds 30 and 36), and 62.44 %, 63.05 % and 57.96 % cold on the seeds of `make measure PRESET=mid`. It was not measured on the full preset on this RTL (Section 4.2). Before the committed count the same tests gave 60.12 % and 53.43 %, so the change is within the spread of the seeds. The loss breakdown of the warm run (test plan, section 3.2; seed 30, 37.65 % of the offered output slots lost) puts almost none of the loss on packets for the slow port: 11.7 points are flits queued behind an input VC head that waits for another port, 8.2 the column transit, 6.3 row-buffer flits behind a blocked head, 4.2 the row transit and 3.9 the row-buffer allocation, spread over the local and global candidates (18.0) and the endpoint ports (15.1). The cold run loses 11.4 points behind input VC heads for the slow port while the candidates wake. The slow port's committed count peaks at 454 flits in the first 2,000 cycles and 227 in the window of the warm run, and at 683 in the cold run.
-- Use case 1 is not measured on the full preset on this RTL (Section 4.2). On the mid preset the means meet both targets (95.69 % and 92.48 %, `make measure PRESET=mid`), but seeds 22 and 72 miss with 4-flit packets (94.89 % and 94.50 %) and seed 71 with 9-flit packets (91.77 %). Before the committed count the means were 95.15 % and 92.24 %, with seeds 71 and 72 (4-flit) and 62 (9-flit) missing, so the seeds that miss have moved but their number has not. The losses of these runs are mostly in the column transit and behind held output VCs (loss lines of the test plan, section 3.2).
+- Use case 2 misses on the mid preset: 65.18 % of offered against 80 % (bound 83.58 %) and 67.22 % from a cold start (`make test`, top congestion seeds 30 and 36), against 62.35 % and 50.30 % before the input queues per column and the row-buffer lists per output port. With the input change alone seed 30 gave 65.94 %, and with the row-buffer change alone 61.22 %, each measured once in a development build of the same tests. The loss breakdown of seed 30 (test plan, section 3.2; 34.82 % of the offered output slots lost) now charges under 2 points to the input queues, against 11.7 before: 10.6 points go to row-buffer heads that wait for a column channel VC held by another packet, 8.6 to the column transit, 4.3 to held output VCs at the column and 3.8 to row-buffer allocation. This is the first attempt of the queue redesign. The seeds of `make measure PRESET=mid` and the full preset were not run on this RTL.
+- A packet passes older packets of its input VC in the input buffer or a row buffer only once all of its flits are in that buffer, to keep deadlock freedom (specification, sections 6.5.2, 6.7 and 6.8). In a row buffer the lists of one input VC share the VC's 9 entries, so a 9-flit packet passes no waiting flit of its VC, and no cap limits the flits of one output port in a row buffer.
+- In the subswitch bench, matching seed 1 matches 200 % of one flit per cycle against the bench bound of 204 % (`make test`, sub matching), because the row buffer takes its output ports in round-robin order and proposes a contended port more often. Seeds 1 to 8 give 200 to 243 %, the same mean as before.
+- The scan pointer of an input port stays on a stuck queue until it moves, so a second stuck queue of the same port is reported only after the first moves (specification, section 9.2).
+- Use case 1 is not measured on the full preset on this RTL, and the seeds of `make measure PRESET=mid` were not run on the RTL of the input queues per column (Section 4.1 gives them for the RTL before). On that earlier RTL the mid-preset means met both targets (95.69 % and 92.48 %), but seeds 22 and 72 missed with 4-flit packets (94.89 % and 94.50 %) and seed 71 with 9-flit packets (91.77 %), mostly through the column transit and held output VCs.
 - `.ci/run` needs 3 h 27 min of CPU time on this machine (Section 6.5), up from 2 h 46 min, mostly for the four chain proofs and the new tests. On two cores that is above the 90 minutes that CI aims at, and a machine of the same kind whose CPU is about twice as slow, as has been seen, would need more than the 120 minutes after which CI stops a run. It was not run on two cores this release.
 - None of the sixteen full-preset tests of `make measure` was run on this RTL (Section 4.2), because the build needs about 12 GB in conversion and a machine of its own for about an hour and a half.
 - Use case 3 has not been run on the full preset over 200,000 cycles. The last full-preset run, 50,000 cycles on earlier RTL and the old wiring of the power tests, kept 9.00 of 15 global ports awake against 8, with 75.00 % of input-buffer bank-cycles in shutdown and 96.22 % of row-buffer clock enables off (`make measure`, low_load).
 - In cost_saturated one packet that goes to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329 (`make test`, top cost_saturated), because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake. The choice under test passes, and every probe diverts onto a sleeping port.
 - The hold rule is checked per packet only in the adaptive unit bench. At the top level the scoreboard checks that every route is legal, not which legal candidate was taken.
-- The layouts of `elh_in_port`, `elh_status` and `elh_csr` come from the RTL before the committed count and were not repeated on this release's RTL (Section 6.4). The hold slack at BC ends within a few picoseconds in several units (+0.6 ps in `elh_csr`, +2.1 ps in `elh_err`). `elh_in_port`, `elh_sub`, `elh_col` and `elh_row` are laid out only at the formal preset, so none of them has a mid-preset layout.
+- The layouts of `elh_in_port`, `elh_sub` and `elh_col` come from RTL before the input queues per column and the row-buffer lists per output port, and were not repeated (Section 6.4). The hold slack at BC ends within a few picoseconds in every unit (+2.2 ps in `elh_in_port`, +2.9 ps in `elh_csr` with a 15 ps margin). `elh_in_port`, `elh_sub`, `elh_col` and `elh_row` are laid out only at the formal preset, so none of them has a mid-preset layout.
 - `make gate-top` has not yet run its test on the netlist, because the Verilator build of the 672,862-cell netlist model did not finish (Section 6.4), so no top-level test has run on a synthesized netlist.
 - The commit limit bounds the sum of the flits committed to a port, not the share of one input, so one input can still fill its own row credit toward the port's column with flits for a slow port below the limit, and with two interleaved VCs per input the bound at a burst start exceeds the row buffers of one column (specification, section 8.9). Flits queued behind another port's head count for their own port, so an idle port can show a count (specification, section 7.5).
 - The congestion test sets its ordered share from the port count (1.0 % of packets on the mid preset, 0.3 % on the full preset), because ordered hot packets must take the slow port and above its drain rate no route choice can hold the target (specification, section 8.9).
@@ -271,7 +278,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - The counter read path takes up to about 260 core cycles on the full preset, within the 400 the specification allows, and the counter sweeper reads or writes its RAM in every cycle.
 - The Murphi model leaves out several VCs, the other ports, a core reset during the handshake and wake times above five cycles (specification, section 10.4).
 - STATUS bit 0 (sweep busy) can never be read as 1, because every APB access during the table sweep completes with PSLVERR (specification, Table 2). Software learns that the sweep has ended from the first access that completes normally.
-- Age stamps are 10 bits, so the oldest-first preference is only defined while the waiting packets arrived within 512 cycles of each other. It affects fairness, never correctness.
+- Age stamps are 10 bits, so the oldest-first preference is only defined while the waiting packets arrived within 512 cycles of each other, and a queue head of the input port that has waited longer ranks as young. The read scheduler therefore gives no bound in grants on the wait of an eligible head. It affects fairness, never correctness.
 - Mutants m013 and m015 survive and are waived as equivalent (`dv/mutants/waivers.txt`). eqy proves m013 (`make eqy`), and proves `elh_col` with m015 equivalent only at the formal preset, in 18 minutes (`dv/mutants/eqy.sh --timeout 1800 m015`), with no result within 15 minutes at the mid preset. The occupancy count of the mid and formal presets is too narrow to reach the limit of 255, so only the reasoning covers the full preset.
 
 ## 6. Synthesis and layout
