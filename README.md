@@ -211,8 +211,10 @@ applied to the mid preset. The mid-preset figures are listed below.
 | Mutants killed                                          | every row, at most 2 waived                     | 54 killed, 2 waived of 56                                                                       | `make mutants`                            |
 | Waived mutant m013 equivalent                           | proved                                          | proved, 20 s                                                                                    | `make eqy`                                |
 
-The coverage, formal and mutant figures come from the `.ci/run` of this
-release (Section 6.5). `make model` and
+The coverage and mutant figures come from the `.ci/run` of the previous
+release, before the input queues per column, and were not repeated on this
+RTL. On this RTL `make formal` passed all 28 tasks (14 proofs and 14 covers,
+among them the new column-size proof of `elh_vc_buf`). `make model` and
 `make eqy`, which CI does not run, were run on their own, and the time of the
 eqy proof was taken on a loaded machine.
 
@@ -497,8 +499,8 @@ empty `HOME`, as listed below.
 
 | Revision                                   | Cores                     | Wall time   | CPU time   | Result                               |
 |--------------------------------------------|---------------------------|-------------|------------|--------------------------------------|
-| this release                               | 8, nothing else running   | 26 min 34 s | 3 h 27 min | 218 passed, 0 failed, 3 known issues |
-| this release, first run                    | 6, beside a layout        | 44 min 54 s | 3 h 13 min | 218 passed, 0 failed, 3 known issues |
+| previous release                           | 8, nothing else running   | 26 min 34 s | 3 h 27 min | 218 passed, 0 failed, 3 known issues |
+| previous release, first run                | 6, beside a layout        | 44 min 54 s | 3 h 13 min | 218 passed, 0 failed, 3 known issues |
 | before the cost broadcast and the priority | 2 (`taskset -c 0,1`)      | 79 min 55 s | 2 h 39 min | 195 passed, 0 failed, 3 known issues |
 
 The first run of this release inherited an affinity of six cores and ran
