@@ -130,6 +130,13 @@ and the timing checks come from the cut-through rules of the specification.
                 through, and the next packet must arrive whole
    reset_train  core reset 0 to 7 cycles after a head of a line-rate train is taken, then
                 random traffic. No credit or flit from before the reset may appear
+   discard_cut  a double-bit error on the flit before the tail of a packet, with the tail
+                read right behind it in 12 rounds and arriving 0 to 7 cycles after the
+                credits are released in 16 more, with one and with three banks awake.
+                Every buffered tail and at least one late tail that cut through must be
+                squashed. The next packet into the emptied queue and one toward another
+                column of the VC must then put every flit on the row bus 5 cycles after
+                its ingress
    ===========  ===========================================================================
 
 The order model owes the flits of each input VC and tile column in arrival
@@ -316,7 +323,8 @@ described in Section 4.
                 (11)                             sweep and a core reset with flits waiting
                 cut_refill (25), new_column      Table 1a
                 (26), dbe_cut (27),
-                reset_train (28), cut_held (29)
+                reset_train (28), cut_held
+                (29), discard_cut (41)
                 status_lag (30)                  Table 1c
                 release_dbe (31, 32)             commits of every routable flit and releases of the flits
                                                  squashed or discarded behind double-bit errors on a header,

@@ -3121,6 +3121,7 @@ module tb_in_port;
       "bank_queues":  test_bank_queues();
       "miss_beside":  test_miss_beside();
       "scan_stuck":   test_scan_stuck();
+      "discard_cut":  test_discard_cut();
       default:        fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

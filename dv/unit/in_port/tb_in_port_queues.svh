@@ -1020,3 +1020,150 @@ task automatic test_scan_stuck();
   drain();
   scan_watch = 1'b0;
 endtask
+
+// --------------------------------------------------------------------------
+// discard_cut
+// --------------------------------------------------------------------------
+// A double-bit error on the flit before a tail, with the tail squashed behind
+// it. The squash ends the queue's discard, so the next packet into the empty
+// queue and one toward another column of its VC must cut through.
+
+// Every flit of one packet into an idle port leaves ClaimedLatency cycles
+// after its own ingress handshake
+task automatic send_through(int vc, int column, int length, string label);
+  flit_t  flits   [$];
+  longint taken   [$];
+  longint left    [$];
+  longint start;
+  int     arrived;
+  int     seen;
+  build_packet(vc, probe_head(column, vc), length, flits);
+  foreach (flits[i]) begin
+    taken.push_back(-1);
+    left.push_back(-1);
+    queue_flit(flits[i]);
+  end
+  start   = cycle;
+  arrived = 0;
+  seen    = 0;
+  while (seen < length) begin
+    @(posedge clk);
+    if (in_valid && in_ready && arrived < length &&
+        in_flit.data[DataW-1-:SerialW] == flits[arrived].data[DataW-1-:SerialW]) begin
+      taken[arrived] = cycle;
+      arrived++;
+    end
+    if (row_valid && int'(row_flit.in_vc) == vc && seen < length &&
+        row_flit.flit.data[DataW-1-:SerialW] == flits[seen].data[DataW-1-:SerialW]) begin
+      left[seen] = cycle;
+      seen++;
+    end
+    if (cycle - start > 60)
+      fail($sformatf(
+           "%s: %0d of %0d flits of VC %0d left for column %0d within 60 cycles",
+           label,
+           seen,
+           length,
+           vc,
+           column
+           ));
+  end
+  foreach (flits[i]) begin
+    if (left[i] - taken[i] != longint'(ClaimedLatency))
+      fail($sformatf(
+           "%s: flit %0d of VC %0d for column %0d taken in cycle %0d, on the row bus in cycle %0d, cut-through takes %0d",
+           label,
+           i,
+           vc,
+           column,
+           taken[i],
+           left[i],
+           ClaimedLatency
+           ));
+  end
+endtask
+
+// The flit before the tail fails in the decode stage, and the tail behind
+// it is squashed, read from the buffer when late is clear and otherwise cut
+// through after a gap. A squash shows as a release in the cycle after the
+// failing flit leaves. Returns whether the tail was squashed.
+task automatic discard_cut_case(bit late, int gap, output bit squashed);
+  flit_t  failing [$];
+  int     vc;
+  int     column;
+  int     length;
+  int     target;
+  int     pkt;
+  int     first;
+  int     cuts;
+  longint row;
+  string  outcome;
+  vc     = rand_below(NumVcs);
+  column = rand_below(int'(T));
+  length = late ? 4 : rand_range(3, MaxPacketFlits);
+  target = length - 2;
+  use_row_credits(column, vc);
+  build_packet(vc, probe_head(column, vc), length, failing);
+  for (int i = 0; i < (late ? length - 1 : length); i++) queue_flit(failing[i]);
+  wait_sent();
+  wait_cycles(30);
+  pkt = packet_of(vc, failing[0].data);
+  flip_bits(failing[target].data, HdrWidth + 4, HdrWidth + 11);
+  expect_cut(vc, failing[target].data);
+
+  first = release_log.size();
+  cuts  = cut_squashed;
+  release_column(column, vc);
+  if (late) queue_flit(failing[length-1], 1'b0, gap);
+  drain();
+  if (!fail_row.exists(pkt)) fail("failing flit never left");
+  row      = fail_row[pkt];
+  squashed = 1'b0;
+  for (int i = first; i < release_log.size(); i++) begin
+    if (release_log[i].pkt == pkt && release_log[i].index == length - 1)
+      squashed = release_log[i].cycle == row + 1;
+  end
+  outcome = squashed ? "squashed" : "discarded";
+  if (cut_squashed != cuts) outcome = {outcome, " after a cut-through"};
+  $display("discard_cut: flit %0d of %0d failed on VC %0d column %0d, tail %s", target, length, vc,
+           column, outcome);
+  check_events();
+  check_commit_sums();
+
+  // Idle port, same queue, then another column of the VC
+  wait_cycles(20);
+  send_through(vc, column, rand_range(1, MaxPacketFlits), "packet into the emptied queue");
+  drain();
+  send_through(vc, other_column(column), rand_range(1, MaxPacketFlits),
+               "packet toward another column");
+  drain();
+  check_events();
+  check_commit_sums();
+endtask
+
+task automatic test_discard_cut();
+  bit squashed;
+  int hits     [2];
+  int cuts;
+  row_delay_min = 1;
+  row_delay_max = 3;
+  hits          = '{default: 0};
+  for (int round = 0; round < 12; round++) begin
+    discard_cut_case(1'b0, 0, squashed);
+    hits[0] += int'(squashed);
+  end
+
+  // A late tail can meet the failing read only with three banks awake,
+  // because with one bank its write blocks that read.
+  cuts = cut_squashed;
+  for (int round = 0; round < 16; round++) begin
+    if (round % 8 == 0) keep_banks_awake(round >= 8);
+    discard_cut_case(1'b1, round % 8, squashed);
+    hits[1] += int'(squashed);
+  end
+  keep_banks_awake(1'b0);
+  $display("discard_cut: tail squashed in %0d of 12 buffered and %0d of 16 late rounds, %s",
+           hits[0], hits[1], $sformatf("%0d after a cut-through", cut_squashed - cuts));
+  if (hits[0] != 12) fail($sformatf("buffered tail squashed in %0d of 12 rounds", hits[0]));
+  if (cut_squashed == cuts) fail("no late tail squashed after a cut-through");
+endtask
