@@ -611,6 +611,9 @@ never charged in the throughput tests, which have neither.
    row_buffer_allocation     a row-buffer list head bound for the port could be proposed (its
                              channel VC is free or its own, column credit is available)
    row_buffer_column_credit  a row-buffer list head bound for the port waits for column credit
+   row_buffer_open_packet    a row-buffer list head bound for the port is the head flit of a
+                             packet whose tail is not yet in the row buffer, while another
+                             packet of its input VC is there
    row_buffer_vc_held        a row-buffer list head bound for the port waits for its channel
                              VC, held by another list
    row_buffer_behind         flits for the port are in row buffers, none at a list head

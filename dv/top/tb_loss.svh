@@ -13,6 +13,7 @@ typedef enum int {
   LossColumnTransit,
   LossRowHead,
   LossRowHeld,
+  LossRowOpen,
   LossRowCredit,
   LossRowBehind,
   LossRowTransit,
@@ -36,6 +37,7 @@ function automatic string loss_name(loss_cause_e cause);
     LossColumnTransit:   return "column_transit";
     LossRowHead:         return "row_buffer_allocation";
     LossRowHeld:         return "row_buffer_vc_held";
+    LossRowOpen:         return "row_buffer_open_packet";
     LossRowCredit:       return "row_buffer_column_credit";
     LossRowBehind:       return "row_buffer_behind";
     LossRowTransit:      return "row_transit";
@@ -152,6 +154,7 @@ logic [      T-1:0] tap_sub_lost   [T][T];
 logic [      T-1:0] tap_sub_blocked[T][T];
 logic [      T-1:0] tap_sub_none   [T][T];
 logic [      T-1:0] tap_sub_chan   [T][T];
+logic [      T-1:0] tap_sub_open   [T][T];
 logic [      T-1:0] tap_sub_ready  [T][T];
 logic [      T-1:0] tap_sub_credit [T][T];
 logic [      T-1:0] tap_sub_read   [T][T];
@@ -230,11 +233,13 @@ for (genvar r = 0; r < T; r++) begin : g_loss_row
     // channel j is v x T + j, and the pending proposal counts while stage 2
     // would take it.
     logic [T-1:0] chan;
+    logic [T-1:0] open;
     logic [T-1:0] ready;
     logic [T-1:0] credit;
 
     always_comb begin
       chan   = '0;
+      open   = '0;
       ready  = '0;
       credit = '0;
       for (int i = 0; i < T && loss_on; i++) begin
@@ -245,6 +250,10 @@ for (genvar r = 0; r < T; r++) begin : g_loss_row
           for (int v = 0; v < NumVcs; v++) begin
             if (u_dut.g_row[r].g_col[c].u_sub.head_valid[i][v*T+j]) begin
               chan[j] = 1'b1;
+              if (u_dut.g_row[r].g_col[c].u_sub.head_meta[i][v*T+j].head &&
+                  u_dut.g_row[r].g_col[c].u_sub.head_open[i][v*T+j] &&
+                  u_dut.g_row[r].g_col[c].u_sub.u_alloc.shared_vc[i][v])
+                open[j] = 1'b1;
               if (!u_dut.g_row[r].g_col[c].u_sub.u_alloc.crd_ok
                   [j][u_dut.g_row[r].g_col[c].u_sub.head_meta[i][v*T+j].out_vc])
                 credit[j] = 1'b1;
@@ -255,6 +264,7 @@ for (genvar r = 0; r < T; r++) begin : g_loss_row
     end
 
     assign tap_sub_chan[r][c]   = chan;
+    assign tap_sub_open[r][c]   = open;
     assign tap_sub_ready[r][c]  = ready;
     assign tap_sub_credit[r][c] = credit;
   end
@@ -382,6 +392,7 @@ function automatic loss_cause_e loss_upstream(int port);
   col = port % T;
   for (int r = 0; r < T; r++) if (tap_sub_ready[r][col][row]) return LossRowHead;
   for (int r = 0; r < T; r++) if (tap_sub_credit[r][col][row]) return LossRowCredit;
+  for (int r = 0; r < T; r++) if (tap_sub_open[r][col][row]) return LossRowOpen;
   for (int r = 0; r < T; r++) if (tap_sub_chan[r][col][row]) return LossRowHeld;
   if (loss_held[port] > 0) return LossRowBehind;
   if (loss_transit[port] > 0) return LossRowTransit;
