@@ -366,8 +366,8 @@ described in Section 4.
                 route_levels (11)                output levels of candidates from endpoint and local ports
                 count_directed (31),             committed count, peak, queue_flits and full bit against a
                 count_random (32, 33),           model with the timing of the specification: every input
-                count_reset (34), count_max (35) committing to one port in one cycle, commits and grants in
-                                                 one cycle, limit writes under traffic, core resets with
+                count_reset (34), count_max      committing to one port in one cycle, commits and grants in
+                (35)                             one cycle, limit writes under traffic, core resets with
                                                  non-zero counts, and limits of 0 and 65535
                 limit_directed (36),             the limit rule at limit - 1, limit and limit + 1, one or
                 limit_timing (37),               both candidates full, ties, sleeping and shed candidates,
