@@ -64,8 +64,9 @@ The features below are in the RTL and covered by `make test`.
   one unit of 32 flits, with a sleeping or shed port costed at its wake time
   and with hysteresis, an exact count of the flits committed to every output
   with a commit limit (ADAPT_LIMIT) past which eligible packets leave for a
-  candidate below its own limit, readable with its peak in COMMIT[p], VC levels that rise at every global hop, and ordered
-  packets kept on their minimal route.
+  candidate below its own limit, readable with its peak in COMMIT[p], VC
+  levels that rise at every global hop, and ordered packets kept on their
+  minimal route.
 - Port sleep with drain before sleep, withdrawal of a request when traffic
   returns, wake started by the route result, and consolidation of global
   ports by offset class, with a shed class restored on demand when a packet
@@ -98,11 +99,12 @@ The features below are in the RTL and covered by `make test`.
   (`ELH_NO_SLEEP`) or counters (`ELH_NO_COUNTERS`) drop that logic and run
   their own test lists.
 
-The ports and registers are specified in `doc/interface.rst`, the tests in
-`doc/test_plan.rst` and the plan review in `doc/design_review.rst`. Line and
-branch coverage and the test plan's cover points are checked by
-`make coverage`, and the credit loops, the VC buffer lists, the route levels
-and drain before sleep are proved by `make formal` on small models.
+The ports and registers are specified in the Elpasolite-HRR Interface
+Specification, the tests in the Elpasolite-HRR Test Plan and the review of the
+plan in the Design Review, all in `doc/`. Line and branch coverage and the
+test plan's cover points are checked by `make coverage`, and the credit loops,
+the VC buffer lists, the route levels and drain before sleep are proved by
+`make formal` on small models, the induction proofs on bitwuzla.
 
 ## 3. Running
 
@@ -128,27 +130,19 @@ The following targets are provided.
 
 `make test` also runs the top-level lists of the reduced builds
 (`dv/top/tests_no_nonmin.txt`, `dv/top/tests_no_sleep.txt` and
-`dv/top/tests_no_counters.txt`), each built with its define. Each testbench
-is compiled once per define set, and all tests of its list run on that model.
-Modules with many identical instances are kept out of line by
-`dv/common/shared_code.vlt`, so their code is compiled once, and the units of
-the switch take no instance index as a parameter for this reason. On the full
-preset, Verilator lints the whole top (`make lint-full-top`, about 13 minutes
-and 10 GB) and every unit alone, and slang reads and checks the whole top with
-its driver analysis. Yosys elaborates each full-preset unit alone, because
-flat elaboration of the full top needs 17 GB.
+`dv/top/tests_no_counters.txt`). Each testbench is compiled once per define
+set with Verilator's line coverage and its cover properties, all tests of its
+list run on that model, and each passing test writes its own data file, which
+`make coverage` merges and checks. `COVERAGE=0` builds plain models, and
+`make coverage` then fails. The units of the switch take no instance index as
+a parameter, so that `dv/common/shared_code.vlt` can compile the code of their
+many identical instances once.
 
-`make test` builds every model with Verilator's line coverage and the
-testbench's cover properties, and each passing test writes its own data file,
-so `make coverage` only merges the data and checks it. `COVERAGE=0` builds
-plain models, and `make coverage` then fails.
-
-Continuous integration runs `.ci/run`, which installs what it needs, calls
-`make -k -j N mutants test coverage formal lint-units elab` with N the number
-of cores, and ends with the test totals. `lint-units` is `make lint` without
-`lint-full-top`, which CI leaves out for the reason given in Section 5. CI
-still lints every unit of the full preset with Verilator and the whole
-full-preset top with slang. Section 6.5 gives the measured time.
+On the full preset, Verilator lints every unit alone and the whole top
+(`make lint-full-top`, about 13 minutes and 10 GB), slang checks the whole top
+with its driver analysis, and Yosys elaborates each unit alone (Section 6.3).
+Continuous integration runs `.ci/run` (Section 6.5), whose `lint-units` target
+is `make lint` without `lint-full-top` (Section 5).
 
 Every test prints one verdict line, `PASS <test>` or `FAIL <test>: <reason>`.
 A test without one counts as failed, as does a test that runs past the time
@@ -162,8 +156,9 @@ by the top-level testbench on lines that start with `MEASURE`.
 
 The targets are those of the requirements, which set them for the full
 preset. Every figure in this section was measured on the RTL of this release
-by the make target or command named in its row, except the mutant figures
-noted below. Each missed target is listed with its best figure in Section 5.
+by the make target or command named in its row, except where the row or the
+notes below say otherwise. Each missed target is listed with its best figure
+in Section 5.
 
 ### 4.1 Mid preset
 
@@ -214,13 +209,11 @@ applied to the mid preset. The mid-preset figures are listed below.
 The coverage and mutant figures come from the `.ci/run` of the previous
 release, before the input queues per column, and were not repeated on this
 RTL. On this RTL `make formal` passed all 28 tasks (14 proofs and 14 covers,
-among them the new column-size proof of `elh_vc_buf`). `make model` and
-`make eqy`, which CI does not run, were run on their own, and the time of the
-eqy proof was taken on a loaded machine.
-
-The 56 rows of the mutant table are the 30 of the first draw and the rows
-drawn later for each changed unit (up to m066), less ten whose lines are
-gone (m024, m035, m036, m043, m045, m046, m051, m055, m056 and m059).
+among them the column-size proof of `elh_vc_buf`). `make model` and
+`make eqy` are outside CI and were run alone, and the eqy time was taken on a
+loaded machine. The 56 mutant rows are the 30 of the first draw and the rows
+drawn later for each changed unit (up to m066), less ten whose lines are gone
+(m024, m035, m036, m043, m045, m046, m051, m055, m056 and m059).
 
 The throughput rows come from the throughput and congestion seeds that
 `make measure PRESET=mid` runs (`dv/top/tests_measure_mid.txt`), on models
@@ -243,13 +236,8 @@ input port's own testbench at 9.9 % of line rate.
 
 ### 4.2 Full preset
 
-No full-preset figure was measured on this release's RTL. The build of the
-`make measure` model was started beside a layout and ran out of memory in
-its conversion, which needs about 12 GB, and the figures of the earlier RTL
-are not repeated here because the adaptive stage has changed since. On
-earlier RTL the model ran about 28 cycles a second with four threads on a
-loaded machine, so a throughput test takes about 10 minutes and the 200,000
-cycles of use case 3 more than two hours.
+No full-preset figure was measured on this release's RTL, and the figures of
+earlier RTL are left out because the adaptive stage has changed since.
 
 ## 5. Known issues
 
@@ -258,13 +246,13 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 
 - Use case 2 misses on the mid preset: 65.18 % of offered against 80 % (bound 83.58 %) and 67.22 % from a cold start (`make test`, top congestion seeds 30 and 36), against 62.35 % and 50.30 % before the input queues per column and the row-buffer lists per output port. With the input change alone seed 30 gave 65.94 %, and with the row-buffer change alone 61.22 %, each measured once in a development build of the same tests. The loss breakdown of seed 30 (test plan, section 3.2; 34.82 % of the offered output slots lost) now charges under 2 points to the input queues, against 11.7 before: 10.6 points go to row-buffer heads that wait for a column channel VC held by another packet, 8.6 to the column transit, 4.3 to held output VCs at the column and 3.8 to row-buffer allocation. This is the first attempt of the queue redesign. The seeds of `make measure PRESET=mid` and the full preset were not run on this RTL.
 - A packet passes older packets of its input VC in the input buffer or a row buffer only once all of its flits are in that buffer, to keep deadlock freedom (specification, sections 6.5.2, 6.7 and 6.8). In a row buffer the lists of one input VC share the VC's 9 entries, so a 9-flit packet passes no waiting flit of its VC, and no cap limits the flits of one output port in a row buffer.
-- In the subswitch bench, matching seed 1 matches 200 % of one flit per cycle against the bench bound of 204 % (`make test`, sub matching), because the row buffer takes its output ports in round-robin order and proposes a contended port more often. Seeds 1 to 8 give 200 to 243 %, the same mean as before.
+- Subswitch matching seed 1 reaches 200 % of one flit per cycle against the bench bound of 204 % (`make test`, sub matching), because the row buffer takes its output ports in round-robin order and proposes a contended port more often. Seeds 1 to 8 give 200 to 243 %, the same mean as before.
 - The scan pointer of an input port stays on a stuck queue until it moves, so a second stuck queue of the same port is reported only after the first moves (specification, section 9.2).
 - Use case 1 is not measured on the full preset on this RTL, and the seeds of `make measure PRESET=mid` were not run on the RTL of the input queues per column (Section 4.1 gives them for the RTL before). On that earlier RTL the mid-preset means met both targets (95.69 % and 92.48 %), but seeds 22 and 72 missed with 4-flit packets (94.89 % and 94.50 %) and seed 71 with 9-flit packets (91.77 %), mostly through the column transit and held output VCs.
-- `.ci/run` needs 3 h 27 min of CPU time on this machine (Section 6.5), up from 2 h 46 min, mostly for the four chain proofs and the new tests. On two cores that is above the 90 minutes that CI aims at, and a machine of the same kind whose CPU is about twice as slow, as has been seen, would need more than the 120 minutes after which CI stops a run. It was not run on two cores this release.
+- `.ci/run` needs 3 h 27 min of CPU time (Section 6.5), up from 2 h 46 min, mostly for the four chain proofs and the new tests. On two cores that is above the 90 minutes that CI aims at, and a CPU about twice as slow would pass the 120 minutes after which CI stops a run. It was not run on two cores this release.
 - None of the sixteen full-preset tests of `make measure` was run on this RTL (Section 4.2), because the build needs about 12 GB in conversion and a machine of its own for about an hour and a half.
 - Use case 3 has not been run on the full preset over 200,000 cycles. The last full-preset run, 50,000 cycles on earlier RTL and the old wiring of the power tests, kept 9.00 of 15 global ports awake against 8, with 75.00 % of input-buffer bank-cycles in shutdown and 96.22 % of row-buffer clock enables off (`make measure`, low_load).
-- In cost_saturated one packet that goes to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329 (`make test`, top cost_saturated), because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake. The choice under test passes, and every probe diverts onto a sleeping port.
+- In cost_saturated one packet to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329 (`make test`, top cost_saturated), because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake. The choice under test passes, and every probe diverts onto a sleeping port.
 - The hold rule is checked per packet only in the adaptive unit bench. At the top level the scoreboard checks that every route is legal, not which legal candidate was taken.
 - The layouts of `elh_in_port`, `elh_sub` and `elh_col` come from RTL before the input queues per column and the row-buffer lists per output port, and were not repeated (Section 6.4). The hold slack at BC ends within a few picoseconds in every unit (+2.2 ps in `elh_in_port`, +2.9 ps in `elh_csr` with a 15 ps margin). `elh_in_port`, `elh_sub`, `elh_col` and `elh_row` are laid out only at the formal preset, so none of them has a mid-preset layout.
 - `make gate-top` has not yet run its test on the netlist, because the Verilator build of the 672,862-cell netlist model did not finish (Section 6.4), so no top-level test has run on a synthesized netlist.
@@ -273,7 +261,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - The shed count of consolidation is not recomputed when PORT_CFG, PORT_FAR or OWN change, so a change of the wiring can leave fewer global ports unshed than the minimum until a busy window restores a class (specification, section 11.3). A boot that writes the port roles while shedding is allowed can do this.
 - A router with one congested port at a load below `shed_below` can shed and restore the same class on demand, at most once every three windows (specification, section 11.3).
 - The proof of the link credit mirror closes only with four VCs instead of eight (test plan, section 7).
-- Exactly-once delivery is proved by a chain of induction proofs from the row bus input through the subswitch, the column and the egress FIFO to the link credit loop, with the VC buffers as per-VC FIFOs that the vc_buf proofs justify (test plan, section 7.4). The input port is not in the chain. Its banks and VC queues are not modelled, and that the row credit mirror of `elh_in_port`, which takes at the pop and restores squashed flits, never counts less than the mirror that the row bus proof assumes is checked only in simulation. The egress proof runs with a far buffer of 10 entries instead of 24.
+- Exactly-once delivery is proved by a chain of induction proofs from the row bus input through the subswitch, the column and the egress FIFO to the link credit loop, with the VC buffers as per-VC FIFOs that the vc_buf proofs justify (test plan, section 7.4). The input port is not in the chain, so its banks and VC queues are not modelled, and that the row credit mirror of `elh_in_port` never counts less than the mirror that the row bus proof assumes is checked only in simulation. The egress proof runs with a far buffer of 10 entries instead of 24.
 - Coverage counts Verilator's coverage points, not source lines, and the missed branch of `elh_adapt` (the wake term of the cost function) is taken in the tests but not counted by Verilator (test plan, section 8).
 - CI leaves out `make lint-full-top` (part of `make lint`), the Verilator lint of the whole full-preset top, because it needs about 10 GB and 11 minutes of one core, which beside the top-level test models exhausts the memory of a 24 GB machine. It passed on the RTL before the committed count (`make lint-full-top`, 10.2 GB) and was not run on this release's RTL. CI lints every unit of the full preset with Verilator and the whole full-preset top with slang.
 - `dv/top/tb_loss.svh` is formatted by hand, because Verible cannot parse its generate loops at file scope (`syn/format_waivers.txt`).
@@ -293,14 +281,13 @@ times it at two corners, WC (slow) and BC (fast), on the RVT cells.
 
 ### 6.1 Constraints
 
-A unit sits between flops of its neighbours, so each side of a boundary gets
-30% of the clock period and a path straight through a unit (such as
-`out_sleep_ack` to `out_valid`) gets the remaining 40%. The values below apply
-to every port except `clk`. They are counted from the clock at a flop of the
-unit that hangs directly on `clk` (`-reference_pin` in `syn/elh.sdc`), because
-at the top level the neighbours' flops sit on the same balanced clock tree and
-launch when this unit's flops capture. Before clock tree synthesis this adds
-nothing, so `make synth` is unchanged.
+Each side of a unit boundary gets 30% of the clock period, and a path
+straight through a unit (such as `out_sleep_ack` to `out_valid`) gets the
+remaining 40%. The delays below apply to every port except `clk` and are
+counted from the clock at a flop of the unit that hangs directly on `clk`
+(`-reference_pin` in `syn/elh.sdc`), because at the top level the neighbours'
+flops sit on the same balanced clock tree. Before clock tree synthesis this
+adds nothing, so the `make synth` figures do not depend on it.
 
 | Constraint                | Value               |
 |---------------------------|---------------------|
@@ -347,15 +334,16 @@ distinct unit of the full preset out of context, one after another, and times
 its netlist at the slow corner in OpenSTA. `make synth UNIT=elh_sub` runs one
 unit and `PRESET=mid` the mid preset. The results, the timing report and every
 failing path (unit, start, end and slack) are written to `build/synth/full/`.
-The figures below were measured by `make synth PRESET=full`, unit by unit.
-The `elh_in_port`, `elh_sub`, `elh_col` and `elh_err` rows come from this
-release's RTL, each by `make synth UNIT=<unit> PRESET=full`. The
-`elh_status`, `elh_csr` and `elh_pwr` rows come from the RTL before the
-input queues per column, and of these units only the watchdog read of
-`elh_csr` has changed since. The other rows come from earlier RTL, and their
-units have changed since only in assertions and parameters that synthesis
-leaves out, or in the split of a file into two modules. The totals count every instance of a unit in
-the full top and leave out the top's own logic.
+
+The figures below were measured unit by unit with
+`make synth UNIT=<unit> PRESET=full`. The `elh_in_port`, `elh_sub`, `elh_col`
+and `elh_err` rows come from this release's RTL. The `elh_status`, `elh_csr`
+and `elh_pwr` rows come from the RTL before the input queues per column, and
+of these units only the watchdog read of `elh_csr` has changed since. The
+other rows come from earlier RTL, and their units have changed since only in
+assertions and parameters that synthesis leaves out, or in the split of a file
+into two modules. The totals count every instance of a unit in the full top
+and leave out the top's own logic.
 
 | Unit           |   Cells | Macros | Area (um2) | Setup WNS (ps) | Failing ends | Instances | Total cells |
 |----------------|--------:|-------:|-----------:|---------------:|-------------:|----------:|------------:|
@@ -370,30 +358,30 @@ the full top and leave out the top's own logic.
 | `elh_status`   |  90,904 |      0 |   11,579.2 |         +792.3 |            0 |         1 |      90,904 |
 | Total          |         |  1,672 |  7,661,282 |                |              |           |  54,079,456 |
 
-A unit's cells include its macros. Every unit meets 333 MHz. The adaptive
-choice of the input port selects registered cost fields that `elh_status`
-forms once for every output port (specification, section 7.3), so no
-arithmetic follows the select in the choice cycle. The worst path of
-`elh_in_port` runs from `cost_i` through the choice into the idle flags of
-the link-credit mirror (+531.9 ps). Its read pick over 64 queues is a
-round robin per VC beside an oldest-first tournament over the eight VCs with
-every match compared at once, and each queue keeps the next pointer and
-front of its head in flops, so a pop reads no RAM (+607 ps on that path).
-The queues per column add 42,883 cells and 4,001 flops to the unit. The committed count adds 34,751 cells to
-`elh_status` at the full preset, one gate per input and output pair for the
-commits and one for the releases, and its worst path runs from `commit_i`
-through the port decode and the population count into the add registers
-(+792.3 ps).
-The output arbiter of `elh_col` picks the next flit a cycle ahead from
-registered state, so only the egress ready and the credit of the picked VC
-reach the grant, and its worst path runs to `grant_valid_o` (+611.6 ps).
-Its column buffers now keep their list head fields in flops, as the row
-buffers do. The row-buffer lists per input VC and output port add 77,929
-cells and 11,328 flops to `elh_sub` (+4.99 million cells over 64 tiles), and
-its worst path runs from the second allocation stage into the column credit
-mirror (+668.2 ps). That of
-`elh_pwr` runs from `pwr_cfg_i` into the idle counters of the sleep logic
-(+841.0 ps).
+A unit's cells include its macros. Every unit meets 333 MHz, and the worst
+paths of five units are listed below.
+
+| Unit          | Worst setup path                                                                     |
+|---------------|--------------------------------------------------------------------------------------|
+| `elh_in_port` | `cost_i` through the adaptive choice into the idle flags of the link-credit mirror   |
+| `elh_sub`     | Second allocation stage into the column credit mirror                                |
+| `elh_col`     | Output arbiter to `grant_valid_o`                                                    |
+| `elh_status`  | `commit_i` through the port decode and the population count into the add registers  |
+| `elh_pwr`     | `pwr_cfg_i` into the idle counters of the sleep logic                                |
+
+The adaptive choice selects registered cost fields that `elh_status` forms
+once for every output port (specification, section 7.3), so no arithmetic
+follows the select in the choice cycle. The output arbiter of `elh_col` picks
+the next flit a cycle ahead from registered state. The read pick of
+`elh_in_port` over 64 queues, a round robin per VC beside an oldest-first
+tournament over the eight VCs, reads no RAM on a pop because each queue keeps
+the next pointer and front of its head in flops (+607 ps on that path).
+
+The queues per column add 42,883 cells and 4,001 flops to `elh_in_port`. The
+committed count adds 34,751 cells to `elh_status`, one gate per input and
+output pair for the commits and one for the releases. The row-buffer lists per
+input VC and output port add 77,929 cells and 11,328 flops to `elh_sub`
+(+4.99 million cells over 64 tiles).
 
 At the mid preset, `make synth UNIT=elh_col PRESET=mid` gives 134,425 cells,
 18,126.0 um2 and +646.4 ps, and `make synth UNIT=elh_in_port PRESET=mid` gives
@@ -406,11 +394,11 @@ with its units as black boxes, because they take `flit_t` and `iflit_t` as
 type parameters and `read_slang` refuses a black box with a type parameter.
 
 The link array of `elh_in_port`, which holds the next entry and front beside
-each entry, is declared per bank (2,208 bits each), so the unit is
-synthesized with the memory limit of `syn/config.mk`. Its 26 macros are 24 `fakeram7_128x64` (the data
-and route RAMs of the four banks) and the two `fakeram_512x8` of the group
-tables. The counters of `elh_csr` sit in eight `fakeram7_128x64`, two words
-of 512 bits for each port.
+each entry, is declared per bank (2,208 bits each), so the unit is synthesized
+with the memory limit of `syn/config.mk`. Its 26 macros are 24
+`fakeram7_128x64` (the data and route RAMs of the four banks) and the two
+`fakeram_512x8` of the group tables. The counters of `elh_csr` sit in eight
+`fakeram7_128x64`, two words of 512 bits for each port.
 
 ### 6.4 Layout
 
@@ -447,10 +435,9 @@ synthesized netlist, so the tests can fail.
 
 `make gate-top`, which `make pnr` runs last, synthesizes the whole top at the
 formal preset with 256-bit flits (`syn/elh_gate_top.sv`) and runs the
-top-level test `pairs` with seed 1 on its netlist in Verilator. Synthesis gave
-672,862 cells in 67 minutes on the shared machine, but the Verilator build of
-the netlist model had not finished after 27 minutes, nor after 16 minutes with
-its gate and DFG optimizations off, so the test has not yet run on the netlist.
+top-level test `pairs` with seed 1 on its netlist in Verilator. Synthesis
+gives 672,862 cells, but the Verilator build of the netlist model did not
+finish, so the test has not yet run on the netlist.
 
 Hold is repaired twice. The clock tree stage repairs it to zero slack, and
 the repair on global-route parasitics keeps a margin of 10 ps
@@ -461,15 +448,15 @@ one of 15 ps. The worst hold paths are short flop-to-flop
 and input-to-flop paths at BC, where the 50 ps clock uncertainty also applies.
 
 The figures below were measured by `make pnr UNIT=<unit> NUM_CORES=2` with
-this release's flow settings, one layout at a time beside other builds on
-one 8-core machine with 24 GB. The `elh_status`, `elh_csr` and `elh_err` rows
-were laid out on this release's RTL. The `elh_in_port`, `elh_sub` and
-`elh_col` rows come from the RTL before the input queues per column and the
-row-buffer lists per output, which have changed these units since, and the
-`elh_in_port` row also from the RTL before the committed count. They were
-not repeated. The layout of `elh_in_port` was resumed at detailed routing
-from the global route of an earlier run with the same RTL and settings. Run time is the sum of the flow's stage times, and peak
-memory is that of the largest stage.
+this release's flow settings, one layout at a time on a shared 8-core machine
+with 24 GB. The `elh_status`, `elh_csr` and `elh_err` rows were laid out on
+this release's RTL. The `elh_in_port`, `elh_sub` and `elh_col` rows come from
+the RTL before the input queues per column and the row-buffer lists per
+output, which have changed these units since, and the `elh_in_port` row also
+from the RTL before the committed count. They were not repeated. Run time is
+the sum of the flow's stage times, and peak memory is that of the largest
+stage. The `elh_in_port` run resumed at detailed routing from the global
+route of an earlier run with the same RTL and settings.
 
 | Unit           | Preset |  Cells | Area (um2) | Setup WC and BC (ps) | Hold WC and BC (ps)  | Reset test    | Run time | Peak memory |
 |----------------|--------|-------:|-----------:|----------------------|----------------------|---------------|---------:|------------:|
@@ -490,33 +477,15 @@ margin of 15 ps, and of all rows +2.2 ps, at BC in `elh_in_port`.
 
 ### 6.5 Continuous integration time
 
-`.ci/run` runs `make -k -j N mutants test coverage formal lint-units elab`,
-with N the number of cores, and ends with its wall time, its CPU time and the
-test totals. The main top-level model compiles on half the cores, because its
-tests are the longest and wait for it, and the mutants and formal tasks run
-at a lower priority beside it. The run was measured in a fresh clone with an
-empty `HOME`, as listed below.
+`.ci/run` installs its tools and runs
+`make -k -j N mutants test coverage formal lint-units elab` with N the number
+of cores, building the main top-level model on half of them and running the
+mutants and formal tasks at a lower priority, and ends with its wall time, CPU
+time and test totals. It was timed in a fresh clone with an empty `HOME` on
+the revisions and cores below, all of which predate this release's RTL.
 
 | Revision                                   | Cores                     | Wall time   | CPU time   | Result                               |
 |--------------------------------------------|---------------------------|-------------|------------|--------------------------------------|
 | previous release                           | 8, nothing else running   | 26 min 34 s | 3 h 27 min | 218 passed, 0 failed, 3 known issues |
 | previous release, first run                | 6, beside a layout        | 44 min 54 s | 3 h 13 min | 218 passed, 0 failed, 3 known issues |
 | before the cost broadcast and the priority | 2 (`taskset -c 0,1`)      | 79 min 55 s | 2 h 39 min | 195 passed, 0 failed, 3 known issues |
-
-The first run of this release inherited an affinity of six cores and ran
-beside the layout of `elh_col`, and its format check failed on three testbench
-files, which were then formatted. The 2-core run had its two cores to itself,
-while other builds ran on the other six cores of the machine. Of its CPU time,
-the top-level tests took 2,000 s on the main model and 769 s on the three
-reduced models, and the unit tests 230 s. The rest went to the four top-level
-models, the mutants, the formal proofs, lint and elaboration. On two cores the
-priority changes only the order of the work. The later revisions add seven
-unit tests and the full-size VC buffer proof, about two minutes of CPU time.
-
-The C++ of the top-level models is kept small by compiling modules with many
-identical instances once (`dv/common/shared_code.vlt`, Section 3). On the
-mid-preset top this cut the conversion and compile from 1,954 s to 1,188 s of
-CPU time, measured one after the other on a loaded 8-core machine, and a
-4,000-cycle random test took 96.6 s against 95.0 s. The induction proofs run
-on bitwuzla, which proves `vc_buf_vcs` in 6 s of CPU time where yices took
-299 s. The bounded `path` proof is the longest formal task, at about 440 s alone and 998 s in the CI run of this release.
