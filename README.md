@@ -172,8 +172,8 @@ applied to the mid preset. The mid-preset figures are listed below.
 | Zero-load latency, diverted, every pair                 | at most 20 cycles                               | 14 cycles (132 pairs)                                                                           | `make test` (top latency_nonmin)          |
 | Latency at line rate, one bank awake                    | 18 and 20 cycles                                | 14 and 14 cycles                                                                                | `make test` (top latency_paced)           |
 | Header through one input port, line rate, one bank      | at most 5 cycles (zero-load)                    | 5 cycles, queue at most 4 flits                                                                 | `make test` (in_port bank_return)         |
-| Throughput, 4-flit (RTL before the column queues)       | at least 95 % (full)                            | 95.69 % mean (94.50 to 96.80), 2 of 4 seeds missed                                              | `make measure PRESET=mid` (throughput4)   |
-| Throughput, 9-flit (RTL before the column queues)       | at least 92 % (full)                            | 92.48 % mean (91.77 to 93.08), 1 of 4 seeds missed                                              | `make measure PRESET=mid` (throughput9)   |
+| Throughput, 4-flit                                      | at least 95 % (full)                            | 98.52 % mean (98.17 to 98.69), every seed met                                                   | `make measure PRESET=mid` (throughput4)   |
+| Throughput, 9-flit                                      | at least 92 % (full)                            | 96.17 % mean (95.91 to 96.37), every seed met                                                   | `make measure PRESET=mid` (throughput9)   |
 | Throughput under congestion                             | at least 80 %                                   | 65.18 %, missed (bound 83.58 %)                                                                 | `make test` (top congestion)              |
 | Same, cold start with every port asleep                 | at least 80 %                                   | 67.22 %, missed                                                                                 | `make test` (top congestion +cold=1)      |
 | Ordered flow beside a backed-up column, same input VC   | test bound: 80 % of its share, in order         | met                                                                                             | `make test` (top ordered_share)           |
@@ -216,16 +216,16 @@ drawn later for each changed unit (up to m066), less ten whose lines are gone
 (m024, m035, m036, m043, m045, m046, m051, m055, m056 and m059).
 
 The throughput rows come from the throughput and congestion seeds that
-`make measure PRESET=mid` runs (`dv/top/tests_measure_mid.txt`), on models
-of the RTL before the input queues per column. They were not run on this
-release's RTL. The figure of each seed is given below.
+`make measure PRESET=mid` runs (`dv/top/tests_measure_mid.txt`). The figure
+of each seed is given below. The same run measured 14 cycles of zero-load
+latency on both its latency tests.
 
 | Test            | Seeds          | Accepted throughput in seed order |
 |-----------------|----------------|-----------------------------------|
-| throughput4     | 22, 61, 71, 72 | 94.89, 96.80, 96.57 and 94.50 %   |
-| throughput9     | 23, 62, 71, 72 | 92.97, 92.10, 91.77 and 93.08 %   |
-| congestion      | 28, 37         | 62.44 and 63.05 %                 |
-| congestion cold | 38             | 57.96 %                           |
+| throughput4     | 22, 61, 71, 72 | 98.17, 98.54, 98.68 and 98.69 %   |
+| throughput9     | 23, 62, 71, 72 | 96.32, 95.91, 96.06 and 96.37 %   |
+| congestion      | 28, 37         | 65.66 and 65.86 %                 |
+| congestion cold | 38             | 66.50 %                           |
 
 The 10 % load figures come from 50,000 cycles of the mid preset (30,000 with
 eight global ports), which has three global ports by default, with transit
@@ -244,11 +244,11 @@ earlier RTL are left out because the adaptive stage has changed since.
 Each line names a missing part, a missed target or a known weakness, with its
 reason. Failing tests are also listed in `dv/known_issues.txt`.
 
-- Use case 2 misses on the mid preset: 65.18 % of offered against 80 % (bound 83.58 %) and 67.22 % from a cold start (`make test`, top congestion seeds 30 and 36), against 62.35 % and 50.30 % before the input queues per column and the row-buffer lists per output port. With the input change alone seed 30 gave 65.94 %, and with the row-buffer change alone 61.22 %, each measured once in a development build of the same tests. The loss breakdown of seed 30 (test plan, section 3.2; 34.82 % of the offered output slots lost) now charges under 2 points to the input queues, against 11.7 before: 10.6 points go to row-buffer heads that wait for a column channel VC held by another packet, 8.6 to the column transit, 4.3 to held output VCs at the column and 3.8 to row-buffer allocation. This is the first attempt of the queue redesign. The seeds of `make measure PRESET=mid` and the full preset were not run on this RTL.
+- Use case 2 misses on the mid preset after two attempts: 65.18 % of offered against 80 % (bound 83.58 %) and 67.22 % from a cold start (`make test`, top congestion seeds 30 and 36), and 65.66, 65.86 and 66.50 % on the seeds of `make measure PRESET=mid`. The input queues per column and the row-buffer lists per output port raised seeds 30 and 36 from 62.35 % and 50.30 %. In the loss breakdown of seed 30 (test plan, section 3.2; 34.82 % of the offered output slots lost) 10.6 points go to row-buffer heads of packets whose tail is not yet in the row buffer while another packet of their input VC is there, 8.6 to the column transit, 4.3 to held output VCs at the column, 3.8 to row-buffer allocation and under 2 to the input queues. Two changes of the subswitch allocator aimed at the first of these were measured on seeds 30 and 36 and not kept: proposing first the heads of a VC that holds such a packet gave 66.57 % and 66.00 %, and dropping the whole-packet rule, which is not deadlock-free and was measured only to bound its cost, gave 67.28 % and 67.82 %, with the loss moving to output VCs held at the column (10.1 points). The full preset was not run on this RTL.
 - A packet passes older packets of its input VC in the input buffer or a row buffer only once all of its flits are in that buffer, to keep deadlock freedom (specification, sections 6.5.2, 6.7 and 6.8). In a row buffer the lists of one input VC share the VC's 9 entries, so a 9-flit packet passes no waiting flit of its VC, and no cap limits the flits of one output port in a row buffer.
 - Subswitch matching seed 1 reaches 200 % of one flit per cycle against the bench bound of 204 % (`make test`, sub matching), because the row buffer takes its output ports in round-robin order and proposes a contended port more often. Seeds 1 to 8 give 200 to 243 %, the same mean as before.
 - The scan pointer of an input port stays on a stuck queue until it moves, so a second stuck queue of the same port is reported only after the first moves (specification, section 9.2).
-- Use case 1 is not measured on the full preset on this RTL, and the seeds of `make measure PRESET=mid` were not run on the RTL of the input queues per column (Section 4.1 gives them for the RTL before). On that earlier RTL the mid-preset means met both targets (95.69 % and 92.48 %), but seeds 22 and 72 missed with 4-flit packets (94.89 % and 94.50 %) and seed 71 with 9-flit packets (91.77 %), mostly through the column transit and held output VCs.
+- Use case 1 has not been run on the full preset on this RTL. On the mid preset every seed of `make measure PRESET=mid` meets both targets (Section 4.1).
 - `.ci/run` needs 3 h 27 min of CPU time (Section 6.5), up from 2 h 46 min, mostly for the four chain proofs and the new tests. On two cores that is above the 90 minutes that CI aims at, and a CPU about twice as slow would pass the 120 minutes after which CI stops a run. It was not run on two cores this release.
 - None of the sixteen full-preset tests of `make measure` was run on this RTL (Section 4.2), because the build needs about 12 GB in conversion and a machine of its own for about an hour and a half.
 - Use case 3 has not been run on the full preset over 200,000 cycles. The last full-preset run, 50,000 cycles on earlier RTL and the old wiring of the power tests, kept 9.00 of 15 global ports awake against 8, with 75.00 % of input-buffer bank-cycles in shutdown and 96.22 % of row-buffer clock enables off (`make measure`, low_load).
