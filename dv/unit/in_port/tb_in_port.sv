@@ -107,6 +107,38 @@ module tb_in_port;
       .scan_o       (scan)
   );
 
+  in_track #(
+      .Cfg    (Cfg),
+      .flit_t (flit_t),
+      .iflit_t(iflit_t)
+  ) u_track (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .accept       (dut.accept),
+      .in_flit      (in_flit),
+      .ingress_valid(dut.ingress_valid_q),
+      .store        (dut.store),
+      .store_tail   (dut.store_tail),
+      .store_poison (dut.store_poison),
+      .link_valid   (dut.link_valid),
+      .link_vc      (dut.link_vc),
+      .link_col     (dut.link_col),
+      .link_ptr     (dut.link_ptr_q),
+      .cut          (dut.cut),
+      .pop          (dut.pop),
+      .pop_vc       (dut.pop_vc),
+      .pop_col      (dut.pop_col),
+      .pop_ptr      (dut.pop_ptr),
+      .pop_discard  (dut.pop_discard),
+      .count        (dut.count),
+      .squash       (dut.squash),
+      .uncorrected  (dut.ecc_uncorrected),
+      .row_valid    (row_valid),
+      .row_flit     (row_flit),
+      .row_crd      (row_crd),
+      .crd          (crd)
+  );
+
   // --------------------------------------------------------------------------
   // Test knobs and random numbers
   // --------------------------------------------------------------------------
@@ -1716,6 +1748,8 @@ module tb_in_port;
     check_events();
     check_commit_sums();
     if (ecc_bank_q.size() > 0) fail("injected single-bit error never reported");
+    if (flits_in > 0 && u_track.tracked_total == 0) fail("no tagged flit");
+    if (u_track.tracked_q) fail("tagged flit not delivered after the drain");
     foreach (sel_count[port]) begin
       if (sel_count[port] != 0)
         fail($sformatf(
@@ -1726,6 +1760,7 @@ module tb_in_port;
                events_expected[kind]);
     end
     $display("flits in %0d, flits out %0d, sweep %0d cycles", flits_in, flits_out, sweep_cycles);
+    $display("%0d flits tagged, %0d delivered", u_track.tracked_total, u_track.delivered_total);
     $display("%0d commits and %0d releases since the last reset", commits_total, releases_total);
     $display("PASS %s", test_name);
     $finish;
