@@ -104,6 +104,7 @@ module elh_formal_mirror #(
       c_shared_full : cover (shared == SumW'(SharedDepth) && 32'(total) < Depth);
       c_one_vc_all_shared : cover (32'(occupancy[0]) == SharedDepth + 1);
       c_returned_shared : cover (free && occupancy[free_vc] > CntW'(1));
+      c_round_trip : cover (free && occupancy[free_vc] == CntW'(1));
     end
   end
 
