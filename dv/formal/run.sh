@@ -66,8 +66,10 @@ case $mode in
     ;;
   bmc) kind="bounded depth $depth, $engine" ;;
   cover)
-    reached=$(grep -c 'summary: *reached cover statement' "$work/logfile.txt" 2>/dev/null)
-    missed=$(grep -c 'summary: *unreached cover statement' "$work/logfile.txt" 2>/dev/null)
+    # The summary lists only the first five traces, so the engine's own lines
+    # are counted.
+    reached=$(grep -c 'engine_[0-9]*: .* Reached cover statement' "$work/logfile.txt" 2>/dev/null)
+    missed=$(grep -c 'engine_[0-9]*: .* Unreached cover statement' "$work/logfile.txt" 2>/dev/null)
     kind="${reached:-0} reached, ${missed:-0} unreached within depth $depth, $engine"
     ;;
   *) kind="unknown mode '$mode'"; status=ERROR ;;
