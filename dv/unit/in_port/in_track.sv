@@ -24,7 +24,6 @@ module in_track #(
     input logic                                 store,
     input logic                                 store_tail,
     input logic                                 store_poison,
-    input logic                                 link_valid,
     input logic          [elh_pkg::VcWidth-1:0] link_vc,
     input logic          [            ColW-1:0] link_col,
     input logic          [            PtrW-1:0] link_ptr,

@@ -120,7 +120,6 @@ module tb_in_port;
       .store        (dut.store),
       .store_tail   (dut.store_tail),
       .store_poison (dut.store_poison),
-      .link_valid   (dut.link_valid),
       .link_vc      (dut.link_vc),
       .link_col     (dut.link_col),
       .link_ptr     (dut.link_ptr_q),
