@@ -1033,9 +1033,9 @@ count by default), each with a limit of ``FORMAL_TIMEOUT`` seconds (2,400). The
 target prints one line per task with its verdict, its depth or the word
 induction, its engine and its time. It fails on any FAIL, ERROR, UNKNOWN or
 time-out and on a missing result, so an undecided proof never passes. Every
-prove task except path closes by k-induction, so those proofs are unbounded.
-The path proof is a bounded check (Section 7.3). Each cover task must reach
-all of its cover statements.
+prove task except path and chain_in closes by k-induction, so those proofs
+are unbounded. The path and chain_in proofs are bounded checks (Section
+7.3). Each cover task must reach all of its cover statements.
 
 7.1 Proofs
 ----------
@@ -1061,10 +1061,12 @@ The proofs and their properties are listed below.
                                              per VC the sender count equals the flits in the
                                              cable, in the buffer, owed and on their way back
    vc_buf        elh_vc_buf, 10 entries,     One flit, chosen by the solver, is read exactly once,
-                 8 VCs (vc_buf_full), 4      behind exactly the flits written before it on its
-                 entries, 2 VCs (vc_buf),    VC, with its own data. No other read returns it,
-                 and 5 entries, 4 VCs        also after its read. The lists, the free ring and
-                 (vc_buf_vcs)                the counts stay consistent
+                 8 VCs with two lists per    behind exactly the flits written before it on its
+                 VC (vc_buf_full) and one    VC, with its own data. No other read returns it,
+                 (vc_buf_col), 4 entries,    also after its read. The lists, the free ring and
+                 2 VCs (vc_buf), and 5       the counts stay consistent
+                 entries, 4 VCs
+                 (vc_buf_vcs)
    pwr           elh_pwr with the            The sleep request of port 0 rises only when the
                  elh_out_port of port 0      egress FIFO is empty, no output VC is held, and no
                                              packet or column flit is counted for the port in
@@ -1076,6 +1078,18 @@ The proofs and their properties are listed below.
    route         elh_route with              Every routable minimal result and every offered
                  elh_route_cand              candidate keeps the class of its header and leaves
                                              at the arrival level or above
+   chain_in      elh_in_port of port 0,      One flit accepted on the link, chosen by the
+                 banks of 3 entries, route   solver, is held exactly once in the ingress, write
+                 model, bounded depth 15     and link stages, in its queue and in the read stage
+                                             until it is on the row bus, and leaves once,
+                                             unchanged but for the header bits that the read
+                                             stage rewrites, behind every earlier flit of its
+                                             input VC and tile column queue. Otherwise it is
+                                             dropped at ingress, never for lack of a credit.
+                                             Every row bus flit meets the credit rule of a
+                                             mirror that takes at the bus and carries a port
+                                             below the port count, every link credit returned
+                                             is owed and every freed entry is held
    chain_row     elh_row of tile row 0,      Every flit reaches the tile of its output port
                  two credit mirrors per      exactly once, two cycles after it entered,
                  input and tile              unchanged, with the early flag a cycle ahead. Per
@@ -1127,20 +1141,22 @@ step in which their cover task reaches them.
    ============  ==================  ====  ==============================================
    Proof         Cover               Step  Delivery
    ============  ==================  ====  ==============================================
-   mirror_row    c_returned_shared   3     a credit returned for an entry held in the
-                                           shared part
-   mirror_link   c_returned_shared   3     as mirror_row
+   mirror_row    c_round_trip        2     the credit of a flit taken and returned once
+                                           the flit has left, the last of its VC
+   mirror_link   c_round_trip        2     as mirror_row
    link          c_round_trip        8     the last credit of a VC back at the sender,
                                            after its flit crossed the cable and was
                                            stored and read at the receiver
    vc_buf_*      c_delivered         2     the tagged flit read from the head of its list
-                                           (all three sizes)
+                                           (all four sizes)
    pwr           c_woken_sent        7     a flit leaving the egress FIFO of port 0
                                            (``out_valid`` with ``out_ready``) after the
                                            port was asleep, woken by a busy column and
                                            granted the flit
-   route         c_min_global        7     a minimal result with its level raised on a
-                                           global port
+   route         none                      route has no datapath. Its covers show
+                                           results (c_min_global, a minimal result with
+                                           its level raised on a global port, in step 7)
+   chain_in      c_delivered         7     the tagged flit on the row bus
    chain_row     c_delivered         3     the tagged flit at the row buffer input of
                                            its tile
    chain_sub     c_delivered         4     the tagged flit on its column channel
@@ -1149,7 +1165,8 @@ step in which their cover task reaches them.
    path          c_delivered         8     the tagged flit leaving the column
    ============  ==================  ====  ==============================================
 
-The other cover statements show the triggers reachable: a full buffer and a
+The other cover statements show the triggers reachable: a credit returned
+for an entry of the shared part (mirror_row, mirror_link), a full buffer and a
 full shared part (mirror_row, link), a full shared part and one VC holding
 all of it (mirror_link), the tagged flit read from a full buffer and from
 behind the deepest queue (vc_buf_*), a port asleep after sending, waking with
@@ -1162,7 +1179,14 @@ chain_col, chain_egress), a VC holding its reserved entry and the whole
 shared part of its buffer (chain_sub, chain_col), a full egress FIFO while
 the link is not ready (chain_egress), a credit of a shared entry arriving at
 the input end of the row bus (chain_row), and the tagged flit delivered behind
-an earlier flit of its stream (chain_sub, chain_col, chain_egress).
+an earlier flit of its stream (chain_sub, chain_col, chain_egress). chain_in
+shows its tagged flit dropped at ingress (c_dropped), waiting in its queue
+while the row credit mirror of the port refuses its VC (c_stall, step 10), and
+delivered after such a stall behind an earlier flit of its queue
+(c_delivered_stalled, step 14) and behind a full queue (c_delivered_full,
+step 21).
+A full queue there holds four flits ahead of the tagged one, so that with it
+the VC holds its reserved entry and the whole shared part of the buffer.
 
 7.2 Assumptions
 ---------------
@@ -1189,8 +1213,13 @@ assumption is checked in simulation by an assertion of that unit.
    route         a lookup only after the sweep with the      the header check of elh_in_port,
                  class of its VC, table writes and swaps     a_swap_idle, a_write_idle
                  only while idle                             (elh_route)
-   chain_row     a flit only under the row credit mirror     not proved (Section 7.4),
-                 taking at the bus input, an output port     a_port_range (elh_row),
+   chain_in      a flit accepted only under the credit rule  link, chain_row, and elh_route,
+                 of a sender mirror that frees on every      which reports a port at or above
+                 returned credit, a row credit only for an   the port count as a miss
+                 entry that the tile holds, route results
+                 as the model of Section 7.3 gives them
+   chain_row     a flit only under the row credit mirror     chain_in to its bound (Section
+                 taking at the bus input, an output port     7.4), a_port_range (elh_row),
                  below the port count, a credit from a       chain_sub
                  tile only for an entry it holds
    chain_sub     a row buffer write only under the credit    chain_row, chain_col
@@ -1210,6 +1239,15 @@ assumption is checked in simulation by an assertion of that unit.
                  VC on the free channel of row 1, a credit   a_body_own_vc (elh_sub_alloc),
                  from port 2 only for a flit it holds        a_free_held (elh_credit_mirror)
    ============  ==========================================  ======================================
+
+chain_in drives the link input from a sender mirror of the buffer size whose
+credits come back without delay. A cable delay only holds credits back
+longer, so a sender that keeps the rule behind a cable keeps it here as well.
+The route unit is replaced by the model of Section 7.3, and no route or ECC
+error occurs, so the discards behind a route miss or a level error and the
+squash behind a double-bit error are left out. The drops of the header check
+at ingress stay in (a malformed head, a flit without its head, an overlong
+packet).
 
 The path proof also assumes that the body flits of a packet keep the port and
 output VC of its head. No RTL assertion checks this, and the scoreboard of the
@@ -1246,6 +1284,15 @@ smaller parameter.
    pwr           port 0 alone            the column units and input ports, whose
                                          behaviour is replaced by the assumptions above,
                                          and ports 1 to 3, whose inputs are free
+   chain_in      formal preset, banks    the 24-entry buffer, bank sleep and wake, and the
+                 of 3 entries, 34 data   adaptive choice. The route tables, replaced by a
+                 bits, route model, VCs  model that gives every head a free port below the
+                 0 and 1, bounded depth  port count and a free VC at the cycle of the real
+                 15                      lookup, and a free sweep. Route misses, level
+                                         errors, double-bit and single-bit errors and the
+                                         discards, squashes and releases that follow them.
+                                         Link traffic on VCs 2 to 7 and cable delay on
+                                         the link. Every trace longer than 15 cycles
    chain_row     formal preset, 2 data   data bits 2 to 63, which the row bus does not
                  bits                    read
    chain_sub     formal preset, 3 data   the linked lists, free ring and clock gate of
@@ -1277,6 +1324,24 @@ bitwuzla closes ten entries with eight VCs at induction depth 1 in 99 CPU
 seconds. vc_buf (4 entries, 2 VCs) and vc_buf_vcs (5 entries, 4 VCs) run the
 same wrapper and stay in the target, because together they take under ten CPU
 seconds and give shorter counterexamples.
+
+The chain_in proof is bounded. Depth 15 checks cycles 0 to 14 after reset. A
+flit accepted in cycle 1 is on the row bus in cycle 6 at the earliest, and
+within the bound the tagged flit is delivered behind an earlier flit of its
+queue after the row credit mirror has refused its VC (c_delivered_stalled,
+step 14). A full queue needs eight flits accepted before the tagged one, three
+to use the row credits of the VC and four to wait ahead of it, so its delivery
+behind a full queue comes at step 21 (c_delivered_full), which only the cover
+task reaches. A bound of 22 cycles would check that trace too, but at two VCs
+cycle 15 alone took the solver over three CPU minutes and cycle 16 longer, so
+it does not fit the time limit of the formal target. With all eight VCs on the
+link, the solver had not passed cycle 13 after four CPU minutes, so the link
+sends on VCs 0 and 1 only, where the bound of 15 takes two and a half.
+chain_in does not close by k-induction. It would need the list invariants of
+the queues in the link RAM, the free rings of the banks and the contents of
+every held entry, and at depth 4 the induction fails at once (p_free_held)
+from a state with a freed entry that its mirror does not count. abc pdr had
+not finished after six CPU minutes.
 
 The path proof is bounded. k-induction was not tried on it, because it would
 need the list invariants of vc_buf_full for four buffers of ten entries and
@@ -1317,13 +1382,14 @@ The four invariants of the requirements rest on the proofs as follows.
   the assumption that credits return only for held entries, for the link
   structure only. chain_row proves the row loop across the credit stages of
   the row bus, chain_sub at the row buffers, and chain_col proves the column
-  loop with the credit stages of ``elh_col``. The squash restore of
-  ``elh_in_row_credit`` is not proved and is checked by a_restore_held in
-  simulation.
-* Every packet is delivered exactly once. From the row bus input to the link
+  loop with the credit stages of ``elh_col``. chain_in bounds the row loop
+  from the pop in the input port to the row bus, and the link loop at the
+  input buffer, to 15 cycles. The squash restore of ``elh_in_row_credit`` is
+  not proved and is checked by a_restore_held in simulation.
+* Every packet is delivered exactly once. From the link input to the link
   output this rests on the chain of unit proofs described below. The input
-  buffer of ``elh_in_port`` is not in the chain, and the link proof shows
-  that no flit is dropped at an input for lack of a credit.
+  buffer is in the chain only to the bound of chain_in, and the link proof
+  shows that no flit is dropped at an input for lack of a credit.
 * No flit goes to a sleeping port or to a VC level outside its class. pwr
   proves the egress gate of one port. route proves the output VC of every
   route result. The adaptive choice and the queues that carry the result to
@@ -1332,31 +1398,38 @@ The four invariants of the requirements rest on the proofs as follows.
   the counts that the controller watches. That the column buffers are empty
   when ``col_busy`` is low is assumed.
 
-The chain follows a flit through the units that it crosses: the row bus
-(chain_row), the row buffer and allocator of a subswitch (chain_sub), the
-column channel, column buffer and arbiter (chain_col), the egress FIFO
-(chain_egress) and the credit loop of the link (link). Each unit proof closes
-by k-induction and shows, for one flit chosen by the solver, that the flit
-leaves the unit exactly once, unchanged and after every earlier flit of its
-stream. The choice is free, so this holds for every flit. The output of each
-unit is the input of the next, so the flit is delivered exactly once from the
-row bus input to the link. The flits of one input, input VC, output port and
-output VC share one stream in every unit, so their order is kept end to end.
-Where a unit holds an ``elh_vc_buf``, the proof uses the FIFO model of
-Section 7.3, whose behaviour vc_buf_* prove.
+The chain follows a flit through the units that it crosses: the input buffer
+(chain_in), the row bus (chain_row), the row buffer and allocator of a
+subswitch (chain_sub), the column channel, column buffer and arbiter
+(chain_col), the egress FIFO (chain_egress) and the credit loop of the link
+(link). Each unit proof but chain_in closes by k-induction and shows, for one
+flit chosen by the solver, that the flit leaves the unit exactly once,
+unchanged and after every earlier flit of its stream. The choice is free, so
+this holds for every flit. The output of each unit is the input of the next,
+so the flit is delivered exactly once from the link input to the link, for the
+input buffer within the first 15 cycles after reset. The flits of one input,
+input VC, output port and output VC share one stream in every unit, so their
+order is kept end to end. Where a unit holds an ``elh_vc_buf``, the proof uses
+the FIFO model of Section 7.3, whose behaviour vc_buf_* prove.
 
 Each assumption of a chain proof is a proved property of its neighbour, as
-listed below. Three are not, and all three lie in the input port.
+listed below. Those made at the input port are proved by chain_in only to its
+bound.
 
 .. table:: Table 10a. Assumptions of the delivery chain
 
    =================  ==========================================  ============  ====================================
    Boundary           Assumption                                  Made by       Discharged by
    =================  ==========================================  ============  ====================================
-   input buffer to    a row flit only under a row credit mirror   chain_row     not proved (below)
+   link to input      a flit accepted only under the credit rule  chain_in      link, the sender rule, for a cable
+   buffer             of the sender mirror                                      of any delay (Section 7.2)
+   row bus to input   a row credit only for an entry that the     chain_in      chain_row, the credit assertion
+   buffer             tile holds                                                against the input-end mirror
+   input buffer to    a row flit only under a row credit mirror   chain_row     chain_in, p_row_rule, to 15 cycles
    row bus            that takes at the bus input
-   input buffer to    an output port below the port count         chain_row     not proved, a_row_port of
-   row bus                                                                      ``elh_in_port`` in simulation
+   input buffer to    an output port below the port count         chain_row     chain_in, p_row_port, to 15 cycles,
+   row bus                                                                      and a_row_port of ``elh_in_port``
+                                                                                in simulation
    row bus to row     a write only under the credit rule of a     chain_sub     chain_row, the arrival credit
    buffer             mirror at the tile, and only to this                      assertion and the tile of the
                       column                                                    output port
@@ -1381,8 +1454,9 @@ listed below. Three are not, and all three lie in the input port.
    link               sender mirror
    link to egress     a credit only for a flit that has left the  chain_egress  link, no credit returns to an
    FIFO               FIFO and is held downstream                               empty sender count
-   link to input      a buffer read only of a held flit           link          not proved, a_free_held of the
-   buffer                                                                       input buffer mirror in simulation
+   link to input      a buffer read only of a held flit           link          chain_in, p_free_held, to 15
+   buffer                                                                       cycles, and a_free_held of the
+                                                                                input buffer mirror in simulation
    =================  ==========================================  ============  ====================================
 
 The sender mirror of chain_col has the structure and inputs of the channel
@@ -1392,19 +1466,19 @@ moves as the sender mirror of the link proof. So each of these pairs holds
 the same counts, and the assertion of one proof is the assumption of the
 other.
 
-The input port does not close. Its banks, free lists and VC queues
-(``elh_in_queue``, ``elh_in_free``, ``elh_in_read``) were not modelled, and
-``elh_in_row_credit`` takes a row credit at the pop, before the flit reaches
-the row bus, and gives the credit of a squashed flit back through a pending
-count. That its count never falls below the mirror that chain_row assumes is
-not proved. In simulation the row buffer write rule is checked by
-a_write_credit of ``elh_vc_buf`` and the pending count by a_restore_held, and
-the input buffer by a_list_total and a_occupancy_matches of ``elh_in_port``
-and the scoreboards of the in_port testbench and the top-level tests. The
-cable is a testbench model, so the link proof covers the credit loop and not
-the transport of the flit. The bounded path proof stays in the target,
-because it runs the real row and column buffers together with the allocator
-and arbiter that the chain proofs run with the FIFO model.
+The input port closes only to the bound of chain_in. ``elh_in_row_credit``
+takes a row credit at the pop, two cycles before the flit reaches the row bus,
+and chain_in checks every row bus flit against a mirror that takes at the bus,
+as chain_row assumes. Beyond the bound, in the full buffer, with route and ECC
+errors and with bank sleep, the row buffer write rule is checked in simulation
+by a_write_credit of ``elh_vc_buf``, a_row_rule of ``in_track`` and the
+pending count by a_restore_held, and the input buffer by a_list_total and
+a_occupancy_matches of ``elh_in_port``, the tracker of Section 7.5 and the
+scoreboards of the in_port testbench and the top-level tests. The cable is a
+testbench model, so the link proof covers the credit loop and not the
+transport of the flit. The bounded path proof stays in the target, because it
+runs the real row and column buffers together with the allocator and arbiter
+that the chain proofs run with the FIFO model.
 
 7.5 Assertions in simulation
 ----------------------------
@@ -1432,6 +1506,12 @@ idle_sleep and sleep_race of the mid list.
                  a_no_flit_in_sleep
    route         a_min_vc_kept, a_cand_class_kept,                elh_route
                  a_cand_level_kept
+   chain_in      a_row_rule, a_credit_owed, a_track_ingress,      in_track in the in_port
+                 a_track_held, a_track_pop, a_track_order,        testbench, elh_in_port,
+                 a_track_once, a_track_intact, a_track_column,    elh_credit_mirror
+                 a_arrival_placed and a_free_held. The tag count
+                 of the stages and the rule against drops for
+                 lack of a credit only in the wrapper
    chain_row     a_one_tile, a_hit_when_valid and a_early_ahead,  elh_row, sub_track in
                  and a_track_held, a_track_once and               the subswitch testbench
                  a_track_order over the two bus stages. The bus
@@ -1460,6 +1540,17 @@ of the formal wrappers, which no simulation runs. For them the scoreboards of
 the subswitch testbench, the output testbench and the top-level tests are the
 simulation check.
 
+The chain_in properties run in simulation in ``in_track``, which the in_port
+testbench instantiates over the ports and stages of ``elh_in_port`` at the
+mid preset. It follows one flit at a time through the same stages as the
+wrapper, the first flit accepted after 16 cycles and after each delivery,
+drop, discard or squash the first flit accepted 1 to 64 cycles later. A flit
+behind a double-bit error is not compared with its input, because its header
+may be rebuilt. The tracker's mirrors take at the row bus and count the link
+credits owed. Each test that sends a flit fails if no flit was tagged or if
+the tagged flit has not left after the drain. The 35 in_port tests pass with
+it and tag 9 to 399 flits each.
+
 The path properties run in simulation in ``sub_track``, which the subswitch
 testbench instantiates over its row bus and subswitches at the mid preset.
 There the path ends at the subswitch channel, so the column part of path has
@@ -1476,48 +1567,56 @@ catches, because the checker watches one stream at a time.
 7.6 Results
 -----------
 
-Each task below was run by itself with ``dv/formal/run.sh``, at most two at a
-time, on a shared 8-core host whose load average stayed near 16. Time is the
-wall time that the script prints, and CPU is the user and system time of the
-task with its solvers. On that load the wall times are one and a half to six
-times the CPU times. The 26 tasks take 14.9 CPU minutes in all, of which the
-path prove task takes 7.0 and the eight chain tasks 2.5. The other tasks took
-up to a third more CPU time than when they were last measured on a quieter
-host (vc_buf_full prove 133 s against 99 s), with unchanged models. The chain
-tasks use bitwuzla for induction and yices for covers, as most other proofs
-do, and were not run on the other engines.
+Each task below was run by ``make formal`` with ``FORMAL_JOBS=2``, so through
+``dv/formal/run.sh`` and at most two at a time, on a shared 8-core host whose
+load average stayed near 5. Time is the wall time that the script prints, and
+CPU is the process time that SymbiYosys reports for the task with its
+solvers. The 30 tasks take 19.9 CPU minutes in all and the target 10.9
+minutes, of which the path prove task takes 8.1 CPU minutes, the two chain_in
+tasks 3.4 and the other eight chain tasks 1.9. Against the previous
+measurement on a busier host, the CPU times of unchanged tasks moved by up to
+a factor of two either way (vc_buf_full prove 169 s against 133 s, chain_row
+prove 36 s against 61 s). The chain tasks use bitwuzla for induction and
+yices for covers, as most other proofs do, and were not run on the other
+engines, except chain_in, which runs both tasks on bitwuzla. On chain_in yices
+took about 2.4 times as long per cycle on the prove task and about five times
+as long on the cover task.
 
 .. table:: Table 12. Formal results
 
    ============  ======  ===========================  ================  ========  =======
    Proof         Task    Result                       Engine            Time (s)  CPU (s)
    ============  ======  ===========================  ================  ========  =======
-   link          prove   PASS, induction depth 3      smtbmc bitwuzla         44       22
-   link          cover   PASS, 3 of 3 within 20       smtbmc yices             5        3
-   mirror_link   prove   PASS, induction depth 2      smtbmc bitwuzla         20       11
-   mirror_link   cover   PASS, 3 of 3 within 24       smtbmc bitwuzla        126       80
-   mirror_row    prove   PASS, induction depth 2      smtbmc bitwuzla         10        6
-   mirror_row    cover   PASS, 5 of 5 within 14       smtbmc yices             3        2
-   pwr           prove   PASS, induction depth 4      smtbmc yices             3        1
-   pwr           cover   PASS, 5 of 5 within 24       smtbmc yices             5        2
-   route         prove   PASS, induction depth 4      smtbmc yices             3        1
-   route         cover   PASS, 4 of 4 within 24       smtbmc yices             6        3
-   vc_buf        prove   PASS, induction depth 1      smtbmc bitwuzla          4        2
-   vc_buf        cover   PASS, 3 of 3 within 12       smtbmc yices             2        1
-   vc_buf_vcs    prove   PASS, induction depth 1      smtbmc bitwuzla         24        8
-   vc_buf_vcs    cover   PASS, 3 of 3 within 12       smtbmc yices             5        2
-   vc_buf_full   prove   PASS, induction depth 1      smtbmc bitwuzla        331      133
-   vc_buf_full   cover   PASS, 3 of 3 within 12       smtbmc bitwuzla         55       19
-   chain_row     prove   PASS, induction depth 2      smtbmc bitwuzla        194       61
-   chain_row     cover   PASS, 3 of 3 within 12       smtbmc yices            17        4
-   chain_sub     prove   PASS, induction depth 2      smtbmc bitwuzla         87       23
-   chain_sub     cover   PASS, 4 of 4 within 12       smtbmc yices            29       11
-   chain_col     prove   PASS, induction depth 2      smtbmc bitwuzla        144       28
-   chain_col     cover   PASS, 4 of 4 within 12       smtbmc yices            82       15
-   chain_egress  prove   PASS, induction depth 2      smtbmc bitwuzla         39        7
-   chain_egress  cover   PASS, 4 of 4 within 12       smtbmc yices             8        1
-   path          prove   PASS, bounded depth 10       smtbmc bitwuzla        763      421
-   path          cover   PASS, 3 of 3 within 10       smtbmc yices            42       24
+   link          prove   PASS, induction depth 3      smtbmc bitwuzla         14       14
+   link          cover   PASS, 3 of 3 within 20       smtbmc yices             1        1
+   mirror_link   prove   PASS, induction depth 2      smtbmc bitwuzla          8        7
+   mirror_link   cover   PASS, 4 of 4 within 24       smtbmc bitwuzla         47       47
+   mirror_row    prove   PASS, induction depth 2      smtbmc bitwuzla          3        2
+   mirror_row    cover   PASS, 6 of 6 within 14       smtbmc yices             1        0
+   pwr           prove   PASS, induction depth 4      smtbmc yices             2        1
+   pwr           cover   PASS, 5 of 5 within 24       smtbmc yices             2        1
+   route         prove   PASS, induction depth 4      smtbmc yices             1        1
+   route         cover   PASS, 4 of 4 within 24       smtbmc yices             3        2
+   vc_buf        prove   PASS, induction depth 1      smtbmc bitwuzla          3        3
+   vc_buf        cover   PASS, 5 of 5 within 12       smtbmc yices             2        1
+   vc_buf_vcs    prove   PASS, induction depth 1      smtbmc bitwuzla          7        6
+   vc_buf_vcs    cover   PASS, 5 of 5 within 12       smtbmc yices             1        1
+   vc_buf_full   prove   PASS, induction depth 1      smtbmc bitwuzla        169      169
+   vc_buf_full   cover   PASS, 5 of 5 within 12       smtbmc bitwuzla         20       20
+   vc_buf_col    prove   PASS, induction depth 1      smtbmc bitwuzla         92       92
+   vc_buf_col    cover   PASS, 5 of 5 within 12       smtbmc bitwuzla         14       14
+   chain_in      prove   PASS, bounded depth 15       smtbmc bitwuzla        143      145
+   chain_in      cover   PASS, 5 of 5 within 24       smtbmc bitwuzla         54       57
+   chain_row     prove   PASS, induction depth 2      smtbmc bitwuzla         37       36
+   chain_row     cover   PASS, 3 of 3 within 12       smtbmc yices             3        3
+   chain_sub     prove   PASS, induction depth 2      smtbmc bitwuzla         36       35
+   chain_sub     cover   PASS, 6 of 6 within 12       smtbmc yices            16       17
+   chain_col     prove   PASS, induction depth 2      smtbmc bitwuzla         12       12
+   chain_col     cover   PASS, 4 of 4 within 12       smtbmc yices             6        6
+   chain_egress  prove   PASS, induction depth 2      smtbmc bitwuzla          4        3
+   chain_egress  cover   PASS, 4 of 4 within 12       smtbmc yices             1        0
+   path          prove   PASS, bounded depth 10       smtbmc bitwuzla        479      483
+   path          cover   PASS, 3 of 3 within 10       smtbmc yices            13       15
    ============  ======  ===========================  ================  ========  =======
 
 The engines were chosen by running the large tasks on the alternatives, with
@@ -1587,11 +1686,17 @@ with a one-line fault. The faults and outcomes are listed below.
                                                                   the two-entry FIFO is full, so
                                                                   a grant never meets a waiting
                                                                   spare entry
+   chain_in      the cut-through left out of the row credit       FAIL at step 10, p_row_rule. In
+                 take (``cut_take`` of ``elh_in_port``), so a     simulation a_row_rule of
+                 flit that cuts through takes no row credit       ``in_track`` fails in 19 of the
+                                                                  35 in_port tests, and a_free_held
+                                                                  of the row mirror of the port
+                                                                  in the others
    ============  ===============================================  ==============================
 
-The chain rows were run as bounded checks of ten cycles on bitwuzla. The
-induction of chain_sub and chain_col with the same faults ends UNKNOWN, with
-p_one_copy failing.
+The chain rows were run as bounded checks of ten cycles on bitwuzla, and the
+chain_in row with its own task at a bound of 12. The induction of chain_sub
+and chain_col with the same faults ends UNKNOWN, with p_one_copy failing.
 
 The link, mirror_link and vc_buf_vcs rows were run after the change of engine,
 on bitwuzla, and the path cover row on yices. The mirror_row fault was run again on bitwuzla, and

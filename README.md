@@ -101,8 +101,9 @@ The features below are in the RTL and covered by `make test`.
 The ports and registers are specified in `doc/interface.rst`, the tests in
 `doc/test_plan.rst` and the plan review in `doc/design_review.rst`. Line and
 branch coverage and the test plan's cover points are checked by
-`make coverage`, and the credit loops, the VC buffer lists, the route levels
-and drain before sleep are proved by `make formal` on small models.
+`make coverage`, and the credit loops, the VC buffer lists, the delivery
+chain, the route levels and drain before sleep are proved by `make formal` on
+small models.
 
 ## 3. Running
 
@@ -206,15 +207,16 @@ applied to the mid preset. The mid-preset figures are listed below.
 | Line coverage of the RTL                                | at least 90 %                                   | 2,152 of 2,153 points                                                                           | `make coverage`                           |
 | Branch coverage of the RTL                              | at least 90 %                                   | 609 of 616 (98.9 %)                                                                             | `make coverage`                           |
 | Cover points of the test plan                           | every one hit                                   | 19 of 19                                                                                        | `make coverage`                           |
-| Formal proofs, formal preset and smaller models         | every proof closed                              | 12 of 12 by induction, path bounded at depth 10, 13 of 13 covers reached, each with a delivery  | `make formal`                             |
+| Formal proofs, formal preset and smaller models         | every proof closed                              | 13 of 15 by induction, path and chain_in bounded at 10 and 15, 15 of 15 covers reached          | `make formal`                             |
 | Sleep handshake model                                   | no error, no deadlock                           | 506 states, no error                                                                            | `make model`                              |
 | Mutants killed                                          | every row, at most 2 waived                     | 54 killed, 2 waived of 56                                                                       | `make mutants`                            |
 | Waived mutant m013 equivalent                           | proved                                          | proved, 20 s                                                                                    | `make eqy`                                |
 
 The coverage and mutant figures come from the `.ci/run` of the previous
 release, before the input queues per column, and were not repeated on this
-RTL. On this RTL `make formal` passed all 28 tasks (14 proofs and 14 covers,
-among them the new column-size proof of `elh_vc_buf`). `make model` and
+RTL. On this RTL `make formal` passed all 30 tasks (15 proofs and 15 covers,
+among them the column-size proof of `elh_vc_buf` and the bounded proof of
+the input port, chain_in). `make model` and
 `make eqy`, which CI does not run, were run on their own, and the time of the
 eqy proof was taken on a loaded machine.
 
