@@ -216,9 +216,9 @@ The coverage and mutant figures come from the `.ci/run` of the previous
 release, before the input queues per column, and were not repeated on this
 RTL. On this RTL `make formal` passed all 30 tasks (15 proofs and 15 covers,
 among them the column-size proof of `elh_vc_buf` and the bounded proof of
-the input port, chain_in). `make model` and
-`make eqy`, which CI does not run, were run on their own, and the time of the
-eqy proof was taken on a loaded machine.
+the input port, chain_in). `make model` and `make eqy`, which CI does not
+run, were run on their own, and the time of the eqy proof was taken on a
+loaded machine.
 
 The 56 rows of the mutant table are the 30 of the first draw and the rows
 drawn later for each changed unit (up to m066), less ten whose lines are
