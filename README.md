@@ -103,8 +103,9 @@ The ports and registers are specified in the Elpasolite-HRR Interface
 Specification, the tests in the Elpasolite-HRR Test Plan and the review of the
 plan in the Design Review, all in `doc/`. Line and branch coverage and the
 test plan's cover points are checked by `make coverage`, and the credit loops,
-the VC buffer lists, the route levels and drain before sleep are proved by
-`make formal` on small models, the induction proofs on bitwuzla.
+the VC buffer lists, the delivery chain, the route levels and drain before
+sleep are proved by `make formal` on small models, the induction proofs on
+bitwuzla.
 
 ## 3. Running
 
@@ -201,19 +202,20 @@ applied to the mid preset. The mid-preset figures are listed below.
 | Line coverage of the RTL                                | at least 90 %                                   | 2,152 of 2,153 points                                                                           | `make coverage`                           |
 | Branch coverage of the RTL                              | at least 90 %                                   | 609 of 616 (98.9 %)                                                                             | `make coverage`                           |
 | Cover points of the test plan                           | every one hit                                   | 19 of 19                                                                                        | `make coverage`                           |
-| Formal proofs, formal preset and smaller models         | every proof closed                              | 12 of 12 by induction, path bounded at depth 10, 13 of 13 covers reached, each with a delivery  | `make formal`                             |
+| Formal proofs, formal preset and smaller models         | every proof closed                              | 13 of 15 by induction, path and chain_in bounded at 10 and 15, 15 of 15 covers reached          | `make formal`                             |
 | Sleep handshake model                                   | no error, no deadlock                           | 506 states, no error                                                                            | `make model`                              |
 | Mutants killed                                          | every row, at most 2 waived                     | 54 killed, 2 waived of 56                                                                       | `make mutants`                            |
 | Waived mutant m013 equivalent                           | proved                                          | proved, 20 s                                                                                    | `make eqy`                                |
 
 The coverage and mutant figures come from the `.ci/run` of the previous
 release, before the input queues per column, and were not repeated on this
-RTL. On this RTL `make formal` passed all 28 tasks (14 proofs and 14 covers,
-among them the column-size proof of `elh_vc_buf`). `make model` and
-`make eqy` are outside CI and were run alone, and the eqy time was taken on a
-loaded machine. The 56 mutant rows are the 30 of the first draw and the rows
-drawn later for each changed unit (up to m066), less ten whose lines are gone
-(m024, m035, m036, m043, m045, m046, m051, m055, m056 and m059).
+RTL. On this RTL `make formal` passed all 30 tasks (15 proofs and 15 covers,
+among them the column-size proof of `elh_vc_buf` and the bounded proof of
+the input port, chain_in). `make model` and `make eqy` are outside CI and
+were run alone, and the eqy time was taken on a loaded machine. The 56 mutant
+rows are the 30 of the first draw and the rows drawn later for each changed
+unit (up to m066), less ten whose lines are gone (m024, m035, m036, m043,
+m045, m046, m051, m055, m056 and m059).
 
 The throughput rows come from the throughput and congestion seeds that
 `make measure PRESET=mid` runs (`dv/top/tests_measure_mid.txt`). The figure
@@ -261,7 +263,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - The shed count of consolidation is not recomputed when PORT_CFG, PORT_FAR or OWN change, so a change of the wiring can leave fewer global ports unshed than the minimum until a busy window restores a class (specification, section 11.3). A boot that writes the port roles while shedding is allowed can do this.
 - A router with one congested port at a load below `shed_below` can shed and restore the same class on demand, at most once every three windows (specification, section 11.3).
 - The proof of the link credit mirror closes only with four VCs instead of eight (test plan, section 7).
-- Exactly-once delivery is proved by a chain of induction proofs from the row bus input through the subswitch, the column and the egress FIFO to the link credit loop, with the VC buffers as per-VC FIFOs that the vc_buf proofs justify (test plan, section 7.4). The input port is not in the chain, so its banks and VC queues are not modelled, and that the row credit mirror of `elh_in_port` never counts less than the mirror that the row bus proof assumes is checked only in simulation. The egress proof runs with a far buffer of 10 entries instead of 24.
+- Exactly-once delivery is proved by a chain of induction proofs from the row bus input through the subswitch, the column and the egress FIFO to the link credit loop, with the VC buffers as per-VC FIFOs that the vc_buf proofs justify (test plan, section 7.4). The input port joins the chain only by a bounded proof (chain_in, 15 cycles, `make formal`) on a smaller model: a 12-entry buffer, traffic on VCs 0 and 1, a route model without misses, level errors or ECC errors, and bank power and the adaptive choice off. k-induction on it did not close, and a delivery behind a full queue after a credit stall, first reached at step 21, is shown only by its cover. The egress proof runs with a far buffer of 10 entries instead of 24.
 - Coverage counts Verilator's coverage points, not source lines, and the missed branch of `elh_adapt` (the wake term of the cost function) is taken in the tests but not counted by Verilator (test plan, section 8).
 - CI leaves out `make lint-full-top` (part of `make lint`), the Verilator lint of the whole full-preset top, because it needs about 10 GB and 11 minutes of one core, which beside the top-level test models exhausts the memory of a 24 GB machine. It passed on the RTL before the committed count (`make lint-full-top`, 10.2 GB) and was not run on this release's RTL. CI lints every unit of the full preset with Verilator and the whole full-preset top with slang.
 - `dv/top/tb_loss.svh` is formatted by hand, because Verible cannot parse its generate loops at file scope (`syn/format_waivers.txt`).
