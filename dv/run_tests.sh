@@ -165,7 +165,7 @@ done
 build_model() {
   local model=$1 out=$2
   local bench=${model_bench[$model]} dir=${model_dir[$model]} threads=2 opt=-O0 big
-  local -a model_define_args=() thread_args=() coverage_args=()
+  local -a model_define_args=() thread_args=() coverage_args=() unroll_args=()
   read -ra model_define_args <<<"${model_defines[$model]}"
   ((coverage)) && coverage_args=(--coverage-line --coverage-user dv/coverage/scope.vlt)
   [[ $dir == dv/top ]] && threads=2 && opt=-O1
@@ -174,10 +174,14 @@ build_model() {
   # which took a third less compile time than -O1 for a run a quarter longer.
   [[ $dir == dv/top && ${model%%/*} != "$tag" ]] && opt=-Og
   [[ $dir == dv/top ]] && ((sim_threads > 1)) && thread_args=(--threads "$sim_threads")
+  # The full-preset top keeps loops of more than 7 passes rolled (tiles, VCs,
+  # ports, input queues), because unrolled in each instance they took its
+  # conversion past 21 GB. Rolled, it needs about 9 GB.
+  [[ $dir == dv/top && ${model_defines[$model]} == *ELH_PRESET_FULL* ]] && unroll_args=(--unroll-count 7)
   rm -rf "$out/obj"
   mkdir -p "$out"
   verilator --cc --exe --main --assert --timing -j "$threads" --output-groups $((4 * threads)) -fno-gate \
-    --x-assign unique --x-initial unique "${thread_args[@]}" "${coverage_args[@]}" \
+    --x-assign unique --x-initial unique "${thread_args[@]}" "${coverage_args[@]}" "${unroll_args[@]}" \
     --Mdir "$out/obj" -o sim --top-module "$bench" \
     "${model_define_args[@]}" syn/lint_waivers.vlt dv/common/shared_code.vlt -f "$dir/tb.f" \
     >"$out/build.log" 2>&1 || return 1
