@@ -250,7 +250,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - The scan pointer of an input port stays on a stuck queue until it moves, so a second stuck queue of the same port is reported only after the first moves (specification, section 9.2).
 - Use case 1 has not been run on the full preset on this RTL. On the mid preset every seed of `make measure PRESET=mid` meets both targets (Section 4.1).
 - `.ci/run` needs 3 h 27 min of CPU time (Section 6.5), up from 2 h 46 min, mostly for the four chain proofs and the new tests. On two cores that is above the 90 minutes that CI aims at, and a CPU about twice as slow would pass the 120 minutes after which CI stops a run. It was not run on two cores this release.
-- None of the sixteen full-preset tests of `make measure` was run on this RTL (Section 4.2), because the build needs about 12 GB in conversion and a machine of its own for about an hour and a half.
+- None of the sixteen full-preset tests of `make measure` was run on this RTL (Section 4.2). Its model converts in 8.8 GB and 8.5 minutes with two build jobs, because loops of more than seven passes are kept rolled, against more than 21 GB with every loop unrolled. Its compile then stalls in gcc, which had not finished the precompiled header after 45 minutes, because the model's symbol table holds 264,571 assertion scopes and gcc slows quadratically with the members of a class.
 - Use case 3 has not been run on the full preset over 200,000 cycles. The last full-preset run, 50,000 cycles on earlier RTL and the old wiring of the power tests, kept 9.00 of 15 global ports awake against 8, with 75.00 % of input-buffer bank-cycles in shutdown and 96.22 % of row-buffer clock enables off (`make measure`, low_load).
 - In cost_saturated one packet to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329 (`make test`, top cost_saturated), because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake. The choice under test passes, and every probe diverts onto a sleeping port.
 - The hold rule is checked per packet only in the adaptive unit bench. At the top level the scoreboard checks that every route is legal, not which legal candidate was taken.
