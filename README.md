@@ -199,23 +199,21 @@ applied to the mid preset. The mid-preset figures are listed below.
 | Watchdog event after a stall                            | limit x 2^shift to (limit + 1) x 2^shift cycles | met                                                                                             | `make test` (top watchdog)                |
 | Watchdog quiet while a port wakes                       | no event                                        | met                                                                                             | `make test` (top watchdog_sleep)          |
 | Counters against the scoreboard                         | equal                                           | met, every port                                                                                 | `make test` (top random)                  |
-| Line coverage of the RTL                                | at least 90 %                                   | 2,152 of 2,153 points                                                                           | `make coverage`                           |
-| Branch coverage of the RTL                              | at least 90 %                                   | 609 of 616 (98.9 %)                                                                             | `make coverage`                           |
+| Line coverage of the RTL                                | at least 90 %                                   | 2,419 of 2,422 points                                                                           | `make coverage`                           |
+| Branch coverage of the RTL                              | at least 90 %                                   | 676 of 684 (98.8 %)                                                                             | `make coverage`                           |
 | Cover points of the test plan                           | every one hit                                   | 19 of 19                                                                                        | `make coverage`                           |
 | Formal proofs, formal preset and smaller models         | every proof closed                              | 13 of 15 by induction, path and chain_in bounded at 10 and 15, 15 of 15 covers reached          | `make formal`                             |
 | Sleep handshake model                                   | no error, no deadlock                           | 506 states, no error                                                                            | `make model`                              |
-| Mutants killed                                          | every row, at most 2 waived                     | 54 killed, 2 waived of 56                                                                       | `make mutants`                            |
+| Mutants killed                                          | every row, at most 2 waived                     | 59 killed, 2 waived of 61                                                                       | `make mutants`                            |
 | Waived mutant m013 equivalent                           | proved                                          | proved, 20 s                                                                                    | `make eqy`                                |
 
-The coverage and mutant figures come from the `.ci/run` of the previous
-release, before the input queues per column, and were not repeated on this
-RTL. On this RTL `make formal` passed all 30 tasks (15 proofs and 15 covers,
-among them the column-size proof of `elh_vc_buf` and the bounded proof of
-the input port, chain_in). `make model` and `make eqy` are outside CI and
-were run alone, and the eqy time was taken on a loaded machine. The 56 mutant
+The coverage, mutant and formal figures come from the `.ci/run` of this
+release. `make model` and `make eqy` are outside CI, were not run on this
+revision, and their rows come from earlier runs, the eqy time on a loaded
+machine. The 61 mutant
 rows are the 30 of the first draw and the rows drawn later for each changed
-unit (up to m066), less ten whose lines are gone (m024, m035, m036, m043,
-m045, m046, m051, m055, m056 and m059).
+unit (up to m074), less thirteen whose lines are gone (m024, m025, m035, m036,
+m043, m045, m046, m051, m052, m053, m055, m056 and m059).
 
 The throughput rows come from the throughput and congestion seeds that
 `make measure PRESET=mid` runs (`dv/top/tests_measure_mid.txt`). The figure
@@ -251,7 +249,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - Subswitch matching seed 1 reaches 200 % of one flit per cycle against the bench bound of 204 % (`make test`, sub matching), because the row buffer takes its output ports in round-robin order and proposes a contended port more often. Seeds 1 to 8 give 200 to 243 %, the same mean as before.
 - The scan pointer of an input port stays on a stuck queue until it moves, so a second stuck queue of the same port is reported only after the first moves (specification, section 9.2).
 - Use case 1 has not been run on the full preset on this RTL. On the mid preset every seed of `make measure PRESET=mid` meets both targets (Section 4.1).
-- `.ci/run` needs 3 h 27 min of CPU time (Section 6.5), up from 2 h 46 min, mostly for the four chain proofs and the new tests. On two cores that is above the 90 minutes that CI aims at, and a CPU about twice as slow would pass the 120 minutes after which CI stops a run. It was not run on two cores this release.
+- `.ci/run` takes 36 min 56 s on 8 cores and 4 h 30 min of CPU time (Section 6.5), against the 30 minutes that CI aims at, mostly for the four top-level models, the top-level tests, the mutants and the formal proofs. On two cores that is far above the 90 minutes that CI aims at, and a CPU about twice as slow would pass the 120 minutes after which CI stops a run. It was not run on two cores this release.
 - None of the sixteen full-preset tests of `make measure` was run on this RTL (Section 4.2). Its model converts in 8.8 GB and 8.5 minutes with two build jobs, because loops of more than seven passes are kept rolled, against more than 21 GB with every loop unrolled. Its compile then stalls in gcc, which had not finished the precompiled header after 45 minutes, because the model's symbol table holds 264,571 assertion scopes and gcc slows quadratically with the members of a class.
 - Use case 3 has not been run on the full preset over 200,000 cycles. The last full-preset run, 50,000 cycles on earlier RTL and the old wiring of the power tests, kept 9.00 of 15 global ports awake against 8, with 75.00 % of input-buffer bank-cycles in shutdown and 96.22 % of row-buffer clock enables off (`make measure`, low_load).
 - In cost_saturated one packet to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329 (`make test`, top cost_saturated), because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake. The choice under test passes, and every probe diverts onto a sleeping port.
@@ -484,10 +482,11 @@ margin of 15 ps, and of all rows +2.2 ps, at BC in `elh_in_port`.
 of cores, building the main top-level model on half of them and running the
 mutants and formal tasks at a lower priority, and ends with its wall time, CPU
 time and test totals. It was timed in a fresh clone with an empty `HOME` on
-the revisions and cores below, all of which predate this release's RTL.
+the revisions and cores below.
 
 | Revision                                   | Cores                     | Wall time   | CPU time   | Result                               |
 |--------------------------------------------|---------------------------|-------------|------------|--------------------------------------|
+| this release                               | 8, nothing else running   | 36 min 56 s | 4 h 30 min | 231 passed, 0 failed, 4 known issues |
 | previous release                           | 8, nothing else running   | 26 min 34 s | 3 h 27 min | 218 passed, 0 failed, 3 known issues |
 | previous release, first run                | 6, beside a layout        | 44 min 54 s | 3 h 13 min | 218 passed, 0 failed, 3 known issues |
 | before the cost broadcast and the priority | 2 (`taskset -c 0,1`)      | 79 min 55 s | 2 h 39 min | 195 passed, 0 failed, 3 known issues |
