@@ -944,11 +944,17 @@ module elh_in_port #(
   assert property (@(posedge clk) disable iff (!rst_n)
       cut |-> arrived_q[link_queue] == departed_q[link_queue]);
 
-  for (genvar q = 0; q < NumQueues; q++) begin : g_queue_check
-    a_queue_count :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        arrived_q[q] - departed_q[q] == 32'(count[q]));
+  // Folded over the queues to keep the simulation model's scopes few
+  logic [NumQueues-1:0] queue_count_match;
+
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      queue_count_match[q] = arrived_q[q] - departed_q[q] == 32'(count[q]);
+    end
   end
+
+  a_queue_count :
+  assert property (@(posedge clk) disable iff (!rst_n) &queue_count_match);
 
   // An open packet leaves alone. Each entry keeps its packet number, and a
   // head whose packet's tail has not reached the link stage is granted or

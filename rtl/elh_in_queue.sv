@@ -516,15 +516,21 @@ module elh_in_queue #(
         int'(open_count_q[v]) <= open_sum[v] && (open_i[v] || open_count_q[v] == '0));
   end
 
-  for (genvar q = 0; q < NumQueues; q++) begin : g_check
-    a_count_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(count_q[q]) <= elh_pkg::in_buf_depth(
-        Cfg.bank_depth
-    ));
-    a_single_entry :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        count_q[q] == CountW'(1) |-> head_q[q] == tail_q[q]);
+  // Folded over the queues to keep the simulation model's scopes few
+  logic [NumQueues-1:0] queue_count_bound;
+  logic [NumQueues-1:0] queue_single_entry;
+
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      queue_count_bound[q]  = 32'(count_q[q]) <= elh_pkg::in_buf_depth(Cfg.bank_depth);
+      queue_single_entry[q] = count_q[q] != CountW'(1) || head_q[q] == tail_q[q];
+    end
   end
+
+  a_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) &queue_count_bound);
+  a_single_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) &queue_single_entry);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -89,10 +89,17 @@ module elh_in_row_credit #(
     a_total :
     assert property (@(posedge clk) disable iff (!rst_n) 32'(total) <= Depth);
 
-    for (genvar v = 0; v < NumVcs; v++) begin : g_check
-      a_restore_held :
-      assert property (@(posedge clk) disable iff (!rst_n) restore_q[v] <= occupancy[v]);
+    // Folded over the VCs to keep the simulation model's scopes few
+    logic [NumVcs-1:0] vc_restore_held;
+
+    always_comb begin
+      for (int v = 0; v < NumVcs; v++) begin
+        vc_restore_held[v] = restore_q[v] <= occupancy[v];
+      end
     end
+
+    a_restore_held :
+    assert property (@(posedge clk) disable iff (!rst_n) &vc_restore_held);
     /* verilator lint_on SYNCASYNCNET */
 `endif
   end

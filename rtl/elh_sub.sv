@@ -170,24 +170,39 @@ module elh_sub #(
   end
 
   for (genvar i = 0; i < T; i++) begin : g_assert
-    int unsigned total;
-    logic        early_q;
-    logic        clk_on_q;
+    int unsigned                total;
+    logic                       early_q;
+    logic                       clk_on_q;
+    logic        [  NumVcs-1:0] vc_count_match;
+    logic        [NumLists-1:0] list_open_q;
+    logic        [NumLists-1:0] list_packet;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        early_q  <= 1'b0;
-        clk_on_q <= 1'b0;
+        early_q     <= 1'b0;
+        clk_on_q    <= 1'b0;
+        list_open_q <= '0;
       end else begin
         early_q  <= in_early_i[i];
         clk_on_q <= rowbuf_clk_on_o[i];
+        for (int unsigned l = 0; l < NumLists; l++) begin
+          list_open_q[l] <= rd_valid[i] && 32'({rd_vc[i], rd_chan[i]}) == l &&
+              !head_meta[i][l].tail;
+        end
       end
     end
 
+    // Checks per VC and list are folded into one assertion each to keep the
+    // simulation model's scopes few. A list never holds a new head behind
+    // the body of an unfinished packet.
     always_comb begin
       total = 0;
       for (int v = 0; v < NumVcs; v++) begin
         total += 32'(count[i][v]);
+        vc_count_match[v] = (|head_valid[i][v*T+:T]) == (count[i][v] != '0);
+      end
+      for (int unsigned l = 0; l < NumLists; l++) begin
+        list_packet[l] = !(list_open_q[l] && head_valid[i][l]) || !head_meta[i][l].head;
       end
     end
 
@@ -218,28 +233,10 @@ module elh_sub #(
     assert property (@(posedge clk) disable iff (!rst_n)
         !rowbuf_clk_on_o[i] |-> empty[i] && !in_valid_i[i] && !rd_valid[i]);
 
-    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
-      a_head_count :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          (|head_valid[i][v*T+:T]) == (count[i][v] != '0));
-    end
-
-    for (genvar l = 0; l < NumLists; l++) begin : g_list
-      // A list never holds a new head behind the body of an unfinished packet
-      logic open_q;
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          open_q <= 1'b0;
-        end else begin
-          open_q <= rd_valid[i] && 32'({rd_vc[i], rd_chan[i]}) == l && !head_meta[i][l].tail;
-        end
-      end
-
-      a_list_packet :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          open_q && head_valid[i][l] |-> !head_meta[i][l].head);
-    end
+    a_head_count :
+    assert property (@(posedge clk) disable iff (!rst_n) &vc_count_match);
+    a_list_packet :
+    assert property (@(posedge clk) disable iff (!rst_n) &list_packet);
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif

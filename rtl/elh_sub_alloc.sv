@@ -505,35 +505,42 @@ module elh_sub_alloc #(
     a_credit_bound :
     assert property (@(posedge clk) disable iff (!rst_n) 32'(crd_total[j]) <= Cfg.col_buf_depth);
 
-    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
-      a_credit_vc_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) 32'(crd_occ[j][v]) <= Cfg.col_buf_depth);
-      a_owner_in_range :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          held_q[j][v] |-> 32'(owner_row_q[j][v]) < T);
+    logic [NumVcs-1:0] vc_credit_bound;
+    logic [NumVcs-1:0] vc_owner_range;
+
+    always_comb begin
+      for (int v = 0; v < NumVcs; v++) begin
+        vc_credit_bound[v] = 32'(crd_occ[j][v]) <= Cfg.col_buf_depth;
+        vc_owner_range[v]  = !held_q[j][v] || 32'(owner_row_q[j][v]) < T;
+      end
     end
+
+    a_credit_vc_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) &vc_credit_bound);
+    a_owner_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n) &vc_owner_range);
   end
 
-  // A list owns at most one VC of its column channel
-  for (genvar i = 0; i < T; i++) begin : g_assert_owner
-    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
-      for (genvar j = 0; j < T; j++) begin : g_chan
-        int unsigned owned;
+  // A list owns at most one VC of its column channel. The check is one
+  // assertion over every channel to keep the simulation model's scopes few.
+  logic owner_single;
 
-        always_comb begin
-          owned = 0;
-          for (int w = 0; w < NumVcs; w++) begin
-            if (held_q[j][w] && owner_row_q[j][w] == idx_t'(i) && owner_vc_q[j][w] == vc_t'(v)) begin
-              owned++;
-            end
+  always_comb begin
+    owner_single = 1'b1;
+    for (int j = 0; j < T; j++) begin
+      for (int w = 0; w < NumVcs; w++) begin
+        for (int x = w + 1; x < NumVcs; x++) begin
+          if (held_q[j][w] && held_q[j][x] && owner_row_q[j][w] == owner_row_q[j][x] &&
+              owner_vc_q[j][w] == owner_vc_q[j][x]) begin
+            owner_single = 1'b0;
           end
         end
-
-        a_one_owned :
-        assert property (@(posedge clk) disable iff (!rst_n) owned <= 1);
       end
     end
   end
+
+  a_one_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) owner_single);
 
   // A row buffer reads at most one flit a cycle
   for (genvar i = 0; i < T; i++) begin : g_assert_read

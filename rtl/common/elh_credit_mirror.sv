@@ -138,16 +138,26 @@ module elh_credit_mirror #(
   a_shared_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(shared_used_q) <= SharedDepth);
 
-  // Credit rule of the specification, per VC
-  for (genvar v = 0; v < NumVcs; v++) begin : g_rule
-    a_vc_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(occupancy_q[v]) <= Depth);
-    a_idle :
-    assert property (@(posedge clk) disable iff (!rst_n) idle_q[v] == (occupancy_q[v] == '0));
-    a_rule :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ok_o[v] == ((occupancy_q[v] == '0) || (shared_sum < SharedDepth)));
+  // Credit rule of the specification, per VC, folded into one assertion each
+  // to keep the simulation model's scopes few
+  logic [NumVcs-1:0] vc_bound;
+  logic [NumVcs-1:0] vc_idle;
+  logic [NumVcs-1:0] vc_rule;
+
+  always_comb begin
+    for (int unsigned v = 0; v < NumVcs; v++) begin
+      vc_bound[v] = 32'(occupancy_q[v]) <= Depth;
+      vc_idle[v]  = idle_q[v] == (occupancy_q[v] == '0);
+      vc_rule[v]  = ok_o[v] == ((occupancy_q[v] == '0) || (shared_sum < SharedDepth));
+    end
   end
+
+  a_vc_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) &vc_bound);
+  a_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) &vc_idle);
+  a_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) &vc_rule);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

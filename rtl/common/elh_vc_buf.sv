@@ -428,35 +428,40 @@ module elh_vc_buf #(
   a_write_unheld :
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid_i |-> !alloc_held);
 
-  for (genvar v = 0; v < NumVcs; v++) begin : g_order
-    a_count_written :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(count_q[v]) == written_count[v]);
-  end
+  // Checks per list and VC are folded into one assertion each, because a
+  // labelled assertion in a generate loop costs the simulation model one
+  // scope per instance and index, which stalled the full-preset compile.
+  logic [NumLists-1:0] list_written;
+  logic [NumLists-1:0] list_meta;
+  logic [  NumVcs-1:0] vc_written;
+  logic [  NumVcs-1:0] vc_open_held;
 
-  for (genvar l = 0; l < NumLists; l++) begin : g_list
-    a_valid_written :
-    assert property (@(posedge clk) disable iff (!rst_n) valid_q[l] == (written_q[l].size() != 0));
-    a_head_meta :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        valid_q[l] |-> head_meta_q[l] == meta_q[head_q[l]]);
-  end
+  always_comb begin
+    for (int unsigned l = 0; l < NumLists; l++) begin
+      list_written[l] = valid_q[l] == (written_q[l].size() != 0);
+      list_meta[l]    = !valid_q[l] || head_meta_q[l] == meta_q[head_q[l]];
+    end
 
-  // The marked entry of an open packet is held in a list of its VC
-  for (genvar v = 0; v < NumVcs; v++) begin : g_open
-    logic marked_held;
-
-    always_comb begin
-      marked_held = 1'b0;
+    // The marked entry of an open packet is held in a list of its VC
+    for (int unsigned v = 0; v < NumVcs; v++) begin
+      vc_written[v]   = 32'(count_q[v]) == written_count[v];
+      vc_open_held[v] = !open_q[v];
       for (int unsigned l = v * ListsPerVc; l < (v + 1) * ListsPerVc; l++) begin
         for (int unsigned n = 0; n < written_q[l].size(); n++) begin
-          if (written_q[l][n] == open_ptr_q[v]) marked_held = 1'b1;
+          if (written_q[l][n] == open_ptr_q[v]) vc_open_held[v] = 1'b1;
         end
       end
     end
-
-    a_open_held :
-    assert property (@(posedge clk) disable iff (!rst_n) open_q[v] |-> marked_held);
   end
+
+  a_count_written :
+  assert property (@(posedge clk) disable iff (!rst_n) &vc_written);
+  a_valid_written :
+  assert property (@(posedge clk) disable iff (!rst_n) &list_written);
+  a_head_meta :
+  assert property (@(posedge clk) disable iff (!rst_n) &list_meta);
+  a_open_held :
+  assert property (@(posedge clk) disable iff (!rst_n) &vc_open_held);
 
   // A gated buffer holds nothing and sees no write or read in that cycle
   a_clock_write :
