@@ -11,12 +11,20 @@ Elpasolite-HRR Test Plan
 ===========
 
 Every testbench is self-checking SystemVerilog run in Verilator with
-assertions on, from random initial state, on fixed seeds. Expected values
-come from models written from the Elpasolite-HRR Interface Specification
-(the specification below), never from the design. A test prints one verdict line (PASS or FAIL) and a cycle watchdog
-ends a hung run with FAIL. ``make test`` builds every testbench on the mid
-preset and runs every test listed beside it; ``make measure`` runs the
-performance tests on the full preset.
+assertions on, from random initial state, on fixed seeds. The Verilator seed
+is fixed too, so a run can be repeated exactly. Expected values come from
+models written from the Elpasolite-HRR Interface Specification (the
+specification below), never from the design. ``make test`` builds every
+testbench on the mid preset and runs every test listed beside it, and
+``make measure`` runs the performance tests on the full preset.
+
+Every test prints one verdict line, ``PASS <test>`` or
+``FAIL <test>: <reason>``, and a cycle watchdog ends a hung run with FAIL. A
+test without a verdict line counts as failed, as does a test that runs past
+the time limit (900 s, or six hours in ``make measure``). A failing test can
+be listed in ``dv/known_issues.txt`` with its reason, and is then reported as
+KNOWN without failing ``make test``. The top-level testbench prints its
+measured figures on lines that start with ``MEASURE``.
 
 The top-level testbench holds one link model per port (credit loop against a
 384-flit far buffer, cable delay up to 170 cycles each way, line-rate pacing,
@@ -55,15 +63,19 @@ The testbench can override the neighbour hint of any port, which the
 adaptive tests use to steer the choice. A test can also make a link model
 send one flit on a VC whose credit rule allows no entry, once the port has
 settled so that the sender's credit count equals the buffer's occupancy. The
-reference model then expects the drop of the specification's error table. The link model sends a random hint
-every 50 cycles, or, in the congestion test, the hint its far router would
-send (Section 5.1). The tests of Section 5 check the port that each probe
+reference model then expects the drop of the specification's error table.
+The link model sends a random hint every 50 cycles, or, in the congestion
+test, the hint its far router would send (Section 5.1). The tests of Section 5 check the port that each probe
 packet takes against the cost rule of the specification.
 
 2. Testbenches
 ==============
 
-The testbenches below are run by ``make test``.
+The testbenches below are run by ``make test``. Each testbench is compiled
+once for each set of defines, and every test of its list runs on that model.
+The units of the switch take no instance index as a parameter, so that
+``dv/common/shared_code.vlt`` can compile the code of their many identical
+instances once.
 
 .. table:: Table 1. Testbenches
 
@@ -726,9 +738,15 @@ global ports in classes 15 down, and print the role plan on MEASURE lines.
                    The scoreboard checks every packet throughout
    ==============  ===========================================================================
 
+The low_load test runs for 50,000 cycles, or 30,000 with eight global
+ports. The mid preset has three global ports by default. Transit packets
+use the global ports, and the neighbour hints report the far side's own
+backlog. Accepted throughput is counted against the nominal offered load, so
+it can read slightly above 100 %.
+
 The in_port bench holds the bank power cases: bank_margin (review case R1),
-bank_return (R5), bank_power (bank-cycles in shutdown at 10 % load) and
-read_rate. The pwr bench checks elh_pwr against a cycle model of its
+bank_return (R5), bank_power (bank-cycles in shutdown at 9.9 % of line rate)
+and read_rate. The pwr bench checks elh_pwr against a cycle model of its
 slices and consolidation. Its demand tests also drive restore requests. In
 demand, a burst from every input restores one class, and requests in every
 cycle restore one class at a time, at least 35 cycles apart, and stop
@@ -1726,7 +1744,8 @@ top-level tests.
 (``--coverage-user``), and every passed test writes its own data file beside
 its log. ``make coverage`` depends on ``make test`` and only merges these files
 with ``verilator_coverage`` and checks them (``dv/coverage/report.py``), so no
-simulation runs twice. Testbench code carries no line points
+simulation runs twice. ``COVERAGE=0`` builds plain models, and
+``make coverage`` then fails. Testbench code carries no line points
 (``dv/coverage/scope.vlt``).
 
 The figures cover the files under ``rtl/`` and are taken over every model of
@@ -1822,34 +1841,25 @@ the test that aims at it.
 -----------
 
 The figures below were measured on this release by ``make coverage`` in
-``.ci/run``. They take 192 data files from the 192 passed tests. The three
-tests listed as known issues (congestion with seeds 30 and 36 and
-cost_saturated) fail and add no data. Eleven exclusions apply, and every cover
-point of Table 14 is hit. The table gives the totals and the one file under
-lowest share of branches.
+``.ci/run``. The four tests listed as known issues (congestion with seeds 30
+and 36, cost_saturated and sub matching with seed 1) fail and add no data.
+Eleven exclusions apply, and every cover point of Table 14 is hit.
 
 .. table:: Table 15. Coverage over ``rtl/``
 
    ====================  ==================  ==================
    Scope                 Lines               Branches
    ====================  ==================  ==================
-   Total, target 90 %    2,041 of 2,042,     569 of 576,
+   Total, target 90 %    2,419 of 2,422,     676 of 684,
                          99.9 %              98.8 %
-   ``elh_adapt.sv``      20 of 21, 95.2 %    11 of 12, 91.7 %
    ====================  ==================  ==================
 
-The branch missed in ``elh_adapt.sv`` is the wake term of a sleeping or
-shed port (``return`` of the wake value in ``wake_term``). The adapt bench
-takes it, as its sleeping-candidate cases show, but Verilator counts no hit
-on that arm, whose only statement returns from the function. It is reported,
-not excluded. The other six missed branches are the
-else arm of ``access_phase`` in the respond state of ``elh_apb_bridge``, the
-early return of the counter preload hook of ``elh_cnt``, a consolidation
-window below the minimum and an idle count at its ceiling in ``elh_pwr``, a
-bank margin below its floor in ``elh_pwr_bank``, and one branch of
-``elh_route``. Continuous assignments
-without a conditional operator carry no point, so they are not in the
-figures.
+One of the eight missed branches is the wake term of a sleeping or shed port
+in ``elh_adapt.sv`` (``return`` of the wake value in ``wake_term``). The
+adapt bench takes it, as its sleeping-candidate cases show, but Verilator
+counts no hit on that arm, whose only statement returns from the function.
+It is reported, not excluded. Continuous assignments without a conditional
+operator carry no point, so they are not in the figures.
 
 9. Mutants
 ==========
@@ -1876,10 +1886,40 @@ listed below.
    plusargs    the test and seed, as listed in that bench's ``tests.txt``
    ==========  ================================================================
 
-The table holds 53 rows, 27 of them in control logic, and every test it
-names is a test of Table 1b. Rows were drawn by ``dv/mutants/draw.py``, and
-later draws only added rows. A surviving mutant is waived in
-``dv/mutants/waivers.txt`` with its reason, at most two. The continuous
-integration run of this release killed 51 mutants, and the two survivors
-(m013 and m015) are the waived ones. ``make eqy`` proves m013 equivalent to
-the RTL.
+The table holds 61 rows, 32 of them in control logic, and every test it
+names is a test of Table 1b. Rows were drawn by ``dv/mutants/draw.py``: the
+30 of the first draw and the rows drawn later for each changed unit (up to
+m074), less thirteen whose lines are gone (m024, m025, m035, m036, m043,
+m045, m046, m051, m052, m053, m055, m056 and m059). A surviving mutant is
+waived in ``dv/mutants/waivers.txt`` with its reason, at most two. The
+continuous integration run of this release killed 59 mutants, and the two
+survivors (m013 and m015) are the waived ones. ``make eqy`` proves m013
+equivalent to the RTL.
+
+10. Gate-Level Tests
+====================
+
+``make pnr`` runs a reset test of each unit in Icarus on its synthesized and
+on its routed netlist (``syn/gate_<unit>.sv`` with ``syn/gate_reset.svh``).
+The test starts the netlist from X, holds reset for four cycles on idle
+inputs and checks every control output, in reset and in the cycles after it,
+against the value that idle inputs must give:
+
+* valid, busy and event outputs low, and no credit returned,
+* buffer clock enables off, and every VC free to send,
+* settings at their reset values,
+* the table sweep busy for ``groups - 1`` cycles from the release, and
+  ``in_ready`` high from the cycle after it,
+* every input-buffer bank awake on the formal preset,
+* in the ``elh_pwr`` test, the sleep request raised exactly the reset idle
+  time after a sweep of 512 cycles.
+
+Fields qualified by a valid bit are left out, because they are not reset.
+The test of ``elh_csr`` also reads ID, PWR_AWAKE and PWR_CLOCK over APB. A
+test that reaches no verdict within its cycle bound, or whose simulation runs
+past 10 minutes, fails. For each unit a copy of the test with one expected
+value changed fails on the synthesized netlist, so the test can fail.
+
+``make gate-top``, which ``make pnr`` runs last, synthesizes the whole top at
+the formal preset with 256-bit flits (``syn/elh_gate_top.sv``) and runs the
+top-level test pairs with seed 1 on its netlist in Verilator (Table 2).
