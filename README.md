@@ -3,18 +3,10 @@
 Elpasolite-HRR is a 64-port, 3.2 Tb/s high-radix router for dragonfly fabrics,
 written in SystemVerilog for the ASAP7 PDK at 333 MHz. Every port carries a
 256-bit flit interface with valid, ready and credit return on eight virtual
-channels. Arriving flits are checked, routed through group, router and
-endpoint tables and stored in a shared four-bank input buffer with SECDED.
-They then cross a tiled switch of 8 by 8 subswitches, one row bus per tile
-row and one set of column channels per output. Configuration and route table
-updates go through an APB4 port.
-
-Packets take their minimal route or, when the adaptive stage finds the
-minimal port congested, one of two non-minimal candidates. Idle egress lanes
-sleep through a handshake with the link layer, global ports are consolidated
-at low load, and input-buffer banks and buffer clocks follow the traffic.
-Errors are captured and raise an interrupt, a watchdog reports stuck output
-VCs, and every port has fifteen 64-bit counters.
+channels. Flits are checked, routed, stored in a four-bank input buffer with
+SECDED and switched through 8 by 8 tiles, on their minimal route or, when the
+minimal port is congested, on one of two non-minimal candidates. Idle egress
+lanes sleep, and configuration goes through an APB4 port.
 
 ## 1. Block diagram
 
@@ -48,70 +40,55 @@ The features below are in the RTL and covered by `make test`.
 
 - One configuration struct with three presets: full (64 ports, 8 by 8 tiles),
   mid (16 ports, 4 by 4 tiles) and formal (4 ports, 2 by 2 tiles).
-- Header check with drops for malformed headers, headless flits, flits without
-  a credit, and a poisoned ninth flit for over-long packets.
-- A 384-flit input buffer per port in four one-port banks with SECDED, one
-  linked-list queue per input VC and tile column, one reserved entry per VC
-  and write priority over reads. A head that waits for one column never holds
-  up a whole packet of its VC for another column. Route results sit in one
-  RAM beside each bank. A flit whose queue is empty cuts through from the
-  link stage to the row bus when its row credit is free, 5 cycles after the
-  ingress handshake.
+- Header check that drops malformed headers, headless flits and flits without
+  a credit, and poisons the ninth flit of an over-long packet.
+- A 384-flit input buffer per port in four one-port banks with SECDED and a
+  route RAM beside each bank, write priority over reads, one queue per input
+  VC and tile column and one reserved entry per VC. A flit whose queue is
+  empty cuts through to the row bus 5 cycles after the ingress handshake.
 - Group, router and endpoint tables with active and shadow copies, atomic swap
   and background copy-back, and a table sweep after core reset.
-- Adaptive routing: a prefetched intermediate group and an awake global port
-  as non-minimal candidates, a UGAL choice on backlog and neighbour hints in
-  one unit of 32 flits, with a sleeping or shed port costed at its wake time
-  and with hysteresis, an exact count of the flits committed to every output
-  with a commit limit (ADAPT_LIMIT) past which eligible packets leave for a
-  candidate below its own limit, readable with its peak in COMMIT[p], VC
-  levels that rise at every global hop, and ordered packets kept on their
-  minimal route.
-- Port sleep with drain before sleep, withdrawal of a request when traffic
-  returns, wake started by the route result, and consolidation of global
-  ports by offset class, with a shed class restored on demand when a packet
-  finds its minimal port congested. The handshake is model-checked in Murphi
+- Adaptive routing, a UGAL choice with hysteresis between the minimal port, a
+  prefetched intermediate group and an awake global port, on backlog and
+  neighbour hints in units of 32 flits, with sleeping or shed ports costed at
+  their wake time. An exact count of the flits committed to every output
+  (COMMIT[p], with its peak) sends eligible packets past a commit limit
+  (ADAPT_LIMIT) to a candidate below its own limit. VC levels rise at every
+  global hop, and ordered packets keep their minimal route.
+- Port sleep with drain before sleep, withdrawal when traffic returns and wake
+  started by the route result, and consolidation of global ports by offset
+  class with restore on demand. The handshake is model-checked in Murphi
   (`make model`).
-- Input-buffer banks shut down and woken by free space and read pressure,
-  and row and column buffers that gate their own clocks, with a register
-  bit (PWR_CLOCK) that forces every buffer clock on for bring-up.
-- Single-bit errors corrected. A double-bit error ends its packet with a
-  poisoned tail, and a header error gives a rebuilt one-flit poisoned packet.
-- Row buses, subswitches whose row buffers keep one list per input VC and
-  output port, with a two-stage age-aware allocator that retries on another
-  channel after a loss, column channels with one read port per
-  buffer, output arbitration, output VC allocation and credit loops that
-  follow one credit rule.
-- APB4 register block with a clock-domain bridge that survives a reset of
-  either domain alone, adaptive and power settings, and a C register header
-  (`sw/elh_regs.h`).
-- Error block: a cause register with write-one-to-clear bits, an enable
-  register and an `irq` from a flop, captures of the first corrected and
-  uncorrected ECC error, the first route drop with its destination and the
-  first stuck VC or queue, and a stuck-VC watchdog on every output VC and,
-  through a scan pointer in each input port, on every input queue, which
-  pauses while a port it waits for sleeps or wakes.
+- Input-buffer banks shut down and woken by free space and read pressure, and
+  self-gating row and column buffer clocks, forced on by PWR_CLOCK.
+- Single-bit errors corrected, a poisoned tail after a double-bit error and a
+  rebuilt one-flit poisoned packet after a header error.
+- Row buses, row buffers with one list per input VC and output port, a
+  two-stage age-aware allocator that retries on another channel after a loss,
+  column channels, output arbitration and output VC allocation, with every
+  credit loop under one credit rule.
+- APB4 registers for tables, adaptive and power settings behind a
+  clock-domain bridge that survives a reset of either domain alone, with a C
+  register header (`sw/elh_regs.h`).
+- Error block with write-one-to-clear causes, enables, an `irq` from a flop,
+  captures of the first ECC errors, route drop and stuck VC or queue, and a
+  watchdog on every output VC and input queue that pauses while a port it
+  waits for sleeps or wakes.
 - Fifteen 64-bit counters per port (packets and flits in and out, drops by
   cause, ECC errors, diverted packets, sleep entries and cycles asleep) in a
-  RAM behind a sweeper, with every increment of every port counted and a
+  RAM behind a sweeper that counts every increment of every port, with a
   snapshot rule for the two words of a counter.
 - Reduced builds without non-minimal routing (`ELH_NO_NONMIN`), port sleep
-  (`ELH_NO_SLEEP`) or counters (`ELH_NO_COUNTERS`) drop that logic and run
-  their own test lists.
+  (`ELH_NO_SLEEP`) or counters (`ELH_NO_COUNTERS`), each with its own test
+  list.
 
-The ports and registers are specified in the Elpasolite-HRR Interface
-Specification, the tests in the Elpasolite-HRR Test Plan and the review of the
-plan in the Design Review, all in `doc/`. Line and branch coverage and the
-test plan's cover points are checked by `make coverage`, and the credit loops,
-the VC buffer lists, the delivery chain, the route levels and drain before
-sleep are proved by `make formal` on small models, the induction proofs on
-bitwuzla.
+The Elpasolite-HRR Interface Specification, Test Plan and Design Review are
+in `doc/`.
 
 ## 3. Running
 
-The preset is chosen at compile time by a define. The mid preset is the
-default, and `ELH_PRESET_FULL` or `ELH_PRESET_FORMAL` selects the others.
-The following targets are provided.
+The mid preset is built by default, and the define `ELH_PRESET_FULL` or
+`ELH_PRESET_FORMAL` selects another. The following targets are provided.
 
 | Command         | Action                                                                                   |
 |-----------------|------------------------------------------------------------------------------------------|
@@ -131,41 +108,27 @@ The following targets are provided.
 
 `make test` also runs the top-level lists of the reduced builds
 (`dv/top/tests_no_nonmin.txt`, `dv/top/tests_no_sleep.txt` and
-`dv/top/tests_no_counters.txt`). Each testbench is compiled once per define
-set with Verilator's line coverage and its cover properties, all tests of its
-list run on that model, and each passing test writes its own data file, which
-`make coverage` merges and checks. `COVERAGE=0` builds plain models, and
-`make coverage` then fails. The units of the switch take no instance index as
-a parameter, so that `dv/common/shared_code.vlt` can compile the code of their
-many identical instances once.
+`dv/top/tests_no_counters.txt`). Every test prints `PASS <test>` or
+`FAIL <test>: <reason>`, and a failing test listed in `dv/known_issues.txt`
+is reported as KNOWN without failing `make test` (test plan, section 1).
 
-On the full preset, Verilator lints every unit alone and the whole top
+On the full preset, Verilator lints every unit and the whole top
 (`make lint-full-top`, about 13 minutes and 10 GB), slang checks the whole top
-with its driver analysis, and Yosys elaborates each unit alone (Section 6.3).
-Continuous integration runs `.ci/run` (Section 6.5), whose `lint-units` target
-is `make lint` without `lint-full-top` (Section 5).
-
-Every test prints one verdict line, `PASS <test>` or `FAIL <test>: <reason>`.
-A test without one counts as failed, as does a test that runs past the time
-limit (900 s, or six hours in `make measure`). Tests start from random initial
-state with a fixed Verilator seed, so a run can be repeated exactly. A failing
-test can be listed in `dv/known_issues.txt` with its reason, and is then
-reported as KNOWN without failing `make test`. Measured figures are printed
-by the top-level testbench on lines that start with `MEASURE`.
+and Yosys elaborates each unit alone. Continuous integration runs `.ci/run`
+(Section 6.5), whose `lint-units` target is `make lint` without
+`lint-full-top` (Section 5).
 
 ## 4. Results
 
-The targets are those of the requirements, which set them for the full
-preset. Every figure in this section was measured on the RTL of this release
-by the make target or command named in its row, except where the row or the
-notes below say otherwise. Each missed target is listed with its best figure
-in Section 5.
+The targets are those of the requirements, set for the full preset. Every
+figure was measured on the RTL of this release by the target named in its
+row, except where stated. Section 5 lists each missed target.
 
 ### 4.1 Mid preset
 
-The mid preset has 16 ports in 4 by 4 tiles, so its figures can differ from
-those of the full preset. A target marked (full) is the full-preset target,
-applied to the mid preset. The mid-preset figures are listed below.
+The mid preset has 16 ports in 4 by 4 tiles. A target marked (full) is the
+full-preset target, applied to the mid preset. The mid-preset figures are
+listed below.
 
 | Figure                                                  | Target                                          | Measured                                                                                        | Run                                       |
 |---------------------------------------------------------|-------------------------------------------------|-------------------------------------------------------------------------------------------------|-------------------------------------------|
@@ -208,17 +171,16 @@ applied to the mid preset. The mid-preset figures are listed below.
 | Waived mutant m013 equivalent                           | proved                                          | proved, 20 s                                                                                    | `make eqy`                                |
 
 The coverage, mutant and formal figures come from the `.ci/run` of this
-release. `make model` and `make eqy` are outside CI, were not run on this
-revision, and their rows come from earlier runs, the eqy time on a loaded
-machine. The 61 mutant
-rows are the 30 of the first draw and the rows drawn later for each changed
-unit (up to m074), less thirteen whose lines are gone (m024, m025, m035, m036,
-m043, m045, m046, m051, m052, m053, m055, m056 and m059).
+release. `make model` and `make eqy` are outside CI and were not run on this
+revision, so their rows come from earlier runs, the eqy time on a loaded
+machine. The mutant rows are listed in the test plan, section 9, and the
+10 % load conditions in its section 4. The one-port bank figure was taken in
+the input port's own testbench at 9.9 % of line rate.
 
-The throughput rows come from the throughput and congestion seeds that
-`make measure PRESET=mid` runs (`dv/top/tests_measure_mid.txt`). The figure
-of each seed is given below. The same run measured 14 cycles of zero-load
-latency on both its latency tests.
+The figure of each throughput and congestion seed of
+`make measure PRESET=mid` (`dv/top/tests_measure_mid.txt`) is given below.
+The same run measured 14 cycles of zero-load latency on both its latency
+tests.
 
 | Test            | Seeds          | Accepted throughput in seed order |
 |-----------------|----------------|-----------------------------------|
@@ -226,13 +188,6 @@ latency on both its latency tests.
 | throughput9     | 23, 62, 71, 72 | 96.32, 95.91, 96.06 and 96.37 %   |
 | congestion      | 28, 37         | 65.66 and 65.86 %                 |
 | congestion cold | 38             | 66.50 %                           |
-
-The 10 % load figures come from 50,000 cycles of the mid preset (30,000 with
-eight global ports), which has three global ports by default, with transit
-packets on the global ports and neighbour hints that report the far side's own
-backlog. Accepted throughput is counted against the nominal offered load, so
-it can read slightly above 100 %. The one-port bank figure is measured in the
-input port's own testbench at 9.9 % of line rate.
 
 ### 4.2 Full preset
 
@@ -274,47 +229,32 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 ## 6. Synthesis and layout
 
 Every unit is synthesized and laid out by the OpenROAD flow scripts on the
-ASAP7 PDK from one flow configuration (`syn/config.mk`) and one SDC
-(`syn/elh.sdc`). `UNIT` names the module and `PRESET` the configuration.
-The flow reads the RTL with the slang front end (`SYNTH_ARGS = -noabc`) and
-times it at two corners, WC (slow) and BC (fast), on the RVT cells.
+ASAP7 PDK with one configuration (`syn/config.mk`) and one SDC
+(`syn/elh.sdc`), read by the slang front end (`SYNTH_ARGS = -noabc`) and timed
+at WC (slow) and BC (fast) on the RVT cells. `UNIT` names the module and
+`PRESET` the configuration.
 
 ### 6.1 Constraints
 
-Each side of a unit boundary gets 30% of the clock period, and a path
-straight through a unit (such as `out_sleep_ack` to `out_valid`) gets the
-remaining 40%. The delays below apply to every port except `clk` and are
-counted from the clock at a flop of the unit that hangs directly on `clk`
-(`-reference_pin` in `syn/elh.sdc`), because at the top level the neighbours'
-flops sit on the same balanced clock tree. Before clock tree synthesis this
-adds nothing, so the `make synth` figures do not depend on it.
-
-| Constraint                | Value               |
-|---------------------------|---------------------|
-| Clock period              | 3000 ps (333 MHz)   |
-| Clock uncertainty         | 50 ps               |
-| Input delay, max and min  | 900 ps and 100 ps   |
-| Output delay, max and min | 900 ps and 0 ps     |
-| Input driver              | `BUFx2_ASAP7_75t_R` |
-
-Timing exceptions and raised limits are listed below with their reasons.
-
-| Setting                         | Where           | Reason                                                                                         |
-|---------------------------------|-----------------|------------------------------------------------------------------------------------------------|
-| Recovery and removal checks off | `syn/sta.tcl`   | Reset nets are unbuffered until placement, so layout times them                                |
-| `SYNTH_MEMORY_MAX_BITS = 4608`  | `syn/config.mk` | Row and column buffers are 16 by 281 flops by design (Elpasolite-HRR Architecture, section 11) |
+The clock period is 3000 ps (333 MHz) with 50 ps of uncertainty. Each side of
+a unit boundary gets 30 % of it, and a path straight through a unit the other
+40 %. Input delays are 900 ps maximum and 100 ps minimum, output delays 900 ps
+and 0 ps. Inputs are driven by `BUFx2_ASAP7_75t_R`, and the delays are counted
+from a flop of the unit on `clk` (`-reference_pin`). Recovery and removal
+checks are off (`syn/sta.tcl`), because reset nets are unbuffered until
+placement, and `SYNTH_MEMORY_MAX_BITS` is 4608, because the row and column
+buffers (16 by 281 bits) are flops by design.
 
 ### 6.2 Memories and clock gates
 
-Under `SYNTHESIS`, `elh_ram_1p` maps an array of more than 4,096 bits onto the
-one-port ASAP7 macro shape whose tiling in depth and width takes the least
-area, each macro counted with a 2 um halo. An array of exactly one macro's
-shape takes that macro. Smaller arrays stay flops, and simulation always uses
-the flop model. The last word read is held in flops, because the macros are
-not specified to hold their output after a cycle without `ce_in`. The route
-RAM beside a bank is padded to 128 by 64, so it takes one macro instead of
-3,840 flops. `elh_clk_gate` becomes `ICGx1_ASAP7_75t_R`. The current arrays
-map as follows.
+Under `SYNTHESIS`, `elh_ram_1p` maps an array of more than 4,096 bits onto
+the one-port ASAP7 macro tiling of least area, with a 2 um halo per macro,
+and holds the last word read in flops, because the macros are not specified
+to hold their output after a cycle without `ce_in`. The route RAM beside a
+bank is padded to take one macro instead of 3,840 flops. Smaller arrays stay
+flops, and RTL simulation always uses flops. `elh_clk_gate` becomes
+`ICGx1_ASAP7_75t_R`. `make elab` and gate-level simulation read the models
+in `syn/asap7_macros.sv` and `syn/asap7_icg.sv`. The arrays map as follows.
 
 | Array                      | Size             | Implementation                      |
 |----------------------------|------------------|-------------------------------------|
@@ -323,27 +263,21 @@ map as follows.
 | Group table copy           | 512 by 8         | one `fakeram_512x8`                 |
 | Router and endpoint tables | up to 4,096 bits | flops                               |
 
-`make elab` and gate-level simulation read `syn/asap7_macros.sv` and
-`syn/asap7_icg.sv`, the project's own models of these cells.
-
 ### 6.3 Synthesis of the full preset
 
-The full 64-port build needs about 17 GB of memory to elaborate flat, more than
-a 24 GB machine can spare for synthesis, so `make synth` synthesizes each
-distinct unit of the full preset out of context, one after another, and times
-its netlist at the slow corner in OpenSTA. `make synth UNIT=elh_sub` runs one
-unit and `PRESET=mid` the mid preset. The results, the timing report and every
-failing path (unit, start, end and slack) are written to `build/synth/full/`.
+The full 64-port build needs about 17 GB to elaborate flat, so `make synth`
+synthesizes each distinct unit of the full preset out of context and times
+it at the slow corner in OpenSTA (`UNIT=<unit>` for one unit, `PRESET=mid`
+for the mid preset), writing its results to `build/synth/full/`.
 
-The figures below were measured unit by unit with
-`make synth UNIT=<unit> PRESET=full`. The `elh_in_port`, `elh_sub`, `elh_col`
-and `elh_err` rows come from this release's RTL. The `elh_status`, `elh_csr`
-and `elh_pwr` rows come from the RTL before the input queues per column, and
-of these units only the watchdog read of `elh_csr` has changed since. The
-other rows come from earlier RTL, and their units have changed since only in
-assertions and parameters that synthesis leaves out, or in the split of a file
-into two modules. The totals count every instance of a unit in the full top
-and leave out the top's own logic.
+The figures below were measured with `make synth UNIT=<unit> PRESET=full`,
+the `elh_in_port`, `elh_sub`, `elh_col` and `elh_err` rows on this release's
+RTL. The `elh_status`, `elh_csr` and `elh_pwr` rows come from the RTL before
+the input queues per column, after which only the watchdog read of `elh_csr`
+changed, and the other units have changed since only in assertions,
+parameters that synthesis leaves out, or the split of a file. A unit's cells
+include its macros. The totals count every instance in the full top and
+leave out the top's own counter increments and reset synchronizers.
 
 | Unit           |   Cells | Macros | Area (um2) | Setup WNS (ps) | Failing ends | Instances | Total cells |
 |----------------|--------:|-------:|-----------:|---------------:|-------------:|----------:|------------:|
@@ -358,8 +292,7 @@ and leave out the top's own logic.
 | `elh_status`   |  90,904 |      0 |   11,579.2 |         +792.3 |            0 |         1 |      90,904 |
 | Total          |         |  1,672 |  7,661,282 |                |              |           |  54,079,456 |
 
-A unit's cells include its macros. Every unit meets 333 MHz, and the worst
-paths of five units are listed below.
+Every unit meets 333 MHz. The worst paths of five units are listed below.
 
 | Unit          | Worst setup path                                                                     |
 |---------------|--------------------------------------------------------------------------------------|
@@ -369,47 +302,30 @@ paths of five units are listed below.
 | `elh_status`  | `commit_i` through the port decode and the population count into the add registers  |
 | `elh_pwr`     | `pwr_cfg_i` into the idle counters of the sleep logic                                |
 
-The adaptive choice selects registered cost fields that `elh_status` forms
-once for every output port (specification, section 7.3), so no arithmetic
-follows the select in the choice cycle. The output arbiter of `elh_col` picks
-the next flit a cycle ahead from registered state. The read pick of
-`elh_in_port` over 64 queues, a round robin per VC beside an oldest-first
-tournament over the eight VCs, reads no RAM on a pop because each queue keeps
-the next pointer and front of its head in flops (+607 ps on that path).
+The read pick of `elh_in_port` over 64 queues keeps +607 ps of slack, because
+each queue holds the next pointer and front of its head in flops. The queues per
+column add 42,883 cells and 4,001 flops to `elh_in_port`, the committed count
+34,751 cells to `elh_status`, and the row-buffer lists per output 77,929 cells
+and 11,328 flops to `elh_sub` (+4.99 million cells over 64 tiles). At the mid
+preset, `make synth PRESET=mid` gives 134,425 cells, 18,126.0 um2 and
++646.4 ps for `elh_col`, and 100,100 cells, 22,761.8 um2 and +365.7 ps for
+`elh_in_port`.
 
-The queues per column add 42,883 cells and 4,001 flops to `elh_in_port`. The
-committed count adds 34,751 cells to `elh_status`, one gate per input and
-output pair for the commits and one for the releases. The row-buffer lists per
-input VC and output port add 77,929 cells and 11,328 flops to `elh_sub`
-(+4.99 million cells over 64 tiles).
-
-At the mid preset, `make synth UNIT=elh_col PRESET=mid` gives 134,425 cells,
-18,126.0 um2 and +646.4 ps, and `make synth UNIT=elh_in_port PRESET=mid` gives
-100,100 cells, 22,761.8 um2 and +365.7 ps.
-
-The top holds only instances, the per-port counter increments and the reset
-synchronizers, and the congestion status network sits in its own unit,
-`elh_status`, so that every piece of logic is timed. The top cannot be read
-with its units as black boxes, because they take `flit_t` and `iflit_t` as
-type parameters and `read_slang` refuses a black box with a type parameter.
-
-The link array of `elh_in_port`, which holds the next entry and front beside
-each entry, is declared per bank (2,208 bits each), so the unit is synthesized
-with the memory limit of `syn/config.mk`. Its 26 macros are 24
-`fakeram7_128x64` (the data and route RAMs of the four banks) and the two
-`fakeram_512x8` of the group tables. The counters of `elh_csr` sit in eight
-`fakeram7_128x64`, two words of 512 bits for each port.
+The 26 macros of `elh_in_port` are 24 `fakeram7_128x64` for the data and
+route RAMs of its four banks and two `fakeram_512x8` for the group tables.
+Its link array is declared per bank (2,208 bits each) to stay within the
+memory limit. The counters of `elh_csr` sit in eight `fakeram7_128x64`, two
+words of 512 bits for each port.
 
 ### 6.4 Layout
 
-`make pnr` lays out the units one by one with the stock flow from the same
-configuration and SDC as `make synth`, checks that every net is routed, that
-the router leaves no DRC violation and that no setup or hold slack is
-negative at WC or BC (`syn/pnr_check.tcl`), and runs the netlist's reset
-test in Icarus on the synthesized and the routed netlist. The whole mid-preset
-top cannot be laid out in one run on a 24 GB machine, so the flow works unit
-by unit. Units listed in `PNR_REDUCED` are laid out at the formal preset
-instead of the mid preset, for the reasons below.
+The whole mid-preset top cannot be laid out in one run on a 24 GB machine,
+so `make pnr` lays out the units one by one with the stock flow and the
+configuration and SDC of `make synth`. It checks that every net is routed,
+that no DRC violation is left and that no setup or hold slack is negative at
+WC or BC (`syn/pnr_check.tcl`). It also runs the reset test of the test
+plan, section 10, on the synthesized and the routed netlist. Units listed in
+`PNR_REDUCED` are laid out at the formal preset, for the reasons below.
 
 | Unit          | Reason                                                                                                                                          |
 |---------------|-------------------------------------------------------------------------------------------------------------------------------------------------|
@@ -418,34 +334,16 @@ instead of the mid preset, for the reasons below.
 | `elh_col`     | 134,425 cells at the mid preset (`make synth UNIT=elh_col PRESET=mid`)                                                                          |
 | `elh_row`     | 19,021 cells at the mid preset, 29,394 with the hold buffers of its 5,786 pins, and its detailed routing held 14.0 GB at half of its first pass |
 
-The reset test (`syn/gate_<unit>.sv` with `syn/gate_reset.svh`) starts the
-netlist from X, holds reset for four cycles on idle inputs and checks every
-control output, in reset and in the cycles after it, against the value that
-idle inputs must give: valid, busy and event outputs low, no credit returned,
-buffer clock enables off, every VC free to send, settings at their reset
-values, the table sweep busy for `groups - 1` cycles from the release and
-`in_ready` high from the cycle after it, every input-buffer bank awake on the
-formal preset, and in the `elh_pwr` test the sleep request raised exactly the
-reset idle time after a sweep of 512 cycles. Fields qualified by a valid bit
-are left out, because they are not reset, and the test of `elh_csr` also reads
-ID, PWR_AWAKE and PWR_CLOCK over APB. A test that reaches no verdict within
-its cycle bound, or whose simulation runs past 10 minutes, fails. For each
-unit a copy of the test with one expected value changed fails on the
-synthesized netlist, so the tests can fail.
+`make gate-top`, run last, synthesizes the whole formal-preset top to
+672,862 cells, but the Verilator build of its netlist did not finish, so the
+test `pairs` has not yet run on it.
 
-`make gate-top`, which `make pnr` runs last, synthesizes the whole top at the
-formal preset with 256-bit flits (`syn/elh_gate_top.sv`) and runs the
-top-level test `pairs` with seed 1 on its netlist in Verilator. Synthesis
-gives 672,862 cells, but the Verilator build of the netlist model did not
-finish, so the test has not yet run on the netlist.
-
-Hold is repaired twice. The clock tree stage repairs it to zero slack, and
-the repair on global-route parasitics keeps a margin of 10 ps
-(`ELH_GRT_HOLD_MARGIN` in `syn/config.mk`, applied by `syn/grt_hold.tcl`).
-Detailed routing then takes a few picoseconds off the fast corner, and in
-`elh_col` up to 13 ps, so `elh_col` keeps a margin of 20 ps and `elh_csr`
-one of 15 ps. The worst hold paths are short flop-to-flop
-and input-to-flop paths at BC, where the 50 ps clock uncertainty also applies.
+Hold is repaired to zero slack at clock tree synthesis and with a 10 ps
+margin on global-route parasitics (`ELH_GRT_HOLD_MARGIN`,
+`syn/grt_hold.tcl`). Detailed routing takes a few picoseconds off the fast
+corner, up to 13 ps in `elh_col`, so `elh_col` keeps a margin of 20 ps and
+`elh_csr` one of 15 ps. The worst hold paths are short flop-to-flop and
+input-to-flop paths at BC, where the 50 ps clock uncertainty also applies.
 
 The figures below were measured by `make pnr UNIT=<unit> NUM_CORES=2` with
 this release's flow settings, one layout at a time on a shared 8-core machine
