@@ -1904,8 +1904,9 @@ a C header (``sw/elh_regs.h``).
    0x0A1C            ROUTE_DEST   RO      [18:0] destination of the captured header, in the
                                           header layout of Table 6 ([3:0] endpoint, [8:4]
                                           router, [18:9] group)
-   0x0A20            WD_CAPTURE   RO      [0] valid, [1] input queue, [13:8] port, [18:16] VC, [26:24] column
-   0x0A24 - 0x0FFF   reserved     --      later releases
+   0x0A20            WD_CAPTURE   RO      [0] valid, [1] input queue, [13:8] port, [18:16] VC,
+                                          [26:24] column
+   0x0A24 - 0x0FFF   reserved     none    later releases
    0x1000 + 0x80p    CNT[p][k]    RO      64-bit counter k of port p (Table 10a), low word
    + 8k                                   at +0, high word at +4, for k from 0 to 14.
                                           Offset +0x78 and +0x7C are reserved.
