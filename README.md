@@ -122,13 +122,12 @@ and Yosys elaborates each unit alone. Continuous integration runs `.ci/run`
 
 The targets are those of the requirements, set for the full preset. Every
 figure was measured on the RTL of this release by the target named in its
-row, except where stated. Section 5 lists each missed target.
+row, except where stated, and Section 5 lists each missed target.
 
 ### 4.1 Mid preset
 
 The mid preset has 16 ports in 4 by 4 tiles. A target marked (full) is the
-full-preset target, applied to the mid preset. The mid-preset figures are
-listed below.
+full-preset target, applied to the mid preset. The figures are listed below.
 
 | Figure                                                  | Target                                          | Measured                                                                                        | Run                                       |
 |---------------------------------------------------------|-------------------------------------------------|-------------------------------------------------------------------------------------------------|-------------------------------------------|
@@ -338,12 +337,12 @@ plan, section 10, on the synthesized and the routed netlist. Units listed in
 672,862 cells, but the Verilator build of its netlist did not finish, so the
 test `pairs` has not yet run on it.
 
-Hold is repaired to zero slack at clock tree synthesis and with a 10 ps
-margin on global-route parasitics (`ELH_GRT_HOLD_MARGIN`,
-`syn/grt_hold.tcl`). Detailed routing takes a few picoseconds off the fast
-corner, up to 13 ps in `elh_col`, so `elh_col` keeps a margin of 20 ps and
-`elh_csr` one of 15 ps. The worst hold paths are short flop-to-flop and
-input-to-flop paths at BC, where the 50 ps clock uncertainty also applies.
+Hold is repaired to zero slack at clock tree synthesis and to a margin of
+10 ps on global-route parasitics (`ELH_GRT_HOLD_MARGIN`, `syn/grt_hold.tcl`).
+Detailed routing takes a few picoseconds off the fast corner, up to 13 ps in
+`elh_col`, so `elh_col` keeps a margin of 20 ps and `elh_csr` one of 15 ps.
+The worst hold paths are short flop-to-flop and input-to-flop paths at BC,
+where the 50 ps clock uncertainty also applies.
 
 The figures below were measured by `make pnr UNIT=<unit> NUM_CORES=2` with
 this release's flow settings, one layout at a time on a shared 8-core machine
