@@ -1316,11 +1316,12 @@ only where the ordered and global-arrived traffic toward the slow port stays
 below its drain rate, and the testbench's congestion test sets its ordered
 share so that it does (test plan, congestion tests).
 
-On the mid preset with that mix, the hot packets arrive on endpoint and local
-ports at level 0 and are eligible, and the slow port drains about 0.15
+On the mid preset with that mix, the hot packets arrive on endpoint and
+local ports at level 0 and are eligible, and the slow port drains about 0.15
 flits per cycle. At a burst start the count passes 64 and reaches at most
 255. From then on every eligible hot packet goes to a candidate below its
-limit while the count stays at 64 or above, each fall below 64 lets a few packets per input port through, and the ordered hot packets add about a
+limit while the count stays at 64 or above, each fall below 64 lets a few
+packets per input port through, and the ordered hot packets add about a
 third of the drain rate. The 64 flits at the limit keep the slow port busy
 for more than 400 cycles, so the limit never starves it.
 
