@@ -48,7 +48,7 @@ The features below are in the RTL and covered by `make test`.
   empty cuts through to the row bus 5 cycles after the ingress handshake.
 - Group, router and endpoint tables with active and shadow copies, atomic swap
   and background copy-back, and a table sweep after core reset.
-- Adaptive routing, a UGAL choice with hysteresis between the minimal port, a
+- Adaptive routing by a UGAL choice with hysteresis among the minimal port, a
   prefetched intermediate group and an awake global port, on backlog and
   neighbour hints in units of 32 flits, with sleeping or shed ports costed at
   their wake time. An exact count of the flits committed to every output
@@ -71,9 +71,9 @@ The features below are in the RTL and covered by `make test`.
   clock-domain bridge that survives a reset of either domain alone, with a C
   register header (`sw/elh_regs.h`).
 - Error block with write-one-to-clear causes, enables, an `irq` from a flop,
-  captures of the first ECC errors, route drop and stuck VC or queue, and a
-  watchdog on every output VC and input queue that pauses while a port it
-  waits for sleeps or wakes.
+  captures of the first corrected and uncorrected ECC error, route drop and
+  stuck VC or queue, and a watchdog on every output VC and input queue that
+  pauses while a port it waits for sleeps or wakes.
 - Fifteen 64-bit counters per port (packets and flits in and out, drops by
   cause, ECC errors, diverted packets, sleep entries and cycles asleep) in a
   RAM behind a sweeper that counts every increment of every port, with a
