@@ -67,9 +67,9 @@ The features below are in the RTL and covered by `make test`.
   two-stage age-aware allocator that retries on another channel after a loss,
   column channels, output arbitration and output VC allocation, with every
   credit loop under one credit rule.
-- APB4 registers for tables, adaptive and power settings behind a
-  clock-domain bridge that survives a reset of either domain alone, with a C
-  register header (`sw/elh_regs.h`).
+- APB4 registers for tables, adaptive and power settings behind a clock-domain
+  bridge that survives a reset of either domain alone, with a C register
+  header (`sw/elh_regs.h`).
 - Error block with write-one-to-clear causes, enables, an `irq` from a flop,
   captures of the first corrected and uncorrected ECC error, route drop and
   stuck VC or queue, and a watchdog on every output VC and input queue that
@@ -82,8 +82,9 @@ The features below are in the RTL and covered by `make test`.
   (`ELH_NO_SLEEP`) or counters (`ELH_NO_COUNTERS`), each with its own test
   list.
 
-The Elpasolite-HRR Interface Specification, Test Plan and Design Review are
-in `doc/`.
+The Elpasolite-HRR Interface Specification, Test Plan and Design Review are in
+`doc/`. `make formal` proves the credit loops, the VC buffer lists, the
+delivery chain, the route levels and drain before sleep on small models.
 
 ## 3. Running
 
@@ -109,8 +110,8 @@ The mid preset is built by default, and the define `ELH_PRESET_FULL` or
 `make test` also runs the top-level lists of the reduced builds
 (`dv/top/tests_no_nonmin.txt`, `dv/top/tests_no_sleep.txt` and
 `dv/top/tests_no_counters.txt`). Every test prints `PASS <test>` or
-`FAIL <test>: <reason>`, and a failing test listed in `dv/known_issues.txt`
-is reported as KNOWN without failing `make test` (test plan, section 1).
+`FAIL <test>: <reason>`, and a failing test listed in `dv/known_issues.txt` is
+reported as KNOWN without failing `make test` (test plan, section 1).
 
 On the full preset, Verilator lints every unit and the whole top
 (`make lint-full-top`, about 13 minutes and 10 GB), slang checks the whole top
@@ -121,8 +122,8 @@ and Yosys elaborates each unit alone. Continuous integration runs `.ci/run`
 ## 4. Results
 
 The targets are those of the requirements, set for the full preset. Every
-figure was measured on the RTL of this release by the target named in its
-row, except where stated, and Section 5 lists each missed target.
+figure was measured on the RTL of this release by the target named in its row,
+except where stated, and Section 5 lists each missed target.
 
 ### 4.1 Mid preset
 
@@ -172,14 +173,13 @@ full-preset target, applied to the mid preset. The figures are listed below.
 The coverage, mutant and formal figures come from the `.ci/run` of this
 release. `make model` and `make eqy` are outside CI and were not run on this
 revision, so their rows come from earlier runs, the eqy time on a loaded
-machine. The mutant rows are listed in the test plan, section 9, and the
-10 % load conditions in its section 4. The one-port bank figure was taken in
-the input port's own testbench at 9.9 % of line rate.
+machine. The mutant rows are listed in the test plan, section 9, and the 10 %
+load conditions in its section 4. The one-port bank figure was taken in the
+input port's own testbench at 9.9 % of line rate.
 
-The figure of each throughput and congestion seed of
-`make measure PRESET=mid` (`dv/top/tests_measure_mid.txt`) is given below.
-The same run measured 14 cycles of zero-load latency on both its latency
-tests.
+The figure of each throughput and congestion seed of `make measure PRESET=mid`
+(`dv/top/tests_measure_mid.txt`) is given below. The same run measured 14
+cycles of zero-load latency on both its latency tests.
 
 | Test            | Seeds          | Accepted throughput in seed order |
 |-----------------|----------------|-----------------------------------|
@@ -238,22 +238,23 @@ at WC (slow) and BC (fast) on the RVT cells. `UNIT` names the module and
 The clock period is 3000 ps (333 MHz) with 50 ps of uncertainty. Each side of
 a unit boundary gets 30 % of it, and a path straight through a unit the other
 40 %. Input delays are 900 ps maximum and 100 ps minimum, output delays 900 ps
-and 0 ps. Inputs are driven by `BUFx2_ASAP7_75t_R`, and the delays are counted
-from a flop of the unit on `clk` (`-reference_pin`). Recovery and removal
-checks are off (`syn/sta.tcl`), because reset nets are unbuffered until
-placement, and `SYNTH_MEMORY_MAX_BITS` is 4608, because the row and column
-buffers (16 by 281 bits) are flops by design.
+and 0 ps. Inputs are driven by `BUFx2_ASAP7_75t_R`. The delays are counted
+from a flop of the unit on `clk` (`-reference_pin`), which adds nothing before
+clock tree synthesis, so the `make synth` figures do not depend on it.
+Recovery and removal checks are off (`syn/sta.tcl`), because reset nets are
+unbuffered until placement, and `SYNTH_MEMORY_MAX_BITS` is 4608, because the
+row and column buffers (16 by 281 bits) are flops by design.
 
 ### 6.2 Memories and clock gates
 
-Under `SYNTHESIS`, `elh_ram_1p` maps an array of more than 4,096 bits onto
-the one-port ASAP7 macro tiling of least area, with a 2 um halo per macro,
-and holds the last word read in flops, because the macros are not specified
-to hold their output after a cycle without `ce_in`. The route RAM beside a
-bank is padded to take one macro instead of 3,840 flops. Smaller arrays stay
-flops, and RTL simulation always uses flops. `elh_clk_gate` becomes
-`ICGx1_ASAP7_75t_R`. `make elab` and gate-level simulation read the models
-in `syn/asap7_macros.sv` and `syn/asap7_icg.sv`. The arrays map as follows.
+Under `SYNTHESIS`, `elh_ram_1p` maps an array of more than 4,096 bits onto the
+one-port ASAP7 macro tiling of least area, with a 2 um halo per macro, and
+holds the last word read in flops, because the macros are not specified to
+hold their output after a cycle without `ce_in`. The route RAM beside a bank
+is padded to take one macro instead of 3,840 flops. Smaller arrays stay flops,
+and RTL simulation always uses flops. `elh_clk_gate` becomes
+`ICGx1_ASAP7_75t_R`. `make elab` and gate-level simulation read the models in
+`syn/asap7_macros.sv` and `syn/asap7_icg.sv`. The arrays map as follows.
 
 | Array                      | Size             | Implementation                      |
 |----------------------------|------------------|-------------------------------------|
@@ -265,18 +266,19 @@ in `syn/asap7_macros.sv` and `syn/asap7_icg.sv`. The arrays map as follows.
 ### 6.3 Synthesis of the full preset
 
 The full 64-port build needs about 17 GB to elaborate flat, so `make synth`
-synthesizes each distinct unit of the full preset out of context and times
-it at the slow corner in OpenSTA (`UNIT=<unit>` for one unit, `PRESET=mid`
-for the mid preset), writing its results to `build/synth/full/`.
+synthesizes each distinct unit of the full preset out of context and times it
+at the slow corner in OpenSTA (`UNIT=<unit>` for one unit, `PRESET=mid` for
+the mid preset), writing its results to `build/synth/full/`.
 
-The figures below were measured with `make synth UNIT=<unit> PRESET=full`,
-the `elh_in_port`, `elh_sub`, `elh_col` and `elh_err` rows on this release's
-RTL. The `elh_status`, `elh_csr` and `elh_pwr` rows come from the RTL before
-the input queues per column, after which only the watchdog read of `elh_csr`
-changed, and the other units have changed since only in assertions,
-parameters that synthesis leaves out, or the split of a file. A unit's cells
-include its macros. The totals count every instance in the full top and
-leave out the top's own counter increments and reset synchronizers.
+The figures below were measured with `make synth UNIT=<unit> PRESET=full`, the
+`elh_in_port`, `elh_sub`, `elh_col` and `elh_err` rows on this release's RTL.
+The `elh_status`, `elh_csr` and `elh_pwr` rows come from the RTL before the
+input queues per column, after which only the watchdog read of `elh_csr`
+changed. The other rows come from earlier RTL, and their units have changed
+since only in assertions, parameters that synthesis leaves out, or the split
+of a file. A unit's cells include its macros. The totals count every instance
+in the full top and leave out the top's own counter increments and reset
+synchronizers.
 
 | Unit           |   Cells | Macros | Area (um2) | Setup WNS (ps) | Failing ends | Instances | Total cells |
 |----------------|--------:|-------:|-----------:|---------------:|-------------:|----------:|------------:|
@@ -302,28 +304,28 @@ Every unit meets 333 MHz. The worst paths of five units are listed below.
 | `elh_pwr`     | `pwr_cfg_i` into the idle counters of the sleep logic                                |
 
 The read pick of `elh_in_port` over 64 queues keeps +607 ps of slack, because
-each queue holds the next pointer and front of its head in flops. The queues per
-column add 42,883 cells and 4,001 flops to `elh_in_port`, the committed count
-34,751 cells to `elh_status`, and the row-buffer lists per output 77,929 cells
-and 11,328 flops to `elh_sub` (+4.99 million cells over 64 tiles). At the mid
-preset, `make synth PRESET=mid` gives 134,425 cells, 18,126.0 um2 and
+each queue holds the next pointer and front of its head in flops. The queues
+per column add 42,883 cells and 4,001 flops to `elh_in_port`, the committed
+count 34,751 cells to `elh_status`, and the row-buffer lists per output 77,929
+cells and 11,328 flops to `elh_sub` (+4.99 million cells over 64 tiles). At
+the mid preset, `make synth PRESET=mid` gives 134,425 cells, 18,126.0 um2 and
 +646.4 ps for `elh_col`, and 100,100 cells, 22,761.8 um2 and +365.7 ps for
 `elh_in_port`.
 
-The 26 macros of `elh_in_port` are 24 `fakeram7_128x64` for the data and
-route RAMs of its four banks and two `fakeram_512x8` for the group tables.
-Its link array is declared per bank (2,208 bits each) to stay within the
-memory limit. The counters of `elh_csr` sit in eight `fakeram7_128x64`, two
-words of 512 bits for each port.
+The 26 macros of `elh_in_port` are 24 `fakeram7_128x64` for the data and route
+RAMs of its four banks and two `fakeram_512x8` for the group tables. Its link
+array is declared per bank (2,208 bits each) to stay within the memory limit.
+The counters of `elh_csr` sit in eight `fakeram7_128x64`, two words of 512
+bits for each port.
 
 ### 6.4 Layout
 
-The whole mid-preset top cannot be laid out in one run on a 24 GB machine,
-so `make pnr` lays out the units one by one with the stock flow and the
+The whole mid-preset top cannot be laid out in one run on a 24 GB machine, so
+`make pnr` lays out the units one by one with the stock flow and the
 configuration and SDC of `make synth`. It checks that every net is routed,
 that no DRC violation is left and that no setup or hold slack is negative at
-WC or BC (`syn/pnr_check.tcl`). It also runs the reset test of the test
-plan, section 10, on the synthesized and the routed netlist. Units listed in
+WC or BC (`syn/pnr_check.tcl`). It also runs the reset test of the test plan,
+section 10, on the synthesized and the routed netlist. Units listed in
 `PNR_REDUCED` are laid out at the formal preset, for the reasons below.
 
 | Unit          | Reason                                                                                                                                          |
@@ -333,12 +335,12 @@ plan, section 10, on the synthesized and the routed netlist. Units listed in
 | `elh_col`     | 134,425 cells at the mid preset (`make synth UNIT=elh_col PRESET=mid`)                                                                          |
 | `elh_row`     | 19,021 cells at the mid preset, 29,394 with the hold buffers of its 5,786 pins, and its detailed routing held 14.0 GB at half of its first pass |
 
-`make gate-top`, run last, synthesizes the whole formal-preset top to
-672,862 cells, but the Verilator build of its netlist did not finish, so the
-test `pairs` has not yet run on it.
+`make gate-top`, run last, synthesizes the whole formal-preset top to 672,862
+cells, but the Verilator build of its netlist did not finish, so the test
+`pairs` has not yet run on it.
 
-Hold is repaired to zero slack at clock tree synthesis and to a margin of
-10 ps on global-route parasitics (`ELH_GRT_HOLD_MARGIN`, `syn/grt_hold.tcl`).
+Hold is repaired to zero slack at clock tree synthesis and to a margin of 10
+ps on global-route parasitics (`ELH_GRT_HOLD_MARGIN`, `syn/grt_hold.tcl`).
 Detailed routing takes a few picoseconds off the fast corner, up to 13 ps in
 `elh_col`, so `elh_col` keeps a margin of 20 ps and `elh_csr` one of 15 ps.
 The worst hold paths are short flop-to-flop and input-to-flop paths at BC,
