@@ -240,8 +240,8 @@ Review of the Adaptive, Power and Allocator Changes
 
 The adaptive stage, the power controller, the subswitch allocator that
 retries on another channel and a proposed two-cycle output arbitration
-changed the plan. They were reviewed from the requirements and the specification alone,
-and the review found the cases in the following table.
+changed the plan. They were reviewed from the requirements and the
+specification alone, and the review found the cases in the following table.
 
 .. list-table::
    :header-rows: 1
