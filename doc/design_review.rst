@@ -164,7 +164,7 @@ plan, an assertion and its module, or the make target of a run.
      - Minor
      - Layout runs unit by unit. A unit above 40,000 cells, or one whose
        detailed routing does not fit in the machine's memory, is laid out at
-       the formal preset, named in the README.
+       the formal preset, named in the datasheet (Section 6.4).
      - make pnr
    * - DR19
      - A two-stage allocator working on state one cycle old grants a column

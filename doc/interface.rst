@@ -2019,8 +2019,8 @@ Where two requests meet on one resource, the outcome is as follows.
 14. Performance
 ===============
 
-The figures below are the targets. The README lists the measured values with
-the make target that measured each.
+The figures below are the targets. The Elpasolite-HRR datasheet (Section 4)
+lists the measured values with the make target that measured each.
 
 .. table:: Table 12. Performance targets
 
