@@ -109,9 +109,8 @@ The mid preset is built by default, and the define `ELH_PRESET_FULL` or
 
 `make test` also runs the top-level lists of the reduced builds
 (`dv/top/tests_no_nonmin.txt`, `dv/top/tests_no_sleep.txt` and
-`dv/top/tests_no_counters.txt`). Every test prints `PASS <test>` or
-`FAIL <test>: <reason>`, and a failing test listed in `dv/known_issues.txt` is
-reported as KNOWN without failing `make test` (test plan, section 1).
+`dv/top/tests_no_counters.txt`). Verdicts, time limits and known failures
+follow the test plan, section 1.
 
 On the full preset, Verilator lints every unit and the whole top
 (`make lint-full-top`, about 13 minutes and 10 GB), slang checks the whole top
@@ -173,9 +172,8 @@ full-preset target, applied to the mid preset. The figures are listed below.
 The coverage, mutant and formal figures come from the `.ci/run` of this
 release. `make model` and `make eqy` are outside CI and were not run on this
 revision, so their rows come from earlier runs, the eqy time on a loaded
-machine. The mutant rows are listed in the test plan, section 9, and the 10 %
-load conditions in its section 4. The one-port bank figure was taken in the
-input port's own testbench at 9.9 % of line rate.
+machine. The mutant rows are listed in the test plan, section 9, and the
+conditions of the 10 % load rows in its section 4.
 
 The figure of each throughput and congestion seed of `make measure PRESET=mid`
 (`dv/top/tests_measure_mid.txt`) is given below. The same run measured 14
