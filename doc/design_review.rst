@@ -164,7 +164,7 @@ plan, an assertion and its module, or the make target of a run.
      - Minor
      - Layout runs unit by unit. A unit above 40,000 cells, or one whose
        detailed routing does not fit in the machine's memory, is laid out at
-       the formal preset, named in the README.
+       the formal preset, named in the datasheet (Section 6.4).
      - make pnr
    * - DR19
      - A two-stage allocator working on state one cycle old grants a column
@@ -240,8 +240,8 @@ Review of the Adaptive, Power and Allocator Changes
 
 The adaptive stage, the power controller, the subswitch allocator that
 retries on another channel and a proposed two-cycle output arbitration
-changed the plan. They were reviewed from the requirements and the specification alone,
-and the review found the cases in the following table.
+changed the plan. They were reviewed from the requirements and the
+specification alone, and the review found the cases in the following table.
 
 .. list-table::
    :header-rows: 1

@@ -1316,11 +1316,12 @@ only where the ordered and global-arrived traffic toward the slow port stays
 below its drain rate, and the testbench's congestion test sets its ordered
 share so that it does (test plan, congestion tests).
 
-On the mid preset with that mix, the hot packets arrive on endpoint and local
-ports at level 0 and are eligible, and the slow port drains about 0.15
+On the mid preset with that mix, the hot packets arrive on endpoint and
+local ports at level 0 and are eligible, and the slow port drains about 0.15
 flits per cycle. At a burst start the count passes 64 and reaches at most
 255. From then on every eligible hot packet goes to a candidate below its
-limit while the count stays at 64 or above, each fall below 64 lets a few packets per input port through, and the ordered hot packets add about a
+limit while the count stays at 64 or above, each fall below 64 lets a few
+packets per input port through, and the ordered hot packets add about a
 third of the drain rate. The 64 flits at the limit keep the slow port busy
 for more than 400 cycles, so the limit never starves it.
 
@@ -1904,8 +1905,9 @@ a C header (``sw/elh_regs.h``).
    0x0A1C            ROUTE_DEST   RO      [18:0] destination of the captured header, in the
                                           header layout of Table 6 ([3:0] endpoint, [8:4]
                                           router, [18:9] group)
-   0x0A20            WD_CAPTURE   RO      [0] valid, [1] input queue, [13:8] port, [18:16] VC, [26:24] column
-   0x0A24 - 0x0FFF   reserved     --      later releases
+   0x0A20            WD_CAPTURE   RO      [0] valid, [1] input queue, [13:8] port, [18:16] VC,
+                                          [26:24] column
+   0x0A24 - 0x0FFF   reserved     none    later releases
    0x1000 + 0x80p    CNT[p][k]    RO      64-bit counter k of port p (Table 10a), low word
    + 8k                                   at +0, high word at +4, for k from 0 to 14.
                                           Offset +0x78 and +0x7C are reserved.
@@ -2017,8 +2019,8 @@ Where two requests meet on one resource, the outcome is as follows.
 14. Performance
 ===============
 
-The figures below are the targets. The README lists the measured values with
-the make target that measured each.
+The figures below are the targets. The Elpasolite-HRR datasheet (Section 4)
+lists the measured values with the make target that measured each.
 
 .. table:: Table 12. Performance targets
 
