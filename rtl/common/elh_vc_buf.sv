@@ -422,9 +422,15 @@ module elh_vc_buf #(
     end
   end
 
+  // The queues stay out of the assertions themselves, because the simulation
+  // model would keep a sampled copy of every queue in each instance.
+  logic read_held;
+
+  assign read_held = written_q[rd_index].size() != 0;
+
   a_read_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_valid_i |-> (written_q[rd_index].size() != 0) && (release_ptr == oldest[rd_index]));
+      rd_valid_i |-> read_held && (release_ptr == oldest[rd_index]));
   a_write_unheld :
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid_i |-> !alloc_held);
 
