@@ -186,19 +186,31 @@ build_model() {
     "${model_define_args[@]}" syn/lint_waivers.vlt dv/common/shared_code.vlt -f "$dir/tb.f" \
     >"$out/build.log" 2>&1 || return 1
 
+  # Verilator folds the generated files into output groups by size. With eight
+  # groups it put the testbench's two largest files into the group of the
+  # evaluation code, whose compile at -Og then took 30 minutes, so each file
+  # past 4 MB is taken out of its group and compiled alone.
+  while IFS= read -r big; do
+    sed -i "/^#include \"$big\"\$/d" "$out/obj/V${bench}"_vm_classes_*.cpp
+    grep -q "^  ${big%.cpp} \\\\\$" "$out/obj/V${bench}_classes.mk" ||
+      sed -i "/^VM_CLASSES_FAST += \\\\\$/a\\  ${big%.cpp} \\\\" "$out/obj/V${bench}_classes.mk"
+  done < <(find "$out/obj" -maxdepth 1 -name '*.cpp' ! -name '*__Slow*' -size +4M -printf '%f\n')
+
   # Per-file flags. The top level's tests run five times faster at -O1, but
   # the testbench's initial process becomes one function of several MB that
   # gcc takes too long to optimize, so files past 4 MB stay at -O0 and
   # include the precompiled header's source. Such a file can take gigabytes
-  # to compile, so one is compiled at a time.
+  # to compile, so one is compiled at a time. The flags are private, because
+  # make would otherwise pass them on to the precompiled header when a large
+  # file is the first to need it.
   {
     echo "OPT_FAST = $opt"
     echo "OPT_SLOW = -O0"
     echo "OPT_GLOBAL = $opt"
     while IFS= read -r big; do
-      echo "${big%.cpp}.o: OPT_FAST = -O0"
-      echo "${big%.cpp}.o: VK_PCH_I_FAST = -include V${bench}__pch.h"
-      echo "${big%.cpp}.o: OBJCACHE = flock $big_lock"
+      echo "${big%.cpp}.o: private OPT_FAST = -O0"
+      echo "${big%.cpp}.o: private VK_PCH_I_FAST = -include V${bench}__pch.h"
+      echo "${big%.cpp}.o: private OBJCACHE = flock $big_lock"
     done < <(find "$out/obj" -maxdepth 1 -name '*.cpp' ! -name '*__Slow*' -size +4M -printf '%f\n')
   } >"$out/obj/opt.mk"
   make -C "$out/obj" -j "$threads" -f "V$bench.mk" -f opt.mk sim >>"$out/build.log" 2>&1
