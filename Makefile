@@ -359,11 +359,18 @@ FORMAL_TIMEOUT ?= 2400
 FORMAL_PROOFS  := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
 FORMAL_TASKS   := $(foreach proof,$(FORMAL_PROOFS),$(proof)@prove $(proof)@cover)
 
+# The tasks of more than three minutes start first, longest first, so that
+# none of them is left running alone at the end.
+FORMAL_LONG    := path@prove chain_in@prove chain_in@cover vc_buf_full@prove \
+                  vc_buf_col@prove mirror_link@cover chain_row@prove
+FORMAL_ORDER   := $(foreach task,$(FORMAL_LONG),$(filter $(task),$(FORMAL_TASKS))) \
+                  $(filter-out $(FORMAL_LONG),$(FORMAL_TASKS))
+
 formal:
 	@test -n "$(FORMAL_PROOFS)"
 	@rm -rf $(BUILD)/formal
 	@mkdir -p $(BUILD)/formal
-	@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) $(FORMAL_TASKS:%=formal-task-%) >/dev/null 2>&1 || true
+	@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) $(FORMAL_ORDER:%=formal-task-%) >/dev/null 2>&1 || true
 	@echo "Formal proofs ($(BUILD)/formal)"
 	@status=0; \
 	  for task in $(FORMAL_TASKS); do \
