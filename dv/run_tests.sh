@@ -165,7 +165,7 @@ done
 build_model() {
   local model=$1 out=$2
   local bench=${model_bench[$model]} dir=${model_dir[$model]} threads=2 opt=-O0 big
-  local -a model_define_args=() thread_args=() coverage_args=() unroll_args=()
+  local -a model_define_args=() thread_args=() coverage_args=() unroll_args=() big_files=()
   read -ra model_define_args <<<"${model_defines[$model]}"
   ((coverage)) && coverage_args=(--coverage-line --coverage-user dv/coverage/scope.vlt)
   [[ $dir == dv/top ]] && threads=2 && opt=-O1
@@ -186,32 +186,36 @@ build_model() {
     "${model_define_args[@]}" syn/lint_waivers.vlt dv/common/shared_code.vlt -f "$dir/tb.f" \
     >"$out/build.log" 2>&1 || return 1
 
-  # Verilator folds the generated files into output groups by size. With eight
-  # groups it put the testbench's two largest files into the group of the
-  # evaluation code, whose compile at -Og then took 30 minutes, so each file
-  # past 4 MB is taken out of its group and compiled alone.
+  # Per-file flags. The top level's tests run five times faster at -O1, but
+  # the testbench's initial process becomes one function of several MB that
+  # gcc takes too long to optimize. Its 12 MB file took 15 minutes at -Og and
+  # one at -O0, so files past 8 MB stay at -O0 and include the precompiled
+  # header's source. The 6.5 MB file after it compiles in two minutes at -O1
+  # and makes the tests 9% faster, so it keeps the model's level. Such a
+  # file can take gigabytes to compile, so one is compiled at a time.
   while IFS= read -r big; do
+    big_files+=("$big")
+  done < <(find "$out/obj" -maxdepth 1 -name '*.cpp' ! -name '*__Slow*' -size +8M -printf '%f\n')
+
+  # Verilator folds the generated files into output groups by size, and with
+  # eight groups it put the largest file into the group of the evaluation
+  # code, where it was compiled at -Og. Each large file is taken out of its
+  # group. Its flags are private, because make would otherwise pass them on
+  # to the precompiled header when a large file is the first to need it.
+  for big in "${big_files[@]}"; do
     sed -i "/^#include \"$big\"\$/d" "$out/obj/V${bench}"_vm_classes_*.cpp
     grep -q "^  ${big%.cpp} \\\\\$" "$out/obj/V${bench}_classes.mk" ||
       sed -i "/^VM_CLASSES_FAST += \\\\\$/a\\  ${big%.cpp} \\\\" "$out/obj/V${bench}_classes.mk"
-  done < <(find "$out/obj" -maxdepth 1 -name '*.cpp' ! -name '*__Slow*' -size +4M -printf '%f\n')
-
-  # Per-file flags. The top level's tests run five times faster at -O1, but
-  # the testbench's initial process becomes one function of several MB that
-  # gcc takes too long to optimize, so files past 4 MB stay at -O0 and
-  # include the precompiled header's source. Such a file can take gigabytes
-  # to compile, so one is compiled at a time. The flags are private, because
-  # make would otherwise pass them on to the precompiled header when a large
-  # file is the first to need it.
+  done
   {
     echo "OPT_FAST = $opt"
     echo "OPT_SLOW = -O0"
     echo "OPT_GLOBAL = $opt"
-    while IFS= read -r big; do
+    for big in "${big_files[@]}"; do
       echo "${big%.cpp}.o: private OPT_FAST = -O0"
       echo "${big%.cpp}.o: private VK_PCH_I_FAST = -include V${bench}__pch.h"
       echo "${big%.cpp}.o: private OBJCACHE = flock $big_lock"
-    done < <(find "$out/obj" -maxdepth 1 -name '*.cpp' ! -name '*__Slow*' -size +4M -printf '%f\n')
+    done
   } >"$out/obj/opt.mk"
   make -C "$out/obj" -j "$threads" -f "V$bench.mk" -f opt.mk sim >>"$out/build.log" 2>&1
 }
