@@ -307,41 +307,68 @@ pnr-unit-%:
 # One top-level test then runs on the netlist in Verilator, with the PDK's
 # models of the combinational cells and the project's own models of the
 # flops, latches, clock gates and macros. make pnr ends with it.
+#
+# Verilator's inlining of the 700,000 cell instances of a flat netlist grows
+# with the square of their number and did not finish in 27 minutes. The
+# hierarchy is therefore kept in synthesis, identical units are merged
+# (syn/gate_dedup.py), and Yosys inlines the cell models into each unit as
+# plain assignments and flops. Flops with asynchronous set and reset and the
+# clock gates stay cells, because once inlined each flop would have its own
+# inverted reset net and so its own trigger in Verilator. Verilator runs
+# without its DFG optimizations, which took its conversion from 6.0 GB to
+# 7.4 GB, close to the 8 GB limit.
 GATE_WORK    = $(abspath $(BUILD))/gate_top
 GATE_NICK   := elh_gate_top_formal
 GATE_TEST   := +test=pairs +seed=1
 GATE_JOBS   ?= 2
+GATE_LIMIT  := prlimit --as=8000000000
 GATE_CELLS  := $(addprefix $(STDCELL_V)/asap7sc7p5t_,AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v \
-               OA_RVT_TT_201020.v SIMPLE_RVT_TT_201020.v) \
-               syn/asap7_seq.sv syn/asap7_icg.sv syn/asap7_macros.sv
+               OA_RVT_TT_201020.v SIMPLE_RVT_TT_201020.v)
+GATE_MODELS := syn/asap7_seq.sv syn/asap7_icg.sv syn/asap7_macros.sv
+
+gate_inline = read_verilog $(GATE_WORK)/cells.v; \
+  read_verilog -sv syn/asap7_seq.sv syn/asap7_icg.sv; \
+  read_verilog -sv -lib syn/asap7_macros.sv; \
+  read_verilog $(GATE_WORK)/netlist.v; \
+  hierarchy -top elh_gate_top; proc; \
+  setattr -mod -set keep_hierarchy 1 elh_* DFFASR* ICG*; \
+  flatten; opt_clean -purge; select elh_*; \
+  write_verilog -noattr -selected $(GATE_WORK)/netlist_sim.v
 
 gate-top:
 	@echo "gate-top synthesis ($(GATE_WORK))"
 	@rm -rf $(GATE_WORK)
 	@mkdir -p $(GATE_WORK)
 	@start=$$(date +%s); \
-	  $(call orfs,elh_gate_top,formal) WORK_HOME=$(GATE_WORK) synth >$(GATE_WORK)/synth.log 2>&1 || \
+	  $(GATE_LIMIT) env $(call orfs,elh_gate_top,formal) WORK_HOME=$(GATE_WORK) SYNTH_HIERARCHICAL=1 synth \
+	    >$(GATE_WORK)/synth.log 2>&1 || \
 	  { tail -n 30 $(GATE_WORK)/synth.log; echo "gate-top: synthesis failed, see $(GATE_WORK)/synth.log"; exit 1; }; \
 	  echo "gate-top: synthesis $$(($$(date +%s) - start)) s"
 	@netlist=$(GATE_WORK)/results/asap7/$(GATE_NICK)/base/1_2_yosys.v; \
 	  test -s $$netlist || { echo "gate-top: no netlist $$netlist"; exit 1; }; \
-	  cells=$$(awk '/^ +[0-9]+ +[0-9.eE+-]+ +cells$$/ {print $$1; exit}' \
+	  cells=$$(awk '/^ +[0-9]+ +[0-9.eE+-]+ +cells$$/ {count = $$1} END {print count}' \
 	    $(GATE_WORK)/reports/asap7/$(GATE_NICK)/base/synth_stat.txt); \
 	  echo "gate-top: $${cells:?no cell count} cells"; \
 	  start=$$(date +%s); \
-	  verilator --cc --exe --main --assert --timing -j $(GATE_JOBS) --output-groups $$((4 * $(GATE_JOBS))) \
-	    --x-assign unique --x-initial unique --timescale-override 1ps/1ps \
+	  python3 syn/gate_dedup.py $$netlist $(GATE_WORK)/netlist.v; \
+	  sed '/^\s*specify/,/^\s*endspecify/d; /^primitive/,/^endprimitive/d' $(GATE_CELLS) >$(GATE_WORK)/cells.v; \
+	  $(GATE_LIMIT) yosys -q -l $(GATE_WORK)/inline.log -p '$(gate_inline)' >/dev/null || \
+	  { tail -n 30 $(GATE_WORK)/inline.log; echo "gate-top: cell inlining failed"; exit 1; }; \
+	  echo "gate-top: netlist merge and cell inlining $$(($$(date +%s) - start)) s"
+	@start=$$(date +%s); \
+	  $(GATE_LIMIT) verilator --cc --exe --main --assert --timing -j $(GATE_JOBS) --output-groups $$((4 * $(GATE_JOBS))) \
+	    --x-assign unique --x-initial unique --timescale-override 1ps/1ps -fno-dfg \
 	    -Wno-fatal --Mdir $(GATE_WORK)/obj -o sim --top-module tb_top \
-	    +define+ELH_PRESET_FORMAL +define+ELH_TB_NETLIST syn/lint_waivers.vlt dv/common/shared_code.vlt \
-	    rtl/elh_pkg.sv syn/gate_top.sv $$netlist $(GATE_CELLS) $$(grep -v '^-f rtl/elh.f$$' dv/top/tb.f) \
+	    +define+ELH_PRESET_FORMAL +define+ELH_TB_NETLIST syn/lint_waivers.vlt dv/common/shared_code.vlt syn/gate_top.vlt \
+	    rtl/elh_pkg.sv syn/gate_top.sv $(GATE_WORK)/netlist_sim.v $(GATE_MODELS) $$(grep -v '^-f rtl/elh.f$$' dv/top/tb.f) \
 	    >$(GATE_WORK)/build.log 2>&1 && \
-	  make -C $(GATE_WORK)/obj -j $(GATE_JOBS) -f Vtb_top.mk OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 sim \
+	  $(GATE_LIMIT) make -C $(GATE_WORK)/obj -j $(GATE_JOBS) -f Vtb_top.mk OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 sim \
 	    >>$(GATE_WORK)/build.log 2>&1 || \
 	  { tail -n 30 $(GATE_WORK)/build.log; echo "gate-top: model build failed, see $(GATE_WORK)/build.log"; exit 1; }; \
 	  echo "gate-top: model build $$(($$(date +%s) - start)) s"
 	@start=$$(date +%s); \
 	  status=0; \
-	  timeout -k 10 3600 $(GATE_WORK)/obj/sim +verilator+seed+1 +verilator+rand+reset+2 $(GATE_TEST) \
+	  $(GATE_LIMIT) timeout -k 10 1200 $(GATE_WORK)/obj/sim +verilator+seed+1 +verilator+rand+reset+2 $(GATE_TEST) \
 	    >$(GATE_WORK)/test.log 2>&1 </dev/null || status=$$?; \
 	  verdicts=$$(grep -E '^(PASS|FAIL)([ :]|$$)' $(GATE_WORK)/test.log || true); \
 	  echo "gate-top: $(GATE_TEST): $${verdicts:-FAIL no verdict}, exit status $$status, $$(($$(date +%s) - start)) s"; \
