@@ -1923,3 +1923,8 @@ value changed fails on the synthesized netlist, so the test can fail.
 ``make gate-top``, which ``make pnr`` runs last, synthesizes the whole top at
 the formal preset with 256-bit flits (``syn/elh_gate_top.sv``) and runs the
 top-level test pairs with seed 1 on its netlist in Verilator (Table 2).
+The netlist keeps the unit hierarchy, identical units are merged and the
+combinational cells and plain flops are inlined into each unit by Yosys,
+because Verilator did not finish inlining the cells of the flat netlist. The
+scoreboard checks every packet as in the RTL runs, and a copy of the netlist
+with the D input of one output flit flop tied low fails the test.

@@ -207,7 +207,6 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - In cost_saturated one packet to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329 (`make test`, top cost_saturated), because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake. The choice under test passes, and every probe diverts onto a sleeping port.
 - The hold rule is checked per packet only in the adaptive unit bench. At the top level the scoreboard checks that every route is legal, not which legal candidate was taken.
 - The layouts of `elh_in_port`, `elh_sub` and `elh_col` come from RTL before the input queues per column and the row-buffer lists per output port, and were not repeated (Section 6.4). The hold slack at BC ends within a few picoseconds in every unit (+2.2 ps in `elh_in_port`, +2.9 ps in `elh_csr` with a 15 ps margin). `elh_in_port`, `elh_sub`, `elh_col` and `elh_row` are laid out only at the formal preset, so none of them has a mid-preset layout.
-- `make gate-top` has not yet run its test on the netlist, because the Verilator build of the 672,862-cell netlist model did not finish (Section 6.4), so no top-level test has run on a synthesized netlist.
 - The commit limit bounds the sum of the flits committed to a port, not the share of one input, so one input can still fill its own row credit toward the port's column with flits for a slow port below the limit, and with two interleaved VCs per input the bound at a burst start exceeds the row buffers of one column (specification, section 8.9). Flits queued behind another port's head count for their own port, so an idle port can show a count (specification, section 7.5).
 - The congestion test sets its ordered share from the port count (1.0 % of packets on the mid preset, 0.3 % on the full preset), because ordered hot packets must take the slow port and above its drain rate no route choice can hold the target (specification, section 8.9).
 - The shed count of consolidation is not recomputed when PORT_CFG, PORT_FAR or OWN change, so a change of the wiring can leave fewer global ports unshed than the minimum until a busy window restores a class (specification, section 11.3). A boot that writes the port roles while shedding is allowed can do this.
@@ -333,9 +332,24 @@ section 10, on the synthesized and the routed netlist. Units listed in
 | `elh_col`     | 134,425 cells at the mid preset (`make synth UNIT=elh_col PRESET=mid`)                                                                          |
 | `elh_row`     | 19,021 cells at the mid preset, 29,394 with the hold buffers of its 5,786 pins, and its detailed routing held 14.0 GB at half of its first pass |
 
-`make gate-top`, run last, synthesizes the whole formal-preset top to 672,862
-cells, but the Verilator build of its netlist did not finish, so the test
-`pairs` has not yet run on it.
+`make gate-top`, run last, synthesizes the whole formal-preset top with
+256-bit flits (`syn/elh_gate_top.sv`) and runs the top-level test `pairs`
+with seed 1 on its netlist in Verilator, where it passes. Synthesis keeps the
+hierarchy, because Verilator's inlining of a flat netlist of this size did not
+finish. Units with identical gates are merged (`syn/gate_dedup.py`) and Yosys
+inlines the PDK's combinational cells and plain flops into each unit, which
+the model keeps out of line (`syn/gate_top.vlt`). Flops with asynchronous set
+or reset and the clock gates stay cells. A copy of the netlist with the D
+input of one output flit flop tied low fails the test. The figures below were
+measured with 2 jobs under an 8 GB address-space limit on a shared machine.
+
+| Step                                 | Time     | Peak memory |
+|--------------------------------------|---------:|------------:|
+| Synthesis, 726,422 cells             |    864 s |      2.7 GB |
+| Merge and cell inlining              |    117 s |             |
+| Model build                          |    547 s |      5.9 GB |
+| Test `pairs`, seed 1, PASS           |     42 s |             |
+| Whole target                         |   26 min |      6.0 GB |
 
 Hold is repaired to zero slack at clock tree synthesis and to a margin of 10
 ps on global-route parasitics (`ELH_GRT_HOLD_MARGIN`, `syn/grt_hold.tcl`).
