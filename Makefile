@@ -37,7 +37,7 @@ SYN_MODELS := syn/asap7_macros.sv syn/asap7_icg.sv
 # preset, so it is refused.
 check_build = $(if $(filter $(1),$(BUILDS)),,$(error unknown build '$(1)'))
 
-.PHONY: all lint lint-units lint-full-top lint-format elab test coverage measure mutants formal eqy model synth pnr gate-top clean
+.PHONY: all lint lint-units lint-full-top lint-format elab test coverage measure mutants formal formal-deep eqy model synth pnr gate-top clean
 
 all: lint elab test
 
@@ -375,6 +375,27 @@ formal:
 
 formal-task-%:
 	nice -n 5 dv/formal/run.sh $(BUILD)/formal $(subst @, ,$*) $(FORMAL_TIMEOUT)
+
+# The deep chain_in tasks take about an hour of CPU time, so they stay out of
+# the formal target and its time limit.
+FORMAL_DEEP_TASKS   := chain_in@deep chain_in@deep_cover
+FORMAL_DEEP_TIMEOUT ?= 7200
+
+formal-deep:
+	@mkdir -p $(BUILD)/formal_deep
+	@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) $(FORMAL_DEEP_TASKS:%=formal-deep-task-%) \
+	  >/dev/null 2>&1 || true
+	@echo "Deep formal proofs ($(BUILD)/formal_deep)"
+	@status=0; \
+	  for task in $(FORMAL_DEEP_TASKS); do \
+	    result=$(BUILD)/formal_deep/$${task/@/_}.result; \
+	    if [[ -s $$result ]]; then cat $$result; else echo "FAIL  $$task  no result"; status=1; fi; \
+	    grep -q '^PASS' $$result 2>/dev/null || status=1; \
+	  done; \
+	  exit $$status
+
+formal-deep-task-%:
+	nice -n 5 dv/formal/run.sh $(BUILD)/formal_deep $(subst @, ,$*) $(FORMAL_DEEP_TIMEOUT)
 
 # ----------------------------------------------------------------------------
 # Protocol models

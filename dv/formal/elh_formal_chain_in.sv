@@ -5,6 +5,7 @@
 module elh_formal_chain_in #(
     parameter  int unsigned   BankDepth = 3,
     parameter  int unsigned   Vcs       = 2,
+    parameter  bit            Reduced   = 1'b0,
     localparam elh_pkg::cfg_t Base      = elh_pkg::CfgFormal,
     localparam int unsigned   T         = Base.tiles_per_side,
     localparam int unsigned   ColW      = T > 1 ? $clog2(T) : 1,
@@ -25,7 +26,9 @@ module elh_formal_chain_in #(
   import elh_pkg::*;
 
   // Bank power and the adaptive choice are left out, the banks are cut to
-  // three entries each, and the link sends on the first two VCs only.
+  // three entries each, and the link sends on the first two VCs only. The
+  // reduced model also holds the payload at zero but for the tag, sends
+  // single-flit packets without a sweep and fixes the local role.
   localparam cfg_t Cfg = '{
       num_ports: Base.num_ports,
       tiles_per_side: Base.tiles_per_side,
@@ -89,7 +92,7 @@ module elh_formal_chain_in #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      role_q <= role;
+      role_q <= Reduced ? RoleLocal : role;
     end
   end
 
@@ -122,7 +125,10 @@ module elh_formal_chain_in #(
   assign tagging = tag && u_in.accept && !chosen_q;
 
   always_comb begin
-    in_flit              = flit_t'(in_bits);
+    in_flit = flit_t'(in_bits);
+    if (Reduced) begin
+      in_flit.data = '0;
+    end
     in_flit.data[TagBit] = tagging;
     for (int p = 0; p < P; p++) begin
       port_cfg[p]      = '0;
@@ -247,6 +253,12 @@ module elh_formal_chain_in #(
   always_comb begin
     if (rst_n) begin
       assume (in_flit.vc < vc_t'(Vcs));
+
+      // Reduced model of the deep tasks
+      if (Reduced) begin
+        assume (!sweep);
+        assume (in_flit.head && in_flit.tail);
+      end
     end
   end
 
@@ -406,7 +418,9 @@ module elh_formal_chain_in #(
       cover (queued_q && stalled_q && !u_in.row_ok[tag_queue_q[ColW-1:0]][tag_queue_q[QueueW-1:ColW]]);
       c_delivered_stalled : cover (at_row_q && behind_q && stalled_q);
       c_delivered_full : cover (at_row_q && behind_full_q && stalled_q);
-      c_dropped : cover (dropped_q);
+      if (!Reduced) begin
+        c_dropped : cover (dropped_q);
+      end
     end
   end
 
