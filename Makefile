@@ -376,8 +376,8 @@ formal:
 formal-task-%:
 	nice -n 5 dv/formal/run.sh $(BUILD)/formal $(subst @, ,$*) $(FORMAL_TIMEOUT)
 
-# The deep chain_in tasks take about an hour of CPU time, so they stay out of
-# the formal target and its time limit.
+# The deep chain_in tasks take about half an hour of CPU time, so they stay
+# out of the formal target and its time limit.
 FORMAL_DEEP_TASKS   := chain_in@deep chain_in@deep_cover
 FORMAL_DEEP_TIMEOUT ?= 7200
 
