@@ -1048,6 +1048,12 @@ prove task except path and chain_in closes by k-induction, so those proofs
 are unbounded. The path and chain_in proofs are bounded checks (Section
 7.3). Each cover task must reach all of its cover statements.
 
+``make formal-deep`` runs two more tasks of chain_in, deep and deep_cover,
+on the reduced model of Section 7.3. They take about 32 CPU minutes, so
+they are left out of ``make formal`` and its time limit. They run with a limit
+of ``FORMAL_DEEP_TIMEOUT`` seconds (7,200), print the same result lines into
+``build/formal_deep`` and fail in the same cases.
+
 7.1 Proofs
 ----------
 
@@ -1091,7 +1097,9 @@ The proofs and their properties are listed below.
                                              at the arrival level or above
    chain_in      elh_in_port of port 0,      One flit accepted on the link, chosen by the
                  banks of 3 entries, route   solver, is held exactly once in the ingress, write
-                 model, bounded depth 15     and link stages, in its queue and in the read stage
+                 model, bounded depth 15,    and link stages, in its queue and in the read stage
+                 and the reduced model
+                 bounded depth 22 (deep)
                                              until it is on the row bus, and leaves once,
                                              unchanged but for the header bits that the read
                                              stage rewrites, behind every earlier flit of its
@@ -1198,6 +1206,11 @@ delivered after such a stall behind an earlier flit of its queue
 step 21).
 A full queue there holds four flits ahead of the tagged one, so that with it
 the VC holds its reserved entry and the whole shared part of the buffer.
+The deep_cover task reaches the same four delivery and stall covers on the
+reduced model in the same steps (7, 10, 14 and 21), so the deep task at depth
+22 checks every property up to and including the cycle in which the tagged
+flit leaves behind a full queue after a credit stall. c_dropped is left out of
+the reduced model, which cannot drop a flit.
 
 7.2 Assumptions
 ---------------
@@ -1259,6 +1272,8 @@ error occurs, so the discards behind a route miss or a level error and the
 squash behind a double-bit error are left out. The drops of the header check
 at ingress stay in (a malformed head, a flit without its head, an overlong
 packet).
+The deep task of chain_in also assumes single-flit packets and no sweep.
+These restrict its model (Table 10) and are not guarantees of a neighbour.
 
 The path proof also assumes that the body flits of a packet keep the port and
 output VC of its head. No RTL assertion checks this, and the scoreboard of the
@@ -1304,6 +1319,14 @@ smaller parameter.
                                          discards, squashes and releases that follow them.
                                          Link traffic on VCs 2 to 7 and cable delay on
                                          the link. Every trace longer than 15 cycles
+   chain_in      deep task, as chain_in  as chain_in, and link traffic on VC 1, packets
+                 with VC 0 only on the   of more than one flit with the open-packet rules
+                 link, single-flit       and the header check drops, payload and header
+                 packets, payload and    values other than zero, roles other than local
+                 header zero but for     and the sweep hold of the link input. Every trace
+                 the tag bit, local      longer than 22 cycles
+                 role and no sweep,
+                 bounded depth 22
    chain_row     formal preset, 2 data   data bits 2 to 63, which the row bus does not
                  bits                    read
    chain_sub     formal preset, 3 data   the linked lists, free ring and clock gate of
@@ -1336,18 +1359,60 @@ seconds. vc_buf (4 entries, 2 VCs) and vc_buf_vcs (5 entries, 4 VCs) run the
 same wrapper and stay in the target, because together they take under ten CPU
 seconds and give shorter counterexamples.
 
-The chain_in proof is bounded. Depth 15 checks cycles 0 to 14 after reset. A
-flit accepted in cycle 1 is on the row bus in cycle 6 at the earliest, and
-within the bound the tagged flit is delivered behind an earlier flit of its
-queue after the row credit mirror has refused its VC (c_delivered_stalled,
-step 14). A full queue needs eight flits accepted before the tagged one, three
-to use the row credits of the VC and four to wait ahead of it, so its delivery
-behind a full queue comes at step 21 (c_delivered_full), which only the cover
-task reaches. A bound of 22 cycles would check that trace too, but at two VCs
-cycle 15 alone took the solver over three CPU minutes and cycle 16 longer, so
-it does not fit the time limit of the formal target. With all eight VCs on the
-link, the solver had not passed cycle 13 after four CPU minutes, so the link
-sends on VCs 0 and 1 only, where the bound of 15 takes two and a half.
+The chain_in proof is bounded. Depth 15 checks cycles 0 to 14 after reset.
+The link is ready from cycle 2, a flit accepted then is on the row bus in
+cycle 7 at the earliest (c_delivered), and within the bound the tagged flit is
+delivered behind an earlier flit of its queue after the row credit mirror has
+refused its VC (c_delivered_stalled, step 14). A delivery behind a full queue
+needs seven flits of the VC ahead of the tagged one, three that cut through
+and use the three row credits of the VC and four that wait in its queue. The
+sender mirror allows five flits of a VC, so the sixth waits for the link
+credit of the first, which leaves the link idle for a cycle, and the tagged
+flit leaves on the row bus at step 21 (c_delivered_full). At two VCs cycle 15 alone took the solver over three
+CPU minutes and each further cycle two to four times as long as the one before,
+so a bound of 22 cycles does not fit the time limit of the formal target.
+With all eight VCs on the link, the solver had not passed cycle 13 after four
+CPU minutes, so the link sends on VCs 0 and 1 only.
+
+No smaller buffer brings that delivery earlier. The limit of a VC is the
+buffer size less seven, and the buffer has four banks, so with banks of two
+entries a VC holds one flit and no queue forms. Banks of three entries are the
+smallest with a shared part. A row buffer of eight or nine entries leaves a VC
+one or two row credits, so fewer flits are needed for the stall, but the queue
+then drains one or two flits per credit round trip of four cycles and the
+delivery comes later. The payload width and the number of link VCs do not
+change the step either.
+
+The deep task therefore checks a reduced model, whose cycles cost less and
+grow more slowly, to depth 22. The reductions were chosen by their cost at
+depth 14 on bitwuzla, as listed below. Holding the payload at zero keeps the
+tag bit, so p_intact still checks the tag, the VC and the framing and poison
+bits, but no longer tells two payloads apart.
+
+.. table:: Table 10a. Cost of the reductions of chain_in at depth 14
+
+   ===============================================  =======
+   Model                                            CPU (s)
+   ===============================================  =======
+   chain_in as in the prove task                         55
+   VC 0 only on the link                                 36
+   payload and header zero but for the tag bit           46
+   single-flit packets                                   47
+   no sweep                                              52
+   local role                                            54
+   all five, the reduced model of the deep task          21
+   ===============================================  =======
+
+On the reduced model each cycle past 14 took about twice as long as the one
+before, and cycles 19, 20 and 21 took about 3.4, 8.2 and 18 CPU minutes.
+The prove model with the SECDED code replaced by a pass-through took 46 CPU
+seconds at depth 14 against 55, so the code is kept. abc bmc3 and btormc grew
+as fast per cycle as bitwuzla on the prove model (abc bmc3 took 62 CPU seconds
+on cycle 13 alone), and abc pdr had reached frame 10 after five minutes on the
+reduced model without closing. The deep task is a bounded check as well, and
+traces of the reduced model longer than 22 cycles, and every trace of the
+prove model longer than 15 cycles, are left to simulation (Section 7.5).
+
 chain_in does not close by k-induction. It would need the list invariants of
 the queues in the link RAM, the free rings of the banks and the contents of
 every held entry, and at depth 4 the induction fails at once (p_free_held)
@@ -1395,8 +1460,9 @@ The four invariants of the requirements rest on the proofs as follows.
   the row bus, chain_sub at the row buffers, and chain_col proves the column
   loop with the credit stages of ``elh_col``. chain_in bounds the row loop
   from the pop in the input port to the row bus, and the link loop at the
-  input buffer, to 15 cycles. The squash restore of ``elh_in_row_credit`` is
-  not proved and is checked by a_restore_held in simulation.
+  input buffer, to 15 cycles, and on its reduced model to 22 cycles. The
+  squash restore of ``elh_in_row_credit`` is not proved and is checked by
+  a_restore_held in simulation.
 * Every packet is delivered exactly once. From the link input to the link
   output this rests on the chain of unit proofs described below. The input
   buffer is in the chain only to the bound of chain_in, and the link proof
@@ -1418,16 +1484,18 @@ flit chosen by the solver, that the flit leaves the unit exactly once,
 unchanged and after every earlier flit of its stream. The choice is free, so
 this holds for every flit. The output of each unit is the input of the next,
 so the flit is delivered exactly once from the link input to the link, for the
-input buffer within the first 15 cycles after reset. The flits of one input,
-input VC, output port and output VC share one stream in every unit, so their
-order is kept end to end. Where a unit holds an ``elh_vc_buf``, the proof uses
+input buffer within the first 15 cycles after reset. On the reduced model of
+the deep task the input buffer is checked for 22 cycles, which include a
+delivery behind a full queue after a credit stall (Section 7.1). The flits of
+one input, input VC, output port and output VC share one stream in every
+unit, so their order is kept end to end. Where a unit holds an ``elh_vc_buf``, the proof uses
 the FIFO model of Section 7.3, whose behaviour vc_buf_* prove.
 
 Each assumption of a chain proof is a proved property of its neighbour, as
 listed below. Those made at the input port are proved by chain_in only to its
-bound.
+bound, 15 cycles, and by the deep task to 22 cycles on the reduced model.
 
-.. table:: Table 10a. Assumptions of the delivery chain
+.. table:: Table 10b. Assumptions of the delivery chain
 
    =================  ==========================================  ============  ====================================
    Boundary           Assumption                                  Made by       Discharged by
@@ -1580,55 +1648,59 @@ catches, because the checker watches one stream at a time.
 
 Each task below was run by ``make formal`` with ``FORMAL_JOBS=2``, so through
 ``dv/formal/run.sh`` and at most two at a time, on a shared 8-core host whose
-load average stayed near 5. Time is the wall time that the script prints, and
-CPU is the process time that SymbiYosys reports for the task with its
-solvers. The 30 tasks take 19.9 CPU minutes in all and the target 10.9
-minutes, of which the path prove task takes 8.1 CPU minutes, the two chain_in
-tasks 3.4 and the other eight chain tasks 1.9. Against the previous
-measurement on a busier host, the CPU times of unchanged tasks moved by up to
-a factor of two either way (vc_buf_full prove 169 s against 133 s, chain_row
-prove 36 s against 61 s). The chain tasks use bitwuzla for induction and
-yices for covers, as most other proofs do, and were not run on the other
-engines, except chain_in, which runs both tasks on bitwuzla. On chain_in yices
+load average stayed between 8 and 13. The two deep tasks were run by ``make
+formal-deep`` with ``FORMAL_JOBS=1``. Time is the wall time that the script
+prints, and CPU is the process time that SymbiYosys reports for the task with
+its solvers. The 30 tasks of ``make formal`` take 18.6 CPU minutes in all and
+the target 10.9 minutes, of which the path prove task takes 8.3 CPU minutes,
+the two chain_in tasks 2.9 and the other eight chain tasks 1.5. The deep task
+of chain_in takes 31.8 CPU minutes, of which cycle 21 takes 17.5. Against the
+previous measurement, the CPU times of the tasks moved by up to a third (link
+prove 10 s against 14 s, chain_in prove 123 s against 145 s). The chain tasks
+use bitwuzla for induction and yices for covers, as most other proofs do, and
+were not run on the other engines, except chain_in, which runs all four tasks
+on bitwuzla. On chain_in yices
 took about 2.4 times as long per cycle on the prove task and about five times
 as long on the cover task.
 
 .. table:: Table 12. Formal results
 
-   ============  ======  ===========================  ================  ========  =======
-   Proof         Task    Result                       Engine            Time (s)  CPU (s)
-   ============  ======  ===========================  ================  ========  =======
-   link          prove   PASS, induction depth 3      smtbmc bitwuzla         14       14
-   link          cover   PASS, 3 of 3 within 20       smtbmc yices             1        1
-   mirror_link   prove   PASS, induction depth 2      smtbmc bitwuzla          8        7
-   mirror_link   cover   PASS, 4 of 4 within 24       smtbmc bitwuzla         47       47
-   mirror_row    prove   PASS, induction depth 2      smtbmc bitwuzla          3        2
-   mirror_row    cover   PASS, 6 of 6 within 14       smtbmc yices             1        0
-   pwr           prove   PASS, induction depth 4      smtbmc yices             2        1
-   pwr           cover   PASS, 5 of 5 within 24       smtbmc yices             2        1
-   route         prove   PASS, induction depth 4      smtbmc yices             1        1
-   route         cover   PASS, 4 of 4 within 24       smtbmc yices             3        2
-   vc_buf        prove   PASS, induction depth 1      smtbmc bitwuzla          3        3
-   vc_buf        cover   PASS, 5 of 5 within 12       smtbmc yices             2        1
-   vc_buf_vcs    prove   PASS, induction depth 1      smtbmc bitwuzla          7        6
-   vc_buf_vcs    cover   PASS, 5 of 5 within 12       smtbmc yices             1        1
-   vc_buf_full   prove   PASS, induction depth 1      smtbmc bitwuzla        169      169
-   vc_buf_full   cover   PASS, 5 of 5 within 12       smtbmc bitwuzla         20       20
-   vc_buf_col    prove   PASS, induction depth 1      smtbmc bitwuzla         92       92
-   vc_buf_col    cover   PASS, 5 of 5 within 12       smtbmc bitwuzla         14       14
-   chain_in      prove   PASS, bounded depth 15       smtbmc bitwuzla        143      145
-   chain_in      cover   PASS, 5 of 5 within 24       smtbmc bitwuzla         54       57
-   chain_row     prove   PASS, induction depth 2      smtbmc bitwuzla         37       36
-   chain_row     cover   PASS, 3 of 3 within 12       smtbmc yices             3        3
-   chain_sub     prove   PASS, induction depth 2      smtbmc bitwuzla         36       35
-   chain_sub     cover   PASS, 6 of 6 within 12       smtbmc yices            16       17
-   chain_col     prove   PASS, induction depth 2      smtbmc bitwuzla         12       12
-   chain_col     cover   PASS, 4 of 4 within 12       smtbmc yices             6        6
-   chain_egress  prove   PASS, induction depth 2      smtbmc bitwuzla          4        3
-   chain_egress  cover   PASS, 4 of 4 within 12       smtbmc yices             1        0
-   path          prove   PASS, bounded depth 10       smtbmc bitwuzla        479      483
-   path          cover   PASS, 3 of 3 within 10       smtbmc yices            13       15
-   ============  ======  ===========================  ================  ========  =======
+   ============  ==========  ===========================  ================  ========  =======
+   Proof         Task        Result                       Engine            Time (s)  CPU (s)
+   ============  ==========  ===========================  ================  ========  =======
+   link          prove       PASS, induction depth 3      smtbmc bitwuzla         11       10
+   link          cover       PASS, 3 of 3 within 20       smtbmc yices             1        1
+   mirror_link   prove       PASS, induction depth 2      smtbmc bitwuzla          6        6
+   mirror_link   cover       PASS, 4 of 4 within 24       smtbmc bitwuzla         37       36
+   mirror_row    prove       PASS, induction depth 2      smtbmc bitwuzla          3        2
+   mirror_row    cover       PASS, 6 of 6 within 14       smtbmc yices             0        0
+   pwr           prove       PASS, induction depth 4      smtbmc yices             1        0
+   pwr           cover       PASS, 5 of 5 within 24       smtbmc yices             1        1
+   route         prove       PASS, induction depth 4      smtbmc yices             1        0
+   route         cover       PASS, 4 of 4 within 24       smtbmc yices             2        1
+   vc_buf        prove       PASS, induction depth 1      smtbmc bitwuzla          3        2
+   vc_buf        cover       PASS, 5 of 5 within 12       smtbmc yices             1        0
+   vc_buf_vcs    prove       PASS, induction depth 1      smtbmc bitwuzla          5        4
+   vc_buf_vcs    cover       PASS, 5 of 5 within 12       smtbmc yices             1        0
+   vc_buf_full   prove       PASS, induction depth 1      smtbmc bitwuzla        167      166
+   vc_buf_full   cover       PASS, 5 of 5 within 12       smtbmc bitwuzla         18       17
+   vc_buf_col    prove       PASS, induction depth 1      smtbmc bitwuzla         85       83
+   vc_buf_col    cover       PASS, 5 of 5 within 12       smtbmc bitwuzla         13       12
+   chain_in      prove       PASS, bounded depth 15       smtbmc bitwuzla        125      123
+   chain_in      cover       PASS, 5 of 5 within 24       smtbmc bitwuzla         54       53
+   chain_in      deep        PASS, bounded depth 22       smtbmc bitwuzla       1913     1908
+   chain_in      deep_cover  PASS, 4 of 4 within 22       smtbmc bitwuzla         35       38
+   chain_row     prove       PASS, induction depth 2      smtbmc bitwuzla         32       31
+   chain_row     cover       PASS, 3 of 3 within 12       smtbmc yices             2        1
+   chain_sub     prove       PASS, induction depth 2      smtbmc bitwuzla         27       26
+   chain_sub     cover       PASS, 6 of 6 within 12       smtbmc yices            15       13
+   chain_col     prove       PASS, induction depth 2      smtbmc bitwuzla         11       11
+   chain_col     cover       PASS, 4 of 4 within 12       smtbmc yices             6        5
+   chain_egress  prove       PASS, induction depth 2      smtbmc bitwuzla          3        3
+   chain_egress  cover       PASS, 4 of 4 within 12       smtbmc yices             1        0
+   path          prove       PASS, bounded depth 10       smtbmc bitwuzla        502      500
+   path          cover       PASS, 3 of 3 within 10       smtbmc yices            13       11
+   ============  ==========  ===========================  ================  ========  =======
 
 The engines were chosen by running the large tasks on the alternatives, with
 the same model, properties and depth. Bitwuzla closes the k-induction of link,
