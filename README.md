@@ -91,21 +91,22 @@ delivery chain, the route levels and drain before sleep on small models.
 The mid preset is built by default, and the define `ELH_PRESET_FULL` or
 `ELH_PRESET_FORMAL` selects another. The following targets are provided.
 
-| Command         | Action                                                                                   |
-|-----------------|------------------------------------------------------------------------------------------|
-| `make lint`     | Verilator `-Wall` and slang on every preset and reduced build, Verible format check      |
-| `make elab`     | Yosys `read_slang` on every preset, checking latches, loops and drivers                  |
-| `make test`     | Unit testbenches and the mid-preset top-level testbench in Verilator                     |
-| `make coverage` | Line, branch and cover-point coverage of `make test` against 90 % (test plan, section 8) |
-| `make formal`   | SymbiYosys proofs on the formal preset (test plan, section 7)                            |
-| `make mutants`  | The deliberate test bugs of `dv/mutants/mutants.tsv`, each against its test              |
-| `make eqy`      | eqy proof that the waived mutant m013 is equivalent to the RTL, outside CI               |
-| `make measure`  | Top-level measurements on the full preset (`PRESET=mid` for the mid preset)              |
-| `make model`    | Murphi model of the sleep handshake (`dv/model/sleep.m`), outside CI                     |
-| `make synth`    | Synthesis and slow-corner timing of every unit of the full preset (Section 6.3)          |
-| `make pnr`      | Layout of every unit, four at the formal preset, with sign-off checks (Section 6.4)      |
-| `make gate-top` | Top-level test `pairs` on the synthesized formal-preset top, run last by `make pnr`      |
-| `make clean`    | Removes `build/`                                                                         |
+| Command            | Action                                                                                   |
+|--------------------|------------------------------------------------------------------------------------------|
+| `make lint`        | Verilator `-Wall` and slang on every preset and reduced build, Verible format check      |
+| `make elab`        | Yosys `read_slang` on every preset, checking latches, loops and drivers                  |
+| `make test`        | Unit testbenches and the mid-preset top-level testbench in Verilator                     |
+| `make coverage`    | Line, branch and cover-point coverage of `make test` against 90 % (test plan, section 8) |
+| `make formal`      | SymbiYosys proofs on the formal preset (test plan, section 7)                            |
+| `make formal-deep` | chain_in to 22 cycles on a reduced model, outside CI (test plan, section 7)              |
+| `make mutants`     | The deliberate test bugs of `dv/mutants/mutants.tsv`, each against its test              |
+| `make eqy`         | eqy proof that the waived mutant m013 is equivalent to the RTL, outside CI               |
+| `make measure`     | Top-level measurements on the full preset (`PRESET=mid` for the mid preset)              |
+| `make model`       | Murphi model of the sleep handshake (`dv/model/sleep.m`), outside CI                     |
+| `make synth`       | Synthesis and slow-corner timing of every unit of the full preset (Section 6.3)          |
+| `make pnr`         | Layout of every unit, four at the formal preset, with sign-off checks (Section 6.4)      |
+| `make gate-top`    | Top-level test `pairs` on the synthesized formal-preset top, run last by `make pnr`      |
+| `make clean`       | Removes `build/`                                                                         |
 
 `make test` also runs the top-level lists of the reduced builds
 (`dv/top/tests_no_nonmin.txt`, `dv/top/tests_no_sleep.txt` and
@@ -165,6 +166,7 @@ full-preset target, applied to the mid preset. The figures are listed below.
 | Branch coverage of the RTL                              | at least 90 %                                   | 676 of 684 (98.8 %)                                                                             | `make coverage`                           |
 | Cover points of the test plan                           | every one hit                                   | 19 of 19                                                                                        | `make coverage`                           |
 | Formal proofs, formal preset and smaller models         | every proof closed                              | 13 of 15 by induction, path and chain_in bounded at 10 and 15, 15 of 15 covers reached          | `make formal`                             |
+| Input port to 22 cycles on a reduced model, chain_in    | delivery behind a full queue and a credit stall | bounded proof passed, 31.8 CPU min; that delivery is at step 21, 4 of 4 covers reached          | `make formal-deep`                        |
 | Sleep handshake model                                   | no error, no deadlock                           | 506 states, no error                                                                            | `make model`                              |
 | Mutants killed                                          | every row, at most 2 waived                     | 59 killed, 2 waived of 61                                                                       | `make mutants`                            |
 | Waived mutant m013 equivalent                           | proved                                          | proved, 20 s                                                                                    | `make eqy`                                |
@@ -212,7 +214,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - The shed count of consolidation is not recomputed when PORT_CFG, PORT_FAR or OWN change, so a change of the wiring can leave fewer global ports unshed than the minimum until a busy window restores a class (specification, section 11.3). A boot that writes the port roles while shedding is allowed can do this.
 - A router with one congested port at a load below `shed_below` can shed and restore the same class on demand, at most once every three windows (specification, section 11.3).
 - The proof of the link credit mirror closes only with four VCs instead of eight (test plan, section 7).
-- Exactly-once delivery is proved by a chain of induction proofs from the row bus input through the subswitch, the column and the egress FIFO to the link credit loop, with the VC buffers as per-VC FIFOs that the vc_buf proofs justify (test plan, section 7.4). The input port joins the chain only by a bounded proof (chain_in, 15 cycles, `make formal`) on a smaller model: a 12-entry buffer, traffic on VCs 0 and 1, a route model without misses, level errors or ECC errors, and bank power and the adaptive choice off. k-induction on it did not close, and a delivery behind a full queue after a credit stall, first reached at step 21, is shown only by its cover. The egress proof runs with a far buffer of 10 entries instead of 24.
+- Exactly-once delivery is proved by a chain of induction proofs from the row bus input through the subswitch, the column and the egress FIFO to the link credit loop, with the VC buffers as per-VC FIFOs that the vc_buf proofs justify (test plan, section 7.4). The input port joins the chain only by a bounded proof (chain_in, 15 cycles, `make formal`) on a smaller model: a 12-entry buffer, traffic on VCs 0 and 1, a route model without misses, level errors or ECC errors, and bank power and the adaptive choice off. k-induction on it did not close. A delivery behind a full queue after a credit stall, first reached at step 21, is checked only by `make formal-deep` (outside CI), which runs chain_in to 22 cycles on a further reduced model with one link VC, single-flit packets and a zero payload. No proof reaches that trace with two link VCs, multi-flit packets or a free payload, because each further cycle doubled the solver time. The egress proof runs with a far buffer of 10 entries instead of 24.
 - Coverage counts Verilator's coverage points, not source lines, and the missed branch of `elh_adapt` (the wake term of the cost function) is taken in the tests but not counted by Verilator (test plan, section 8).
 - CI leaves out `make lint-full-top` (part of `make lint`), the Verilator lint of the whole full-preset top, because it needs about 10 GB and 11 minutes of one core, which beside the top-level test models exhausts the memory of a 24 GB machine. It passed on the RTL before the committed count (`make lint-full-top`, 10.2 GB) and was not run on this release's RTL. CI lints every unit of the full preset with Verilator and the whole full-preset top with slang.
 - `dv/top/tb_loss.svh` is formatted by hand, because Verible cannot parse its generate loops at file scope (`syn/format_waivers.txt`).
