@@ -198,13 +198,11 @@ earlier RTL are left out because the adaptive stage has changed since.
 Each line names a missing part, a missed target or a known weakness, with its
 reason. Failing tests are also listed in `dv/known_issues.txt`.
 
-- Use case 2 misses on the mid preset after two attempts: 65.18 % of offered against 80 % (bound 83.58 %) and 67.22 % from a cold start (`make test`, top congestion seeds 30 and 36), and 65.66, 65.86 and 66.50 % on the seeds of `make measure PRESET=mid`. The input queues per column and the row-buffer lists per output port raised seeds 30 and 36 from 62.35 % and 50.30 %. In the loss breakdown of seed 30 (test plan, section 3.2; 34.82 % of the offered output slots lost) 10.6 points go to row-buffer heads of packets whose tail is not yet in the row buffer while another packet of their input VC is there, 8.6 to the column transit, 4.3 to held output VCs at the column, 3.8 to row-buffer allocation and under 2 to the input queues. Two changes of the subswitch allocator aimed at the first of these were measured on seeds 30 and 36 and not kept: proposing first the heads of a VC that holds such a packet gave 66.57 % and 66.00 %, and dropping the whole-packet rule, which is not deadlock-free and was measured only to bound its cost, gave 67.28 % and 67.82 %, with the loss moving to output VCs held at the column (10.1 points). The full preset was not run on this RTL.
+- Use case 2 misses on the mid preset after two attempts: 65.18 % of offered against 80 % (bound 83.58 %) and 67.22 % from a cold start (`make test`, top congestion seeds 30 and 36), and 65.66, 65.86 and 66.50 % on the seeds of `make measure PRESET=mid`. The input queues per column and the row-buffer lists per output port raised seeds 30 and 36 from 62.35 % and 50.30 %. In the loss breakdown of seed 30 (test plan, section 3.2; 34.82 % of the offered output slots lost) 10.6 points go to row-buffer heads of packets whose tail is not yet in the row buffer while another packet of their input VC is there, 8.6 to the column transit, 4.3 to held output VCs at the column, 3.8 to row-buffer allocation and under 2 to the input queues. Two changes of the subswitch allocator aimed at the first of these were measured on seeds 30 and 36 and not kept: proposing first the heads of a VC that holds such a packet gave 66.57 % and 66.00 %, and dropping the whole-packet rule, which is not deadlock-free and was measured only to bound its cost, gave 67.28 % and 67.82 %, with the loss moving to output VCs held at the column (10.1 points). On the full preset (`make measure`) use case 2 reaches 48.24 and 48.07 % warm and 45.80 and 47.36 % from a cold start (bound 86.46 %), with 19.0 to 29.1 points of the offered output slots lost to the same row-buffer heads of open packets and 9.6 to 10.7 to the column transit.
 - A packet passes older packets of its input VC in the input buffer or a row buffer only once all of its flits are in that buffer, to keep deadlock freedom (specification, sections 6.5.2, 6.7 and 6.8). In a row buffer the lists of one input VC share the VC's 9 entries, so a 9-flit packet passes no waiting flit of its VC, and no cap limits the flits of one output port in a row buffer.
 - Subswitch matching seed 1 reaches 200 % of one flit per cycle against the bench bound of 204 % (`make test`, sub matching), because the row buffer takes its output ports in round-robin order and proposes a contended port more often. Seeds 1 to 8 give 200 to 243 %, the same mean as before.
 - The scan pointer of an input port stays on a stuck queue until it moves, so a second stuck queue of the same port is reported only after the first moves (specification, section 9.2).
-- Use case 1 has not been run on the full preset on this RTL. On the mid preset every seed of `make measure PRESET=mid` meets both targets (Section 4.1).
 - `.ci/run` takes 36 min 56 s on 8 cores and 4 h 30 min of CPU time (Section 6.5), against the 30 minutes that CI aims at, mostly for the four top-level models, the top-level tests, the mutants and the formal proofs. On two cores that is far above the 90 minutes that CI aims at, and a CPU about twice as slow would pass the 120 minutes after which CI stops a run. It was not run on two cores this release.
-- None of the sixteen full-preset tests of `make measure` was run on this RTL (Section 4.2). Its model converts in 8.8 GB and 8.5 minutes with two build jobs, because loops of more than seven passes are kept rolled, against more than 21 GB with every loop unrolled. Its compile then stalls in gcc, which had not finished the precompiled header after 45 minutes, because the model's symbol table holds 264,571 assertion scopes and gcc slows quadratically with the members of a class.
 - Use case 3 has not been run on the full preset over 200,000 cycles. The last full-preset run, 50,000 cycles on earlier RTL and the old wiring of the power tests, kept 9.00 of 15 global ports awake against 8, with 75.00 % of input-buffer bank-cycles in shutdown and 96.22 % of row-buffer clock enables off (`make measure`, low_load).
 - In cost_saturated one packet to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329 (`make test`, top cost_saturated), because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake. The choice under test passes, and every probe diverts onto a sleeping port.
 - The hold rule is checked per packet only in the adaptive unit bench. At the top level the scoreboard checks that every route is legal, not which legal candidate was taken.
