@@ -761,7 +761,7 @@ which a request arrived.
 
 The tests below run on the mid preset in ``make test``. The congestion test
 also runs on the full preset in ``make measure``, with two seeds in the
-steady state and one from a cold start.
+steady state and two from a cold start.
 
 5.1 Use case 2
 --------------

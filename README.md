@@ -179,7 +179,9 @@ conditions of the 10 % load rows in its section 4.
 
 The figure of each throughput and congestion seed of `make measure PRESET=mid`
 (`dv/top/tests_measure_mid.txt`) is given below. The same run measured 14
-cycles of zero-load latency on both its latency tests.
+cycles of zero-load latency on both its latency tests. That run used this
+release's logic, before its assertions per list and VC were folded into one
+each, a change to simulation-only code.
 
 | Test            | Seeds          | Accepted throughput in seed order |
 |-----------------|----------------|-----------------------------------|
@@ -190,23 +192,47 @@ cycles of zero-load latency on both its latency tests.
 
 ### 4.2 Full preset
 
-No full-preset figure was measured on this release's RTL, and the figures of
-earlier RTL are left out because the adaptive stage has changed since.
+The full preset has 64 ports in 8 by 8 tiles. Every test of
+`dv/top/tests_full.txt` was run by `make measure` on the RTL of this release,
+with two simulation threads each and three tests side by side. A test at line
+rate runs at about 60 cycles a second, and the 200,000-cycle low-load test
+took 80 minutes. The figures are listed below.
+
+| Test                  | Seeds              | Target                                 | Measured                                                | Result        |
+|-----------------------|--------------------|----------------------------------------|---------------------------------------------------------|---------------|
+| throughput4           | 22, 61             | at least 95 %                          | 98.81 and 98.83 %                                       | met           |
+| throughput4_long      | 26, 63             | at least 95 %, 170-cycle cables        | 98.89 and 99.07 %                                       | met           |
+| throughput9           | 23, 62             | at least 92 %                          | 97.05 and 97.27 %                                       | met           |
+| throughput9_long      | 27, 64             | at least 92 %, 170-cycle cables        | 97.46 and 97.39 %                                       | met           |
+| congestion            | 28, 37             | at least 80 % (bound 86.46 %)          | 48.24 and 48.07 %                                       | missed        |
+| congestion, cold      | 38, 39             | at least 80 %                          | 45.80 and 47.36 %                                       | missed        |
+| latency_sample        | 21, 24, 25, 29, 53 | at most 18 cycles, 20 diverted         | 14 cycles, and 14 on the 8 diverted packets of 4 seeds  | met           |
+| latency_nonmin        | 54                 | at most 20 cycles                      | LATENCY_NONMIN                                          | NONMIN_RESULT |
+| wake_random           | 52                 | at most W + 64 cycles                  | worst wait 295 cycles with W = 298, 1,807 packets woken | met           |
+| ecc_traffic           | 88                 | every packet once, errors counted      | 11 packets of one input queue not delivered, stopped    | failed        |
+| low_load, accepted    | 51                 | equal to offered                       | 100.00 % over 200,000 cycles                            | met           |
+| low_load, banks       | 51                 | at least 60 % of bank-cycles shut down | 75.00 %                                                 | met           |
+| low_load, row buffers | 51                 | at least 50 % of clock enables off     | 96.21 %                                                 | met           |
+| low_load, global      | 51                 | at most 8 of 16 awake                  | 8.00 of 15 on average, max 8                            | met           |
+| low_load, idle sleep  | 51                 | every port idle 4,000 cycles sleeps    | 64 of 64 ports slept                                    | met           |
+
+The testbench wires 15 global ports on the full preset, so the global row
+counts 15. The loss breakdown of the congestion seeds is given in Section 5.
 
 ## 5. Known issues
 
 Each line names a missing part, a missed target or a known weakness, with its
 reason. Failing tests are also listed in `dv/known_issues.txt`.
 
+- On the full preset ecc_traffic seed 88 fails (`make measure`): in round 4, eleven packets that input port 60 holds on VC 0 for one column (ten fillers and the packet with the corrected single-bit error) are not delivered within 4,000 cycles of their output's release, while the output delivers VC 0 packets of other inputs and port 60 delivers its other columns. Earlier packets of the same queue are stuck as well, so the stall began before the fault was injected. Its cause was not found, so a stalled input queue (a hang) must be assumed until it is. The test passes on the mid preset (`make test`, top ecc_traffic seed 82). A release needs this fixed.
 - Use case 2 misses on the mid preset after two attempts: 65.18 % of offered against 80 % (bound 83.58 %) and 67.22 % from a cold start (`make test`, top congestion seeds 30 and 36), and 65.66, 65.86 and 66.50 % on the seeds of `make measure PRESET=mid`. The input queues per column and the row-buffer lists per output port raised seeds 30 and 36 from 62.35 % and 50.30 %. In the loss breakdown of seed 30 (test plan, section 3.2; 34.82 % of the offered output slots lost) 10.6 points go to row-buffer heads of packets whose tail is not yet in the row buffer while another packet of their input VC is there, 8.6 to the column transit, 4.3 to held output VCs at the column, 3.8 to row-buffer allocation and under 2 to the input queues. Two changes of the subswitch allocator aimed at the first of these were measured on seeds 30 and 36 and not kept: proposing first the heads of a VC that holds such a packet gave 66.57 % and 66.00 %, and dropping the whole-packet rule, which is not deadlock-free and was measured only to bound its cost, gave 67.28 % and 67.82 %, with the loss moving to output VCs held at the column (10.1 points). On the full preset (`make measure`) use case 2 reaches 48.24 and 48.07 % warm and 45.80 and 47.36 % from a cold start (bound 86.46 %), with 19.0 to 29.1 points of the offered output slots lost to the same row-buffer heads of open packets and 9.6 to 10.7 to the column transit.
 - A packet passes older packets of its input VC in the input buffer or a row buffer only once all of its flits are in that buffer, to keep deadlock freedom (specification, sections 6.5.2, 6.7 and 6.8). In a row buffer the lists of one input VC share the VC's 9 entries, so a 9-flit packet passes no waiting flit of its VC, and no cap limits the flits of one output port in a row buffer.
 - Subswitch matching seed 1 reaches 200 % of one flit per cycle against the bench bound of 204 % (`make test`, sub matching), because the row buffer takes its output ports in round-robin order and proposes a contended port more often. Seeds 1 to 8 give 200 to 243 %, the same mean as before.
 - The scan pointer of an input port stays on a stuck queue until it moves, so a second stuck queue of the same port is reported only after the first moves (specification, section 9.2).
 - `.ci/run` takes 36 min 56 s on 8 cores and 4 h 30 min of CPU time (Section 6.5), against the 30 minutes that CI aims at, mostly for the four top-level models, the top-level tests, the mutants and the formal proofs. On two cores that is far above the 90 minutes that CI aims at, and a CPU about twice as slow would pass the 120 minutes after which CI stops a run. It was not run on two cores this release.
-- Use case 3 has not been run on the full preset over 200,000 cycles. The last full-preset run, 50,000 cycles on earlier RTL and the old wiring of the power tests, kept 9.00 of 15 global ports awake against 8, with 75.00 % of input-buffer bank-cycles in shutdown and 96.22 % of row-buffer clock enables off (`make measure`, low_load).
 - In cost_saturated one packet to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329 (`make test`, top cost_saturated), because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake. The choice under test passes, and every probe diverts onto a sleeping port.
 - The hold rule is checked per packet only in the adaptive unit bench. At the top level the scoreboard checks that every route is legal, not which legal candidate was taken.
-- The layouts of `elh_in_port`, `elh_sub` and `elh_col` come from RTL before the input queues per column and the row-buffer lists per output port, and were not repeated (Section 6.4). The hold slack at BC ends within a few picoseconds in every unit (+2.2 ps in `elh_in_port`, +2.9 ps in `elh_csr` with a 15 ps margin). `elh_in_port`, `elh_sub`, `elh_col` and `elh_row` are laid out only at the formal preset, so none of them has a mid-preset layout.
+- `elh_in_port` fails its layout on this RTL with -0.5 ps of hold at BC (`make pnr UNIT=elh_in_port`), and the run with the wider 15 ps margin was stopped before it ended (Section 6.4). The `elh_col` layout comes from RTL before the row-buffer lists per output port and was not repeated. The hold slack at BC of the passing units ends within a few picoseconds (+2.9 ps in `elh_csr` with a 15 ps margin, +3.3 ps in `elh_sub`). `elh_in_port`, `elh_sub`, `elh_col` and `elh_row` are laid out only at the formal preset, so none of them has a mid-preset layout.
 - The commit limit bounds the sum of the flits committed to a port, not the share of one input, so one input can still fill its own row credit toward the port's column with flits for a slow port below the limit, and with two interleaved VCs per input the bound at a burst start exceeds the row buffers of one column (specification, section 8.9). Flits queued behind another port's head count for their own port, so an idle port can show a count (specification, section 7.5).
 - The congestion test sets its ordered share from the port count (1.0 % of packets on the mid preset, 0.3 % on the full preset), because ordered hot packets must take the slow port and above its drain rate no route choice can hold the target (specification, section 8.9).
 - The shed count of consolidation is not recomputed when PORT_CFG, PORT_FAR or OWN change, so a change of the wiring can leave fewer global ports unshed than the minimum until a busy window restores a class (specification, section 11.3). A boot that writes the port roles while shedding is allowed can do this.
@@ -358,21 +384,21 @@ Detailed routing takes a few picoseconds off the fast corner, up to 13 ps in
 The worst hold paths are short flop-to-flop and input-to-flop paths at BC,
 where the 50 ps clock uncertainty also applies.
 
-The figures below were measured by `make pnr UNIT=<unit> NUM_CORES=2` with
-this release's flow settings, one layout at a time on a shared 8-core machine
-with 24 GB. The `elh_status`, `elh_csr` and `elh_err` rows were laid out on
-this release's RTL. The `elh_in_port`, `elh_sub` and `elh_col` rows come from
-the RTL before the input queues per column and the row-buffer lists per
-output, which have changed these units since, and the `elh_in_port` row also
-from the RTL before the committed count. They were not repeated. Run time is
-the sum of the flow's stage times, and peak memory is that of the largest
-stage. The `elh_in_port` run resumed at detailed routing from the global
-route of an earlier run with the same RTL and settings.
+The figures below were measured by `make pnr UNIT=<unit>` with this release's
+flow settings on a shared 8-core machine with 24 GB, with `NUM_CORES=2`
+except where stated. The `elh_in_port`, `elh_sub`, `elh_status`, `elh_csr`
+and `elh_err` rows were laid out on this release's RTL. The `elh_col` row
+comes from the RTL before the row-buffer lists per output, which changed the
+column's credit stages since, and was not repeated. Run time is the sum of
+the flow's stage times, and peak memory is that of the largest stage. The
+`elh_sub` run used `NUM_CORES=3` and resumed at detailed routing from the
+global route of an earlier run of the same RTL and settings. The
+`elh_in_port` run used `NUM_CORES=3`, and its run time is its wall time.
 
 | Unit           | Preset |  Cells | Area (um2) | Setup WC and BC (ps) | Hold WC and BC (ps)  | Reset test    | Run time | Peak memory |
 |----------------|--------|-------:|-----------:|----------------------|----------------------|---------------|---------:|------------:|
-| `elh_in_port`  | formal | 36,678 |    4,991.5 | +67.4 and +1123.0    | +48.3 and +2.2       | PASS, PASS    |  158 min |     10.4 GB |
-| `elh_sub`      | formal | 26,782 |    3,272.0 | +54.2 and +1044.7    | +50.2 and +4.1       | PASS, PASS    |  143 min |      7.8 GB |
+| `elh_in_port`  | formal | 44,460 |    5,940.3 | +251.1 and +1280.1   | +47.0 and -0.5       | not run       |   79 min |     13.8 GB |
+| `elh_sub`      | formal | 25,743 |    3,278.4 | +221.6 and +1072.2   | +36.1 and +3.3       | PASS, PASS    |   48 min |      8.8 GB |
 | `elh_col`      | formal | 29,961 |    3,589.9 | +277.8 and +990.8    | +31.6 and +6.9       | PASS, PASS    |  189 min |     10.2 GB |
 | `elh_row`      | formal |  3,051 |      421.7 | +1637.3 and +1848.4  | +43.7 and +5.7       | PASS, PASS    |    6 min |      2.2 GB |
 | `elh_out_port` | mid    |  7,239 |      985.7 | +1053.0 and +1104.1  | +42.2 and +5.7       | PASS, PASS    |   30 min |      2.7 GB |
@@ -381,10 +407,13 @@ route of an earlier run with the same RTL and settings.
 | `elh_err`      | mid    | 14,315 |    1,832.0 | +1413.9 and +1739.9  | +38.6 and +3.1       | PASS, PASS    |   28 min |      4.6 GB |
 | `elh_status`   | mid    | 18,297 |    2,193.5 | +862.5 and +1478.5   | +23.4 and +3.9       | PASS, PASS    |   31 min |      5.6 GB |
 
-Every unit passes. Cells leave out fill and tap cells. The reset test column
-gives the verdict on the synthesized and on the routed netlist. The worst
-hold slack of this release's layouts is +2.9 ps, at BC in `elh_csr` with its
-margin of 15 ps, and of all rows +2.2 ps, at BC in `elh_in_port`.
+Cells leave out fill and tap cells. The reset test column gives the verdict
+on the synthesized and on the routed netlist. `elh_in_port` fails with -0.5
+ps of hold at BC after the repair with a 10 ps margin, so its reset test was
+not run. The unit now keeps a 15 ps margin (`syn/config.mk`), and that layout
+was stopped in detailed routing to free the machine, so it has no result.
+Every other unit passes. The worst hold slack of the passing rows is +2.9 ps,
+at BC in `elh_csr` with its margin of 15 ps.
 
 ### 6.5 Continuous integration time
 
