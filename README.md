@@ -196,7 +196,8 @@ The full preset has 64 ports in 8 by 8 tiles. Every test of
 `dv/top/tests_full.txt` was run by `make measure` on the RTL of this release,
 with two simulation threads each and three tests side by side. A test at line
 rate runs at about 60 cycles a second, and the 200,000-cycle low-load test
-took 80 minutes. The figures are listed below.
+took 80 minutes. Cold congestion seed 39 was added to the list after that
+run and was run alone on the same model. The figures are listed below.
 
 | Test                  | Seeds              | Target                                 | Measured                                                | Result        |
 |-----------------------|--------------------|----------------------------------------|---------------------------------------------------------|---------------|
@@ -207,7 +208,7 @@ took 80 minutes. The figures are listed below.
 | congestion            | 28, 37             | at least 80 % (bound 86.46 %)          | 48.24 and 48.07 %                                       | missed        |
 | congestion, cold      | 38, 39             | at least 80 %                          | 45.80 and 47.36 %                                       | missed        |
 | latency_sample        | 21, 24, 25, 29, 53 | at most 18 cycles, 20 diverted         | 14 cycles, and 14 on the 8 diverted packets of 4 seeds  | met           |
-| latency_nonmin        | 54                 | at most 20 cycles                      | LATENCY_NONMIN                                          | NONMIN_RESULT |
+| latency_nonmin        | 54                 | at most 20 cycles                      | 14 cycles on 24 diverted and 243 minimal packets        | met           |
 | wake_random           | 52                 | at most W + 64 cycles                  | worst wait 295 cycles with W = 298, 1,807 packets woken | met           |
 | ecc_traffic           | 88                 | every packet once, errors counted      | 11 packets of one input queue not delivered, stopped    | failed        |
 | low_load, accepted    | 51                 | equal to offered                       | 100.00 % over 200,000 cycles                            | met           |
