@@ -230,7 +230,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - A packet passes older packets of its input VC in the input buffer or a row buffer only once all of its flits are in that buffer, to keep deadlock freedom (specification, sections 6.5.2, 6.7 and 6.8). In a row buffer the lists of one input VC share the VC's 9 entries, so a 9-flit packet passes no waiting flit of its VC, and no cap limits the flits of one output port in a row buffer.
 - Subswitch matching seed 1 reaches 200 % of one flit per cycle against the bench bound of 204 % (`make test`, sub matching), because the row buffer takes its output ports in round-robin order and proposes a contended port more often. Seeds 1 to 8 give 200 to 243 %, the same mean as before.
 - The scan pointer of an input port stays on a stuck queue until it moves, so a second stuck queue of the same port is reported only after the first moves (specification, section 9.2).
-- `.ci/run` takes 36 min 56 s on 8 cores and 4 h 30 min of CPU time (Section 6.5), against the 30 minutes that CI aims at, mostly for the four top-level models, the top-level tests, the mutants and the formal proofs. On two cores that is far above the 90 minutes that CI aims at, and a CPU about twice as slow would pass the 120 minutes after which CI stops a run. It was not run on two cores this release.
+- `.ci/run` takes 30 min 43 s on 8 cores and 3 h 45 min of CPU time (Section 6.5), just over the 30 minutes that CI aims at, and it ran beside the last full-preset test (two threads) for its first eight minutes. On two cores it would take about 113 minutes of its CPU time alone, above the 90 minutes that CI aims at, and a CPU about twice as slow would pass the 120 minutes after which CI stops a run. It was not run on two cores this release.
 - In cost_saturated one packet to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329 (`make test`, top cost_saturated), because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake. The choice under test passes, and every probe diverts onto a sleeping port.
 - The hold rule is checked per packet only in the adaptive unit bench. At the top level the scoreboard checks that every route is legal, not which legal candidate was taken.
 - `elh_in_port` fails its layout on this RTL with -0.5 ps of hold at BC (`make pnr UNIT=elh_in_port`), and the run with the wider 15 ps margin was stopped before it ended (Section 6.4). The `elh_col` layout comes from RTL before the row-buffer lists per output port and was not repeated. The hold slack at BC of the passing units ends within a few picoseconds (+2.9 ps in `elh_csr` with a 15 ps margin, +3.3 ps in `elh_sub`). `elh_in_port`, `elh_sub`, `elh_col` and `elh_row` are laid out only at the formal preset, so none of them has a mid-preset layout.
@@ -423,11 +423,14 @@ at BC in `elh_csr` with its margin of 15 ps.
 of cores, building the main top-level model on half of them and running the
 mutants and formal tasks at a lower priority, and ends with its wall time, CPU
 time and test totals. It was timed in a fresh clone with an empty `HOME` on
-the revisions and cores below.
+the revisions and cores below. On this release the testbench's largest
+generated file is compiled alone at -O0 instead of inside a group at -Og, and
+the longest formal tasks start first on half of the cores.
 
 | Revision                                   | Cores                     | Wall time   | CPU time   | Result                               |
 |--------------------------------------------|---------------------------|-------------|------------|--------------------------------------|
-| this release                               | 8, nothing else running   | 36 min 56 s | 4 h 30 min | 231 passed, 0 failed, 4 known issues |
-| previous release                           | 8, nothing else running   | 26 min 34 s | 3 h 27 min | 218 passed, 0 failed, 3 known issues |
-| previous release, first run                | 6, beside a layout        | 44 min 54 s | 3 h 13 min | 218 passed, 0 failed, 3 known issues |
+| this release                               | 8, beside one full test   | 30 min 43 s | 3 h 45 min | 231 passed, 0 failed, 4 known issues |
+| the release before                         | 8, nothing else running   | 36 min 56 s | 4 h 30 min | 231 passed, 0 failed, 4 known issues |
+| an earlier release                         | 8, nothing else running   | 26 min 34 s | 3 h 27 min | 218 passed, 0 failed, 3 known issues |
+| an earlier release, first run              | 6, beside a layout        | 44 min 54 s | 3 h 13 min | 218 passed, 0 failed, 3 known issues |
 | before the cost broadcast and the priority | 2 (`taskset -c 0,1`)      | 79 min 55 s | 2 h 39 min | 195 passed, 0 failed, 3 known issues |
