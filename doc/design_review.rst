@@ -49,7 +49,7 @@ plan, an assertion and its module, or the make target of a run.
        bank being read.
      - Serious
      - Writes take priority. The write bank is fixed one cycle ahead and the
-       read scheduler skips VCs whose head is in that bank.
+       read scheduler skips queue heads in that bank.
      - in_port onebank, edge; a_write_awake, a_read_awake and
        a_bank_one_access of elh_in_port
    * - DR3
@@ -222,8 +222,8 @@ A second review of the plan found the cases in the following table.
      - With one bank awake, traffic returning at line rate is read more
        slowly than it arrives, because writes have priority.
      - Minor
-     - A second bank is also woken when writes block reads with more than
-       about one packet queued, and writes are steered away from the bank
+     - A second bank is also woken when writes block reads (at the first
+       blocked read since X1), and writes are steered away from the bank
        being read.
      - in_port bank_return, read_rate
    * - R6
@@ -276,8 +276,8 @@ specification alone, and the review found the cases in the following table.
      - Serious
      - The output arbiter picks its next flit a cycle ahead from registered
        state, with the flit written in that cycle as a candidate, so the
-       grant still takes one cycle and the zero-load path stays 16 cycles on
-       the mid and full presets.
+       grant still takes one cycle and the zero-load path stays within the
+       limit (14 cycles on the mid and full presets).
      - top latency, latency_paced; make measure latency_sample
    * - C4
      - The register map and C header gave reset values of ADAPT and PWR_SHED
@@ -291,7 +291,8 @@ specification alone, and the review found the cases in the following table.
        minimal port is cheaper than that candidate.
      - Minor
      - The hold branch also requires the minimal cost to exceed the
-       candidate's cost.
+       candidate's cost. The review of the hold rule later replaced this
+       by m > h + divert_threshold.
      - adapt adapt_directed
    * - C6
      - A packet diverted onto a local port leaves one level above the next

@@ -354,6 +354,8 @@ described in Section 4.
                 stream (6)                       packets at full rate
                 boundary (7)                     rate of back-to-back packets on one input VC, at least 95 %
                 matching (1, 3)                  allocator rate against a maximal matching
+                blocked_head (8)                 a list head without column credit, passed within 40 cycles
+                                                 by packets of its input VC for another port of the column
    output       latency                          zero-load latency through the column and output port
                 random (1, 2, 3), stream (4),    random traffic against the arbitration, credit and status
                 onevc (5, 6), backpressure (7),  models, at least 90 % of full rate in stream, one VC, scarce
@@ -1005,8 +1007,9 @@ captures and ``irq`` are compared with the model. The phase of the watchdog
 tick cannot be seen at the pins, so the model keeps every phase as a
 hypothesis and drops those that the status contradicts. A test fails when
 none is left. The first tick of a stall arms the count without raising it,
-which gives the time window of Section 9.2. A tick while the port sleeps may
-or may not arm it, and the model keeps both readings.
+which gives the time window of Section 9.2 of the specification. A tick
+while the port sleeps may or may not arm it, and the model keeps both
+readings.
 
 The scanned queue of each input port has a count of its own, cleared by a
 step of the pointer or a cycle without a waiting queue, and held while any
@@ -1645,7 +1648,7 @@ drop, discard or squash the first flit accepted 1 to 64 cycles later. A flit
 behind a double-bit error is not compared with its input, because its header
 may be rebuilt. The tracker's mirrors take at the row bus and count the link
 credits owed. Each test that sends a flit fails if no flit was tagged or if
-the tagged flit has not left after the drain. The 35 in_port tests pass with
+the tagged flit has not left after the drain. The 36 in_port tests pass with
 it and tag 9 to 399 flits each.
 
 The path properties run in simulation in ``sub_track``, which the subswitch
@@ -1655,7 +1658,7 @@ no simulation counterpart. The checker tags the first flit that enters after
 16 cycles, and after each delivery the first flit that enters 1 to 64 cycles
 later. The stream counts also cover the two row bus stages. Each test fails
 if no flit was tagged or if the last tagged flit has not left after the
-drain. The twelve subswitch tests pass with it (Section 7.6). On a copy of
+drain. The subswitch tests pass with it (Section 7.6). On a copy of
 ``elh_sub_alloc`` whose row buffer read is left out for head flits, with the
 checks of the testbench model switched off, a_track_held fails in random seed
 1. In dr1 seed 1 the checker misses the same fault, which only the model
@@ -1733,8 +1736,9 @@ runs on yices, which needs about 40 % less CPU time there than bitwuzla. On the 
 cover, yices and boolector were several times slower than bitwuzla, and
 ``vcd off`` or the ``--stbv`` encoding saved no measurable time.
 
-With the path checker the subswitch testbench passes its twelve tests
-(``make test``, unit sub).
+With the path checker the subswitch testbench passes twelve of its thirteen
+tests (``make test``, unit sub). The thirteenth, matching seed 1, fails only
+its rate bound and is listed as a known issue.
 
 To check that the proofs can fail, each was run once on a copy of the RTL
 with a one-line fault. The faults and outcomes are listed below.
@@ -1926,12 +1930,9 @@ Eleven exclusions apply, and every cover point of Table 14 is hit.
                          99.9 %              98.8 %
    ====================  ==================  ==================
 
-One of the eight missed branches is the wake term of a sleeping or shed port
-in ``elh_adapt.sv`` (``return`` of the wake value in ``wake_term``). The
-adapt bench takes it, as its sleeping-candidate cases show, but Verilator
-counts no hit on that arm, whose only statement returns from the function.
-It is reported, not excluded. Continuous assignments without a conditional
-operator carry no point, so they are not in the figures.
+The eight missed branches are reported in ``build/coverage/missed.txt``, not
+excluded. Continuous assignments without a conditional operator carry no
+point, so they are not in the figures.
 
 9. Mutants
 ==========

@@ -99,7 +99,7 @@ The mid preset is built by default, and the define `ELH_PRESET_FULL` or
 | `make coverage`    | Line, branch and cover-point coverage of `make test` against 90 % (test plan, section 8) |
 | `make formal`      | SymbiYosys proofs on the formal preset (test plan, section 7)                            |
 | `make formal-deep` | chain_in to 22 cycles on a reduced model, outside CI (test plan, section 7)              |
-| `make mutants`     | The deliberate test bugs of `dv/mutants/mutants.tsv`, each against its test              |
+| `make mutants`     | The one-line RTL faults of `dv/mutants/mutants.tsv`, each against its test               |
 | `make eqy`         | eqy proof that the waived mutant m013 is equivalent to the RTL, outside CI               |
 | `make measure`     | Top-level measurements on the full preset (`PRESET=mid` for the mid preset)              |
 | `make model`       | Murphi model of the sleep handshake (`dv/model/sleep.m`), outside CI                     |
@@ -114,8 +114,8 @@ The mid preset is built by default, and the define `ELH_PRESET_FULL` or
 follow the test plan, section 1.
 
 On the full preset, Verilator lints every unit and the whole top
-(`make lint-full-top`, about 13 minutes and 10 GB), slang checks the whole top
-and Yosys elaborates each unit alone. Continuous integration runs `.ci/run`
+(`make lint-full-top`), slang checks the whole top and Yosys elaborates each
+unit alone. Continuous integration runs `.ci/run`
 (Section 6.5), whose `lint-units` target is `make lint` without
 `lint-full-top` (Section 5).
 
@@ -240,7 +240,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - A router with one congested port at a load below `shed_below` can shed and restore the same class on demand, at most once every three windows (specification, section 11.3).
 - The proof of the link credit mirror closes only with four VCs instead of eight (test plan, section 7).
 - Exactly-once delivery is proved by a chain of induction proofs from the row bus input through the subswitch, the column and the egress FIFO to the link credit loop, with the VC buffers as per-VC FIFOs that the vc_buf proofs justify (test plan, section 7.4). The input port joins the chain only by a bounded proof (chain_in, 15 cycles, `make formal`) on a smaller model: a 12-entry buffer, traffic on VCs 0 and 1, a route model without misses, level errors or ECC errors, and bank power and the adaptive choice off. k-induction on it did not close. A delivery behind a full queue after a credit stall, first reached at step 21, is checked only by `make formal-deep` (outside CI), which runs chain_in to 22 cycles on a further reduced model with one link VC, single-flit packets and a zero payload. No proof reaches that trace with two link VCs, multi-flit packets or a free payload, because each further cycle doubled the solver time. The egress proof runs with a far buffer of 10 entries instead of 24.
-- Coverage counts Verilator's coverage points, not source lines, and the missed branch of `elh_adapt` (the wake term of the cost function) is taken in the tests but not counted by Verilator (test plan, section 8).
+- Coverage counts Verilator's coverage points, not source lines, so a continuous assignment without a conditional operator is not in the figures (test plan, section 8).
 - CI leaves out `make lint-full-top` (part of `make lint`), the Verilator lint of the whole full-preset top, because it needs about 10 GB and 11 minutes of one core, which beside the top-level test models exhausts the memory of a 24 GB machine. It passed on the RTL before the committed count (`make lint-full-top`, 10.2 GB) and was not run on this release's RTL. CI lints every unit of the full preset with Verilator and the whole full-preset top with slang.
 - `dv/top/tb_loss.svh` is formatted by hand, because Verible cannot parse its generate loops at file scope (`syn/format_waivers.txt`).
 - The counter read path takes up to about 260 core cycles on the full preset, within the 400 the specification allows, and the counter sweeper reads or writes its RAM in every cycle.
@@ -418,12 +418,12 @@ at BC in `elh_csr` with its margin of 15 ps.
 
 ### 6.5 Continuous integration time
 
-`.ci/run` installs its tools and runs
-`make -k -j N mutants test coverage formal lint-units elab` with N the number
-of cores, building the main top-level model on half of them and running the
-mutants and formal tasks at a lower priority, and ends with its wall time, CPU
-time and test totals. It was timed in a fresh clone with an empty `HOME` on
-the revisions and cores below. On this release the testbench's largest
+`.ci/run` installs its tools, runs `make -k -j N lint-units elab` and then
+`make -k -j N mutants test coverage formal` with N the number of cores,
+building the main top-level model on half of them, giving the formal tasks
+half of them and running the mutants and formal tasks at a lower priority,
+and ends with its wall time, CPU time and test totals. It was timed in a
+fresh clone with an empty `HOME` on the revisions and cores below. On this release the testbench's largest
 generated file is compiled alone at -O0 instead of inside a group at -Og, and
 the longest formal tasks start first on half of the cores.
 
