@@ -11,10 +11,10 @@ The architecture was reviewed before design work began. Each finding is a
 concrete case, worked cycle by cycle through the plan, in which the plan loses
 data, deadlocks, misses a stated limit or cannot be built. A finding is
 serious when it breaks one of the router's invariants or a stated target, and
-minor otherwise. Every finding was fixed in the architecture, and each one
-names the test or run that must show the fix in the design. The
-specification cited below is the Elpasolite-HRR Interface Specification, and
-the tests are those of the Elpasolite-HRR Test Plan.
+minor otherwise. Every finding was fixed in the architecture or states why
+it needs no change, and names the test or run that covers it where one
+applies. The specification cited below is the Elpasolite-HRR Interface
+Specification, and the tests are those of the Elpasolite-HRR Test Plan.
 
 Plan Review
 ===========
@@ -538,7 +538,7 @@ following table. The specification holds the fixes.
      - Severity
      - Fix
      - Test
-   * - C1
+   * - B1
      - With ADAPT 0x00020102 (wake cost 0) a sleeping candidate has a wake
        term of 0, so its hold limit is its queue term. A held minimal port
        with m = 6 then diverts onto the sleeping candidate (h = 3) instead
@@ -548,7 +548,7 @@ following table. The specification holds the fixes.
        not on the wake term. A port that is not awake has a hold limit of
        1023 and its hold bit clears.
      - adapt adapt_wake_zero, adapt_random
-   * - C2
+   * - B2
      - Two sections timed the awake test of candidate 2 differently, so a
        port that had just woken could be offered by one reading and not by
        the other.
@@ -557,7 +557,7 @@ following table. The specification holds the fixes.
        bit of the broadcast of the lookup cycle. The table of status
        latencies gives both edges.
      - adapt route_awake
-   * - C3
+   * - B3
      - A candidate that requests sleep one cycle after the status word the
        choice sees can still take a held packet, so the statement that the
        hold never moves a packet onto a port that must wake was not exact.
@@ -565,35 +565,35 @@ following table. The specification holds the fixes.
      - The statements are made against port state up to three cycles
        before the choice. The wait stays within the wake bound.
      - in_port status_lag
-   * - C4
+   * - B4
      - The settings section said routed packets are counted within three
        cycles, while a routed head reaches the choice of another packet
        after six.
      - Minor
      - The text says six cycles.
      - None, text only. The congestion test measures the effect.
-   * - C5
+   * - B5
      - A restore on demand can fire while the class restored before it is
        awake but not yet visible to the choices, so one more class wakes
        than needed.
      - Minor
      - No change. The window is stated. It costs power, never data.
      - None, by reasoning. pwr demand_random covers the restore pacing.
-   * - C6
+   * - B6
      - The latency table left out a flit taken at egress, a flit written
        into a column buffer and a write of the cable allowance, and did not
        say whether heads without a candidate enter the routed count.
      - Minor
      - Rows and a sentence were added.
      - adapt adapt_timing
-   * - C7
+   * - B7
      - An ADAPT write during traffic had no stated outcome for the heads
        near the access.
      - Minor
      - A row of the concurrent-request table gives the heads that use the
        old value, the new value, or either. A choice never mixes two values.
      - adapt adapt_mixing
-   * - C8
+   * - B8
      - The cut-through text named three columns, but a candidate that is
        not offered has no column, and the minimal port of a route miss can
        be outside the port range.
@@ -696,7 +696,7 @@ Input queues per VC and tile column
 The input buffer was rebuilt with one queue per input VC and tile column, and
 the row buffers with one list per input VC and output port, to remove the
 head-of-line blocking that held use case 2 below its target. The plan of the
-change was reviewed first, and its findings are rows H1 to H5.
+change was reviewed first, and its findings are rows P1 to P5.
 
 .. list-table::
    :header-rows: 1
@@ -707,7 +707,7 @@ change was reviewed first, and its findings are rows H1 to H5.
      - Severity
      - Fix
      - Test
-   * - H1
+   * - P1
      - Two packets of one VC in two column queues, read alternately, take
        each other's output port and VC when the read side keeps the route of
        the open packet per VC. A flit of one lands in the other's row buffer
@@ -717,7 +717,7 @@ change was reviewed first, and its findings are rows H1 to H5.
        per VC on the arrival side, and cut-through is checked on the packet's
        own queue.
      - in_port alternate
-   * - H2
+   * - P2
      - Squash and discard state kept per VC squash a flit of another packet
        of the same VC granted from another queue in the squash cycle, and
        discard that packet's next flits.
@@ -726,14 +726,14 @@ change was reviewed first, and its findings are rows H1 to H5.
        same queue, or the cut-through flit of the same packet, is squashed.
        Route-miss and level-error heads go to queue (v, 0).
      - in_port dbe_other, miss_beside
-   * - H3
+   * - P3
      - An oldest-first pick over 64 queue heads is six levels of 10-bit
        compare plus eligibility and a 64-way pointer select, well past 3 ns.
      - Serious
      - Round robin among the column queues of a VC, then the oldest-first
        pick over the eight VCs.
      - make synth (elh_in_port, full)
-   * - H4
+   * - P4
      - The input change alone leaves head-of-line blocking in the row
        buffers, whose VC lists the T outputs of a column share. A flit for
        the slow port at a list head holds up flits for the other outputs of
@@ -742,7 +742,7 @@ change was reviewed first, and its findings are rows H1 to H5.
      - Row-buffer lists per input VC and output port. A cap on one output's
        flits in a row buffer was left for a later measurement.
      - top congestion (loss breakdown), row_pass; sub blocked_head
-   * - H5
+   * - P5
      - A watchdog per input VC restarts on every read from the VC's other
        column queues, so a stuck column queue is never reported.
      - Minor

@@ -1314,7 +1314,7 @@ grows without bound whatever the rule, and they block the input VCs that
 carry them. The congestion case of the requirements can therefore be met
 only where the ordered and global-arrived traffic toward the slow port stays
 below its drain rate, and the testbench's congestion test sets its ordered
-share so that it does (test plan, congestion tests).
+share so that it does (test plan, Section 5.1).
 
 On the mid preset with that mix, the hot packets arrive on endpoint and
 local ports at level 0 and are eligible, and the slow port drains about 0.15
