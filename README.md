@@ -99,7 +99,7 @@ The mid preset is built by default, and the define `ELH_PRESET_FULL` or
 | `make coverage`    | Line, branch and cover-point coverage of `make test` against 90 % (test plan, section 8) |
 | `make formal`      | SymbiYosys proofs on the formal preset (test plan, section 7)                            |
 | `make formal-deep` | chain_in to 22 cycles on a reduced model, outside CI (test plan, section 7)              |
-| `make mutants`     | The one-line RTL faults of `dv/mutants/mutants.tsv`, each against its test               |
+| `make mutants`     | The deliberate test bugs of `dv/mutants/mutants.tsv`, each against its test              |
 | `make eqy`         | eqy proof that the waived mutant m013 is equivalent to the RTL, outside CI               |
 | `make measure`     | Top-level measurements on the full preset (`PRESET=mid` for the mid preset)              |
 | `make model`       | Murphi model of the sleep handshake (`dv/model/sleep.m`), outside CI                     |
