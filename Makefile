@@ -59,7 +59,7 @@ lint-verilator-%:
 	verilator --lint-only -Wall $(WAIVERS) -f $(FILES) --top-module $(TOP) \
 	  $(addprefix +define+,$(defines_$*))
 
-# The whole full-preset top takes Verilator about 15 minutes and 8 GB, so
+# The whole full-preset top takes Verilator about 11 minutes and 10 GB, so
 # every unit is also linted alone with the full configuration, which reports
 # a unit's faults within a minute.
 lint-verilator-full: $(UNITS:%=lint-verilator-full-%) lint-full-top

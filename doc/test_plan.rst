@@ -29,8 +29,10 @@ measured figures on lines that start with ``MEASURE``.
 The top-level testbench holds one link model per port (credit loop against a
 384-flit far buffer, cable delay up to 170 cycles each way, line-rate pacing,
 programmable drain rate, the sleep handshake), a traffic generator, an APB4
-driver that takes its register offsets from the C register header, the
-transaction-level reference model and the scoreboard. At the end of every
+driver that takes its register offsets from the C register header (the
+offsets inside the error block are typed into the error tests and checked
+against the header by the csr unit bench), the transaction-level reference
+model and the scoreboard. At the end of every
 top-level test each packet has arrived exactly once, whole and uninterleaved
 on its VC, or has been dropped or poisoned as the model says, and every
 credit loop is back at its reset value. COMMIT of every used port must then
