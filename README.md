@@ -169,12 +169,11 @@ full-preset target, applied to the mid preset. The figures are listed below.
 | Input port to 22 cycles on a reduced model, chain_in    | delivery behind a full queue and a credit stall | bounded proof passed, 31.8 CPU min; that delivery is at step 21, 4 of 4 covers reached          | `make formal-deep`                        |
 | Sleep handshake model                                   | no error, no deadlock                           | 506 states, no error                                                                            | `make model`                              |
 | Mutants killed                                          | every row, at most 2 waived                     | 59 killed, 2 waived of 61                                                                       | `make mutants`                            |
-| Waived mutant m013 equivalent                           | proved                                          | proved, 20 s                                                                                    | `make eqy`                                |
+| Waived mutant m013 equivalent                           | proved                                          | proved, 14 s                                                                                    | `make eqy`                                |
 
 The coverage, mutant and formal figures come from the `.ci/run` of this
-release. `make model` and `make eqy` are outside CI and were not run on this
-revision, so their rows come from earlier runs, the eqy time on a loaded
-machine. The mutant rows are listed in the test plan, section 9, and the
+release. `make model` and `make eqy` are outside CI and were run on this
+release's RTL beside a layout. The mutant rows are listed in the test plan, section 9, and the
 conditions of the 10 % load rows in its section 4.
 
 The figure of each throughput and congestion seed of `make measure PRESET=mid`
