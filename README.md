@@ -225,7 +225,7 @@ Each line names a missing part, a missed target or a known weakness, with its
 reason. Failing tests are also listed in `dv/known_issues.txt`.
 
 - On the full preset ecc_traffic seed 88 fails (`make measure`), because the held packet of round 4 is delivered 6,400 cycles after its output is released, against the test's wait of 4,000. The test moves one remote group to another port of the same role in every round. On the full preset one group's traffic is an eighth of a port's line rate, so after a few rounds ports 13 and 27 are offered about 25 % and port 17 about 12 % more than they can send. Their packets then fill the row-buffer entries of their input VCs in their tile columns, and packets of the same input VC toward other ports of those columns wait behind them (the row-buffer item below). The ten fillers and the held packet of input port 60 for port 57 waited behind packets for port 17. A copy of the test with a wait of 60,000 cycles passed on this RTL: every packet arrived exactly once, the errors were corrected, poisoned and counted, and the longest wait of any packet was 16,008 cycles, to port 13. No queue stalled. On the mid preset one group is 3 % of a port's line rate and the test passes (`make test`, top ecc_traffic seed 82).
-- Use case 2 misses on the mid preset after two attempts: 65.18 % of offered against 80 % (bound 83.58 %) and 67.22 % from a cold start (`make test`, top congestion seeds 30 and 36), and 65.66, 65.86 and 66.50 % on the seeds of `make measure PRESET=mid`. The input queues per column and the row-buffer lists per output port raised seeds 30 and 36 from 62.35 % and 50.30 %. In the loss breakdown of seed 30 (test plan, section 3.2; 34.82 % of the offered output slots lost) 10.6 points go to row-buffer heads of packets whose tail is not yet in the row buffer while another packet of their input VC is there, 8.6 to the column transit, 4.3 to held output VCs at the column, 3.8 to row-buffer allocation and under 2 to the input queues. Two changes of the subswitch allocator aimed at the first of these were measured on seeds 30 and 36 and not kept: proposing first the heads of a VC that holds such a packet gave 66.57 % and 66.00 %, and dropping the whole-packet rule, which is not deadlock-free and was measured only to bound its cost, gave 67.28 % and 67.82 %, with the loss moving to output VCs held at the column (10.1 points). On the full preset (`make measure`) use case 2 reaches 48.24 and 48.07 % warm and 45.80 and 47.36 % from a cold start (bound 86.46 %), with 19.0 to 29.1 points of the offered output slots lost to the same row-buffer heads of open packets and 9.6 to 10.7 to the column transit.
+- Use case 2 misses its 80 % after two attempts. The full preset (`make measure`) accepts 48.24 and 48.07 % of offered warm and 45.80 and 47.36 % from a cold start (bound 86.46 %), and the mid preset 65.18 % and 67.22 % from a cold start (`make test`, top congestion seeds 30 and 36; bound 83.58 %) and 65.66, 65.86 and 66.50 % on the seeds of `make measure PRESET=mid`. Most of the loss goes to row-buffer heads of packets whose tail is not yet in the row buffer while another packet of their input VC is there (10.6 points of the offered output slots on mid-preset seed 30, 19.0 to 29.1 on the full preset), and the rest mainly to the column transit (8.6 and 9.6 to 10.7 points), held output VCs at the column (4.3) and row-buffer allocation (3.8), as the test plan, section 3.2, breaks it down. Proposing first the heads of a VC that holds such a packet was measured and not kept (66.57 % and 66.00 % on mid-preset seeds 30 and 36).
 - A packet passes older packets of its input VC in the input buffer or a row buffer only once all of its flits are in that buffer, to keep deadlock freedom (specification, sections 6.5.2, 6.7 and 6.8). In a row buffer the lists of one input VC share the VC's 9 entries, so a 9-flit packet passes no waiting flit of its VC, and no cap limits the flits of one output port in a row buffer.
 - Subswitch matching seed 1 reaches 200 % of one flit per cycle against the bench bound of 204 % (`make test`, sub matching), because the row buffer takes its output ports in round-robin order and proposes a contended port more often. Seeds 1 to 8 give 200 to 243 %, the same mean as before.
 - The scan pointer of an input port stays on a stuck queue until it moves, so a second stuck queue of the same port is reported only after the first moves (specification, section 9.2).
