@@ -232,7 +232,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - `.ci/run` takes 30 min 43 s on 8 cores and 3 h 45 min of CPU time (Section 6.5), just over the 30 minutes that CI aims at, and it ran beside the last full-preset test (two threads) for its first eight minutes. On two cores it would take about 113 minutes of its CPU time alone, above the 90 minutes that CI aims at, and a CPU about twice as slow would pass the 120 minutes after which CI stops a run. It was not run on two cores this release.
 - In cost_saturated one packet to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329 (`make test`, top cost_saturated), because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake. The choice under test passes, and every probe diverts onto a sleeping port.
 - The hold rule is checked per packet only in the adaptive unit bench. At the top level the scoreboard checks that every route is legal, not which legal candidate was taken.
-- `elh_in_port` fails its layout on this RTL with -0.5 ps of hold at BC (`make pnr UNIT=elh_in_port`), and the run with the wider 15 ps margin was stopped before it ended (Section 6.4). The `elh_col` layout comes from RTL before the row-buffer lists per output port and was not repeated. The hold slack at BC of the passing units ends within a few picoseconds (+2.9 ps in `elh_csr` with a 15 ps margin, +3.3 ps in `elh_sub`). `elh_in_port`, `elh_sub`, `elh_col` and `elh_row` are laid out only at the formal preset, so none of them has a mid-preset layout.
+- The hold slack at BC of the laid-out units ends within a few picoseconds (+2.9 ps in `elh_csr` and +6.7 ps in `elh_in_port` with a 15 ps margin, +3.3 ps in `elh_sub`), because the repair on global-route parasitics aims at a margin of 10 to 20 ps and detailed routing takes up to 13 ps of it (Section 6.4). `elh_in_port`, `elh_sub`, `elh_col` and `elh_row` are laid out only at the formal preset, so none of them has a mid-preset layout.
 - The commit limit bounds the sum of the flits committed to a port, not the share of one input, so one input can still fill its own row credit toward the port's column with flits for a slow port below the limit, and with two interleaved VCs per input the bound at a burst start exceeds the row buffers of one column (specification, section 8.9). Flits queued behind another port's head count for their own port, so an idle port can show a count (specification, section 7.5).
 - The congestion test sets its ordered share from the port count (1.0 % of packets on the mid preset, 0.3 % on the full preset), because ordered hot packets must take the slow port and above its drain rate no route choice can hold the target (specification, section 8.9).
 - The shed count of consolidation is not recomputed when PORT_CFG, PORT_FAR or OWN change, so a change of the wiring can leave fewer global ports unshed than the minimum until a busy window restores a class (specification, section 11.3). A boot that writes the port roles while shedding is allowed can do this.
@@ -380,26 +380,27 @@ measured with 2 jobs under an 8 GB address-space limit on a shared machine.
 Hold is repaired to zero slack at clock tree synthesis and to a margin of 10
 ps on global-route parasitics (`ELH_GRT_HOLD_MARGIN`, `syn/grt_hold.tcl`).
 Detailed routing takes a few picoseconds off the fast corner, up to 13 ps in
-`elh_col`, so `elh_col` keeps a margin of 20 ps and `elh_csr` one of 15 ps.
-The worst hold paths are short flop-to-flop and input-to-flop paths at BC,
-where the 50 ps clock uncertainty also applies.
+`elh_col`, so `elh_col` keeps a margin of 20 ps, and `elh_csr` and
+`elh_in_port` one of 15 ps. The worst hold paths are short flop-to-flop and
+input-to-flop paths at BC, where the 50 ps clock uncertainty also applies.
 
 The figures below were measured by `make pnr UNIT=<unit>` with this release's
 flow settings on a shared 8-core machine with 24 GB, with `NUM_CORES=2`
-except where stated. The `elh_in_port`, `elh_sub`, `elh_status`, `elh_csr`
-and `elh_err` rows were laid out on this release's RTL. The `elh_col` row
-comes from the RTL before the row-buffer lists per output, which changed the
-column's credit stages since, and was not repeated. Run time is the sum of
-the flow's stage times, and peak memory is that of the largest stage. The
-`elh_sub` run used `NUM_CORES=3` and resumed at detailed routing from the
-global route of an earlier run of the same RTL and settings. The
-`elh_in_port` run used `NUM_CORES=3`, and its run time is its wall time.
+except where stated. Run time is the sum of the flow's stage times, and peak
+memory is that of the largest stage. The `elh_in_port`, `elh_sub`, `elh_col`,
+`elh_status`, `elh_csr` and `elh_err` rows were laid out on this release's
+RTL, the first three with `NUM_CORES=3`. The `elh_in_port` and `elh_col` runs
+stopped after global routing and went on through `make pnr` from there, to
+keep their detailed routings apart. The `elh_sub` run resumed at detailed
+routing from the global route of an earlier run of the same RTL and settings.
+The `elh_row`, `elh_out_port` and `elh_pwr` rows come from earlier RTL, for the
+reasons given below the table.
 
 | Unit           | Preset |  Cells | Area (um2) | Setup WC and BC (ps) | Hold WC and BC (ps)  | Reset test    | Run time | Peak memory |
 |----------------|--------|-------:|-----------:|----------------------|----------------------|---------------|---------:|------------:|
-| `elh_in_port`  | formal | 44,460 |    5,940.3 | +251.1 and +1280.1   | +47.0 and -0.5       | not run       |   79 min |     13.8 GB |
+| `elh_in_port`  | formal | 45,998 |    6,052.4 | +233.9 and +1283.7   | +53.4 and +6.7       | PASS, PASS    |   86 min |     13.6 GB |
 | `elh_sub`      | formal | 25,743 |    3,278.4 | +221.6 and +1072.2   | +36.1 and +3.3       | PASS, PASS    |   48 min |      8.8 GB |
-| `elh_col`      | formal | 29,961 |    3,589.9 | +277.8 and +990.8    | +31.6 and +6.9       | PASS, PASS    |  189 min |     10.2 GB |
+| `elh_col`      | formal | 27,680 |    3,381.7 | +270.6 and +993.9    | +43.7 and +8.1       | PASS, PASS    |   50 min |      8.3 GB |
 | `elh_row`      | formal |  3,051 |      421.7 | +1637.3 and +1848.4  | +43.7 and +5.7       | PASS, PASS    |    6 min |      2.2 GB |
 | `elh_out_port` | mid    |  7,239 |      985.7 | +1053.0 and +1104.1  | +42.2 and +5.7       | PASS, PASS    |   30 min |      2.7 GB |
 | `elh_csr`      | mid    | 34,627 |    5,760.8 | +889.8 and +1033.9   | +34.8 and +2.9       | PASS, PASS    |   70 min |     10.0 GB |
@@ -408,12 +409,17 @@ global route of an earlier run of the same RTL and settings. The
 | `elh_status`   | mid    | 18,297 |    2,193.5 | +862.5 and +1478.5   | +23.4 and +3.9       | PASS, PASS    |   31 min |      5.6 GB |
 
 Cells leave out fill and tap cells. The reset test column gives the verdict
-on the synthesized and on the routed netlist. `elh_in_port` fails with -0.5
-ps of hold at BC after the repair with a 10 ps margin, so its reset test was
-not run. The unit now keeps a 15 ps margin (`syn/config.mk`), and that layout
-was stopped in detailed routing to free the machine, so it has no result.
-Every other unit passes. The worst hold slack of the passing rows is +2.9 ps,
-at BC in `elh_csr` with its margin of 15 ps.
+on the synthesized and on the routed netlist. Every unit passes. With a 10
+ps margin `elh_in_port` ended at -0.5 ps of hold at BC, so it now keeps 15
+ps. The worst hold slack is +2.9 ps, at BC in `elh_csr` with its margin of
+15 ps.
+
+The `elh_row`, `elh_out_port` and `elh_pwr` layouts were not repeated on this
+release's RTL, because their logic has not changed since. `elh_pwr` itself
+has not changed, and `elh_row` and `elh_out_port` have lost only an index
+parameter that their checks alone read. The package has changed only in
+types that these units do not use, and the credit mirror of `elh_out_port`
+only in its assertions.
 
 ### 6.5 Continuous integration time
 
