@@ -294,53 +294,56 @@ synthesizes each distinct unit of the full preset out of context and times it
 at the slow corner in OpenSTA (`UNIT=<unit>` for one unit, `PRESET=mid` for
 the mid preset), writing its results to `build/synth/full/`.
 
-The figures below were measured with `make synth UNIT=<unit> PRESET=full`, the
-`elh_in_port`, `elh_sub`, `elh_col` and `elh_err` rows on this release's RTL.
-The `elh_status`, `elh_csr` and `elh_pwr` rows come from the RTL before the
-input queues per column, after which only the watchdog read of `elh_csr`
-changed. The other rows come from earlier RTL, and their units have changed
-since only in assertions, parameters that synthesis leaves out, or the split
-of a file. A unit's cells include its macros. The totals count every instance
-in the full top and leave out the top's own counter increments and reset
-synchronizers.
+Every row below was measured on the RTL of this release with
+`make synth UNIT=<unit> PRESET=full`, one unit at a time. A unit's cells
+include its macros. The totals count every instance in the full top and leave
+out the top's own counter increments and reset synchronizers.
 
-| Unit           |   Cells | Macros | Area (um2) | Setup WNS (ps) | Failing ends | Instances | Total cells |
-|----------------|--------:|-------:|-----------:|---------------:|-------------:|----------:|------------:|
-| `elh_in_port`  | 158,455 |     26 |   29,374.1 |         +531.9 |            0 |        64 |  10,141,120 |
-| `elh_sub`      | 414,496 |      0 |   52,577.5 |         +668.2 |            0 |        64 |  26,527,744 |
-| `elh_col`      | 253,341 |      0 |   34,798.4 |         +611.6 |            0 |        64 |  16,213,824 |
-| `elh_out_port` |   5,866 |      0 |      859.2 |        +1108.8 |            0 |        64 |     375,424 |
-| `elh_row`      |  69,992 |      0 |   12,071.0 |        +1720.9 |            0 |         8 |     559,936 |
-| `elh_csr`      |  77,033 |      8 |   13,368.6 |        +1003.8 |            0 |         1 |      77,033 |
-| `elh_pwr`      |  51,996 |      0 |    6,771.6 |         +841.0 |            0 |         1 |      51,996 |
-| `elh_err`      |  41,475 |      0 |    6,005.6 |        +1572.0 |            0 |         1 |      41,475 |
-| `elh_status`   |  90,904 |      0 |   11,579.2 |         +792.3 |            0 |         1 |      90,904 |
-| Total          |         |  1,672 |  7,661,282 |                |              |           |  54,079,456 |
+| Unit           |   Cells | Macros |  Area (um2) | Setup WNS (ps) | Failing ends | Instances | Total cells |
+|----------------|--------:|-------:|------------:|---------------:|-------------:|----------:|------------:|
+| `elh_in_port`  | 158,455 |     26 |    29,374.1 |         +531.9 |            0 |        64 |  10,141,120 |
+| `elh_sub`      | 413,454 |      0 |    52,256.5 |         +542.8 |            0 |        64 |  26,461,056 |
+| `elh_col`      | 253,341 |      0 |    34,798.4 |         +611.6 |            0 |        64 |  16,213,824 |
+| `elh_out_port` |   5,866 |      0 |       859.2 |        +1108.8 |            0 |        64 |     375,424 |
+| `elh_row`      |  69,992 |      0 |    12,071.0 |        +1720.9 |            0 |         8 |     559,936 |
+| `elh_csr`      |  76,966 |      8 |    13,369.5 |        +1003.8 |            0 |         1 |      76,966 |
+| `elh_pwr`      |  51,996 |      0 |     6,771.6 |         +841.0 |            0 |         1 |      51,996 |
+| `elh_err`      |  41,475 |      0 |     6,005.6 |        +1572.0 |            0 |         1 |      41,475 |
+| `elh_status`   |  90,904 |      0 |    11,579.2 |         +792.3 |            0 |         1 |      90,904 |
+| Total          |         |  1,672 | 7,640,738.7 |                |              |           |  54,012,701 |
 
-Every unit meets 333 MHz. The worst paths of five units are listed below.
+Every unit meets 333 MHz. The worst setup path of each unit, read from its
+`build/synth/full/<unit>.timing.rpt`, is listed below.
 
-| Unit          | Worst setup path                                                                     |
-|---------------|--------------------------------------------------------------------------------------|
-| `elh_in_port` | `cost_i` through the adaptive choice into the idle flags of the link-credit mirror   |
-| `elh_sub`     | Second allocation stage into the column credit mirror                                |
-| `elh_col`     | Output arbiter to `grant_valid_o`                                                    |
-| `elh_status`  | `commit_i` through the port decode and the population count into the add registers  |
-| `elh_pwr`     | `pwr_cfg_i` into the idle counters of the sleep logic                                |
+| Unit           | Worst setup path                                                                   |
+|----------------|------------------------------------------------------------------------------------|
+| `elh_in_port`  | `cost_i` through the adaptive choice into the idle flags of the link-credit mirror |
+| `elh_sub`      | Proposal registers through the second allocation stage into the row-buffer heads   |
+| `elh_col`      | Registered VC pick through the next column-buffer entries back into the pick       |
+| `elh_out_port` | `out_ready_i` straight through to `sent_tail_o`                                    |
+| `elh_row`      | Row bus flit register through the tile decode to `tile_early_o`                    |
+| `elh_csr`      | `apb_req_i` through the APB bridge to the `pslverr` bit of `apb_rsp_o`             |
+| `elh_pwr`      | `pwr_cfg_i` into the idle counters of the sleep logic                              |
+| `elh_err`      | `event_i` through the lowest-port pick into the registered corrected-error pick    |
+| `elh_status`   | `commit_i` through the port decode and the population count into the add registers |
 
-The read pick of `elh_in_port` over 64 queues keeps +607 ps of slack, because
-each queue holds the next pointer and front of its head in flops. The queues
-per column add 42,883 cells and 4,001 flops to `elh_in_port`, the committed
-count 34,751 cells to `elh_status`, and the row-buffer lists per output 77,929
-cells and 11,328 flops to `elh_sub` (+4.99 million cells over 64 tiles). At
-the mid preset, `make synth PRESET=mid` gives 134,425 cells, 18,126.0 um2 and
-+646.4 ps for `elh_col`, and 100,100 cells, 22,761.8 um2 and +365.7 ps for
-`elh_in_port`.
+The read pick of `elh_in_port` over 64 queues keeps +629.8 ps from the queue
+head registers to the bank read (`report_checks -from u_queue.head_q*` on the
+netlist), because each queue holds the next pointer and front of its head in
+flops. At the mid preset, `make synth UNIT=<unit> PRESET=mid` on this RTL
+gives 124,322 cells, 17,219.7 um2 and +627.2 ps for `elh_col`, and 122,172
+cells with 26 macros, 25,017.3 um2 and +668.6 ps for `elh_in_port`.
 
 The 26 macros of `elh_in_port` are 24 `fakeram7_128x64` for the data and route
 RAMs of its four banks and two `fakeram_512x8` for the group tables. Its link
 array is declared per bank (2,208 bits each) to stay within the memory limit.
 The counters of `elh_csr` sit in eight `fakeram7_128x64`, two words of 512
 bits for each port.
+
+The nine units took 80 minutes in all, run one after another on a shared
+8-core machine. The longest were `elh_sub` (29 min 51 s) and `elh_in_port`
+(22 min 44 s), nearly all of it in the Yosys step, and no step of any unit
+held more than 1.6 GB.
 
 ### 6.4 Layout
 
