@@ -358,7 +358,7 @@ section 10, on the synthesized and the routed netlist. Units listed in
 |---------------|-------------------------------------------------------------------------------------------------------------------------------------------------|
 | `elh_in_port` | Past 40,000 cells at the mid preset, chosen from its full-preset size (Section 6.3)                                                             |
 | `elh_sub`     | Past 40,000 cells at the mid preset, chosen from its full-preset size (Section 6.3)                                                             |
-| `elh_col`     | 134,425 cells at the mid preset (`make synth UNIT=elh_col PRESET=mid`)                                                                          |
+| `elh_col`     | 124,322 cells at the mid preset (`make synth UNIT=elh_col PRESET=mid`)                                                                          |
 | `elh_row`     | 19,021 cells at the mid preset, 29,394 with the hold buffers of its 5,786 pins, and its detailed routing held 14.0 GB at half of its first pass |
 
 `make gate-top`, run last, synthesizes the whole formal-preset top with
