@@ -174,9 +174,10 @@ measure:
 
 # The mutants and the formal tasks run at a lower priority, so that beside
 # make test the compile of the main top-level model, which its tests wait
-# for, gets the cores first.
+# for, gets the cores first. The mutants take the coverage flag of the tests,
+# so that the clean build of each testbench is compiled once for both.
 mutants:
-	nice -n 10 dv/mutants/run.sh --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
+	nice -n 10 dv/mutants/run.sh --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) $(coverage_flag)
 
 # Equivalence proofs of the waived mutants, each with its own config under
 # dv/mutants/eqy and a limit of 15 minutes. The proof of m015 takes longer

@@ -65,6 +65,18 @@ for tool in verilator timeout make g++ flock; do
   command -v "$tool" >/dev/null || { echo "run_tests: $tool not found on PATH" >&2; exit 1; }
 done
 
+# Compiles go through ccache where it is installed, because every model
+# compiles the same Verilator runtime and dv/mutants/run.sh compiles the same
+# unit models again. The cache sits in the build folder, shared with the
+# mutants, so it lasts one clean run.
+objcache=
+if command -v ccache >/dev/null; then
+  objcache=ccache
+  export CCACHE_DIR CCACHE_DEPEND=1 CCACHE_NOCOMPRESS=1
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+  CCACHE_DIR=$(dirname "$(realpath -m "$build_root")")/ccache
+fi
+
 # ----------------------------------------------------------------------------
 # Known issues
 # ----------------------------------------------------------------------------
@@ -211,10 +223,15 @@ build_model() {
     echo "OPT_FAST = $opt"
     echo "OPT_SLOW = -O0"
     echo "OPT_GLOBAL = $opt"
+    echo "OBJCACHE = $objcache"
+    # gcc writes a different header image on every run, so at equal levels
+    # the slow one waits for the fast one and is then taken from the cache,
+    # which keeps the objects that use it equal to those of the mutants.
+    [[ $opt == -O0 ]] && echo "V${bench}__pch.h.slow.gch: V${bench}__pch.h.fast.gch"
     for big in "${big_files[@]}"; do
       echo "${big%.cpp}.o: private OPT_FAST = -O0"
       echo "${big%.cpp}.o: private VK_PCH_I_FAST = -include V${bench}__pch.h"
-      echo "${big%.cpp}.o: private OBJCACHE = flock $big_lock"
+      echo "${big%.cpp}.o: private OBJCACHE = flock $big_lock $objcache"
     done
   } >"$out/obj/opt.mk"
   make -C "$out/obj" -j "$threads" -f "V$bench.mk" -f opt.mk sim >>"$out/build.log" 2>&1

@@ -9,7 +9,7 @@ repo=$PWD
 
 usage() {
   echo "usage: dv/mutants/run.sh [--build DIR] [--jobs N] [--timeout SECONDS]" \
-    "[--check] [--no-baseline] [--keep] [--table FILE] [ID...]" >&2
+    "[--check] [--no-baseline] [--keep] [--coverage] [--table FILE] [ID...]" >&2
   exit 2
 }
 
@@ -23,6 +23,7 @@ timeout_seconds=900
 check_only=0
 baseline=1
 keep=0
+coverage=0
 table=dv/mutants/mutants.tsv
 waiver_file=dv/mutants/waivers.txt
 
@@ -34,6 +35,7 @@ while (($#)); do
     --check) check_only=1; shift ;;
     --no-baseline) baseline=0; shift ;;
     --keep) keep=1; shift ;;
+    --coverage) coverage=1; shift ;;
     --table) table=$2; shift 2 ;;
     -*) usage ;;
     *) break ;;
@@ -47,6 +49,17 @@ for tool in verilator timeout awk g++; do
   command -v "$tool" >/dev/null || { echo "mutants: $tool not found on PATH" >&2; exit 1; }
 done
 [[ -f $table ]] || { echo "mutants: $table is missing" >&2; exit 1; }
+
+# A clean build of a testbench with --coverage is the unit model of make test
+# file for file, so with the cache of dv/run_tests.sh each file is compiled
+# once for both.
+objcache=
+if command -v ccache >/dev/null; then
+  objcache=ccache
+  export CCACHE_DIR CCACHE_DEPEND=1 CCACHE_NOCOMPRESS=1
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+  CCACHE_DIR=$(dirname "$build_root")/ccache
+fi
 
 # ----------------------------------------------------------------------------
 # Table and waivers
@@ -123,20 +136,47 @@ make_copy() {
 
 source dv/mutants/apply.sh
 
-# Flags follow dv/run_tests.sh so that a mutant builds like the product. With
+# Flags follow dv/run_tests.sh so that a mutant builds like the product, with
+# its coverage flags under --coverage. With
 # a second argument, the objects of that clean build are reused: only the
 # generated files whose text differs are copied over them, so make compiles
 # just the files that the mutant changes.
 build_bench() {
   local copy=$1 dir=$2 reuse=${3:-}
-  local bench file
+  local bench file big
+  local -a coverage_args=() big_files=()
   bench=tb_$(basename "$dir")
+  ((coverage)) && coverage_args=(--coverage-line --coverage-user "$repo/dv/coverage/scope.vlt")
   (
     cd "$copy" &&
       verilator --cc --exe --main --assert --timing -j 2 --output-groups 8 -fno-gate \
-        --x-assign unique --x-initial unique \
+        --x-assign unique --x-initial unique "${coverage_args[@]}" \
         --Mdir obj.new -o sim --top-module "$bench" \
         "$repo/syn/lint_waivers.vlt" "$repo/dv/common/shared_code.vlt" -f "$dir/tb.f" || exit 1
+
+    # Files past 8 MB leave their groups and skip the precompiled header, as
+    # in dv/run_tests.sh, so that they are the same compiles as there. The
+    # slow header image waits for the fast one, as there.
+    big_files=()
+    while IFS= read -r big; do
+      big_files+=("$big")
+    done < <(find obj.new -maxdepth 1 -name '*.cpp' ! -name '*__Slow*' -size +8M -printf '%f\n')
+    for big in "${big_files[@]}"; do
+      sed -i "/^#include \"$big\"\$/d" obj.new/V"${bench}"_vm_classes_*.cpp
+      grep -q "^  ${big%.cpp} \\\\\$" "obj.new/V${bench}_classes.mk" ||
+        sed -i "/^VM_CLASSES_FAST += \\\\\$/a\\  ${big%.cpp} \\\\" "obj.new/V${bench}_classes.mk"
+    done
+    {
+      echo "OPT_FAST = -O0"
+      echo "OPT_SLOW = -O0"
+      echo "OPT_GLOBAL = -O0"
+      echo "OBJCACHE = $objcache"
+      echo "V${bench}__pch.h.slow.gch: V${bench}__pch.h.fast.gch"
+      for big in "${big_files[@]}"; do
+        echo "${big%.cpp}.o: private VK_PCH_I_FAST = -include V${bench}__pch.h"
+      done
+    } >obj.new/opt.mk
+
     if [[ -n $reuse && -x $reuse/sim ]]; then
       cp -a "$reuse" obj || exit 1
       for file in obj.new/*; do
@@ -146,7 +186,7 @@ build_bench() {
     else
       mv obj.new obj
     fi
-    make -C obj -j 2 -f "V$bench.mk" OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 sim
+    make -C obj -j 2 -f "V$bench.mk" -f opt.mk sim
   ) >"$copy/build.log" 2>&1 && [[ -x $copy/obj/sim ]]
 }
 

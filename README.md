@@ -422,10 +422,23 @@ at BC in `elh_csr` with its margin of 15 ps.
 `make -k -j N mutants test coverage formal lint-units elab` with N the number
 of cores, building the main top-level model on half of them and running the
 mutants and formal tasks at a lower priority, and ends with its wall time, CPU
-time and test totals. It was timed in a fresh clone with an empty `HOME` on
-the revisions and cores below. On this release the testbench's largest
-generated file is compiled alone at -O0 instead of inside a group at -Og, and
-the longest formal tasks start first on half of the cores.
+time and test totals.
+
+Every model is compiled through ccache, which `.ci/run` installs. The cache is
+placed in `build/ccache` and is shared by `make test` and `make mutants`, so
+it lasts one clean run. The mutants are built with the coverage flags of
+`make test` and its flags for generated files past 8 MB, which makes the
+clean build of each unit testbench the same compiles as its unit model, and
+those files are compiled once for both targets.
+The Verilator runtime is compiled once for all models of the same flags. The
+slow precompiled header of a unit model waits for the fast one and is then
+taken from the cache, because gcc writes a different image on every run and
+the objects built on it would otherwise miss.
+
+The run was timed in a fresh clone with an empty `HOME` on the revisions and
+cores below. On this release the testbench's largest generated file is
+compiled alone at -O0 instead of inside a group at -Og, and the longest formal
+tasks start first on half of the cores.
 
 | Revision                                   | Cores                     | Wall time   | CPU time   | Result                               |
 |--------------------------------------------|---------------------------|-------------|------------|--------------------------------------|
