@@ -387,27 +387,24 @@ Detailed routing takes a few picoseconds off the fast corner, up to 13 ps in
 `elh_in_port` one of 15 ps. The worst hold paths are short flop-to-flop and
 input-to-flop paths at BC, where the 50 ps clock uncertainty also applies.
 
-The figures below were measured by `make pnr UNIT=<unit>` with this release's
-flow settings on a shared 8-core machine with 24 GB, with `NUM_CORES=2`
-except where stated. Run time is the sum of the flow's stage times, and peak
-memory is that of the largest stage. The `elh_in_port`, `elh_sub`, `elh_col`,
-`elh_status`, `elh_csr` and `elh_err` rows were laid out on this release's
-RTL, the first three with `NUM_CORES=3`. The `elh_in_port` and `elh_col` runs
-stopped after global routing and went on through `make pnr` from there, to
-keep their detailed routings apart. The `elh_sub` run resumed at detailed
-routing from the global route of an earlier run of the same RTL and settings.
-The `elh_row`, `elh_out_port` and `elh_pwr` rows come from earlier RTL, for the
-reasons given below the table.
+The figures below were measured by `make pnr UNIT=<unit>` on the RTL of this
+release, on a shared 8-core machine with 24 GB, with `NUM_CORES=2` except for
+`elh_in_port`, `elh_sub` and `elh_col` (`NUM_CORES=3`). Run time is the sum of
+the flow's stage times, and peak memory is that of the largest stage. The
+`elh_in_port` and `elh_col` runs stopped after global routing and went on
+through `make pnr` from there, to keep their detailed routings apart, and the
+`elh_sub` run resumed at detailed routing from the global route of an earlier
+run of the same RTL and settings.
 
 | Unit           | Preset |  Cells | Area (um2) | Setup WC and BC (ps) | Hold WC and BC (ps)  | Reset test    | Run time | Peak memory |
 |----------------|--------|-------:|-----------:|----------------------|----------------------|---------------|---------:|------------:|
 | `elh_in_port`  | formal | 45,998 |    6,052.4 | +233.9 and +1283.7   | +53.4 and +6.7       | PASS, PASS    |   86 min |     13.6 GB |
 | `elh_sub`      | formal | 25,743 |    3,278.4 | +221.6 and +1072.2   | +36.1 and +3.3       | PASS, PASS    |   48 min |      8.8 GB |
 | `elh_col`      | formal | 27,680 |    3,381.7 | +270.6 and +993.9    | +43.7 and +8.1       | PASS, PASS    |   50 min |      8.3 GB |
-| `elh_row`      | formal |  3,051 |      421.7 | +1637.3 and +1848.4  | +43.7 and +5.7       | PASS, PASS    |    6 min |      2.2 GB |
-| `elh_out_port` | mid    |  7,239 |      985.7 | +1053.0 and +1104.1  | +42.2 and +5.7       | PASS, PASS    |   30 min |      2.7 GB |
+| `elh_row`      | formal |  3,051 |      421.7 | +1637.3 and +1848.4  | +43.7 and +5.7       | PASS, PASS    |    7 min |      2.4 GB |
+| `elh_out_port` | mid    |  7,239 |      985.7 | +1053.0 and +1104.1  | +42.2 and +5.7       | PASS, PASS    |   14 min |      2.8 GB |
 | `elh_csr`      | mid    | 34,627 |    5,760.8 | +889.8 and +1033.9   | +34.8 and +2.9       | PASS, PASS    |   70 min |     10.0 GB |
-| `elh_pwr`      | mid    | 10,699 |    1,343.7 | +1061.4 and +1582.6  | +39.6 and +3.8       | PASS, PASS    |   39 min |      3.6 GB |
+| `elh_pwr`      | mid    | 10,699 |    1,343.7 | +1061.4 and +1582.6  | +39.6 and +3.8       | PASS, PASS    |   18 min |      3.9 GB |
 | `elh_err`      | mid    | 14,315 |    1,832.0 | +1413.9 and +1739.9  | +38.6 and +3.1       | PASS, PASS    |   28 min |      4.6 GB |
 | `elh_status`   | mid    | 18,297 |    2,193.5 | +862.5 and +1478.5   | +23.4 and +3.9       | PASS, PASS    |   31 min |      5.6 GB |
 
@@ -416,13 +413,6 @@ on the synthesized and on the routed netlist. Every unit passes. With a 10
 ps margin `elh_in_port` ended at -0.5 ps of hold at BC, so it now keeps 15
 ps. The worst hold slack is +2.9 ps, at BC in `elh_csr` with its margin of
 15 ps.
-
-The `elh_row`, `elh_out_port` and `elh_pwr` layouts were not repeated on this
-release's RTL, because their logic has not changed since. `elh_pwr` itself
-has not changed, and `elh_row` and `elh_out_port` have lost only an index
-parameter that their checks alone read. The package has changed only in
-types that these units do not use, and the credit mirror of `elh_out_port`
-only in its assertions.
 
 ### 6.5 Continuous integration time
 
