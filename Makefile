@@ -48,8 +48,8 @@ all: lint elab test
 lint: lint-units lint-full-top
 
 # Everything but the Verilator lint of the whole full-preset top, which CI
-# leaves out because beside the top-level test models it can exhaust the
-# memory of a 24 GB machine.
+# leaves out because it needs more than the
+# 24 GB of the machine.
 lint-units: $(filter-out lint-verilator-full,$(BUILDS:%=lint-verilator-%)) \
             $(UNITS:%=lint-verilator-full-%) $(BUILDS:%=lint-slang-%) lint-format
 
@@ -59,7 +59,7 @@ lint-verilator-%:
 	verilator --lint-only -Wall $(WAIVERS) -f $(FILES) --top-module $(TOP) \
 	  $(addprefix +define+,$(defines_$*))
 
-# The whole full-preset top takes Verilator about 11 minutes and 10 GB, so
+# The whole full-preset top takes Verilator more than 24 GB, so
 # every unit is also linted alone with the full configuration, which reports
 # a unit's faults within a minute.
 lint-verilator-full: $(UNITS:%=lint-verilator-full-%) lint-full-top

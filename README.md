@@ -8,6 +8,10 @@ SECDED and switched through 8 by 8 tiles, on their minimal route or, when the
 minimal port is congested, on one of two non-minimal candidates. Idle egress
 lanes sleep, and configuration goes through an APB4 port.
 
+This is release 1.0. Section 4 gives the figures measured on its RTL, and
+Section 5 lists its known issues, among them the missed throughput target
+under congestion (use case 2).
+
 ## 1. Block diagram
 
 The diagram shows one input port, one tile and one output port of the
@@ -113,9 +117,10 @@ The mid preset is built by default, and the define `ELH_PRESET_FULL` or
 `dv/top/tests_no_counters.txt`). Verdicts, time limits and known failures
 follow the test plan, section 1.
 
-On the full preset, Verilator lints every unit and the whole top
-(`make lint-full-top`), slang checks the whole top and Yosys elaborates each
-unit alone. Continuous integration runs `.ci/run`
+On the full preset, Verilator lints every unit, slang checks the whole top
+and Yosys elaborates each unit alone. `make lint` also lints the whole
+full-preset top with Verilator (`make lint-full-top`), which needs more than
+24 GB (Section 5). Continuous integration runs `.ci/run`
 (Section 6.5), whose `lint-units` target is `make lint` without
 `lint-full-top` (Section 5).
 
@@ -229,7 +234,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - A packet passes older packets of its input VC in the input buffer or a row buffer only once all of its flits are in that buffer, to keep deadlock freedom (specification, sections 6.5.2, 6.7 and 6.8). In a row buffer the lists of one input VC share the VC's 9 entries, so a 9-flit packet passes no waiting flit of its VC, and no cap limits the flits of one output port in a row buffer.
 - Subswitch matching seed 1 reaches 200 % of one flit per cycle against the bench bound of 204 % (`make test`, sub matching), because the row buffer takes its output ports in round-robin order and proposes a contended port more often. Seeds 1 to 8 give 200 to 243 %, the same mean as before.
 - The scan pointer of an input port stays on a stuck queue until it moves, so a second stuck queue of the same port is reported only after the first moves (specification, section 9.2).
-- `.ci/run` takes 30 min 43 s on 8 cores and 3 h 45 min of CPU time (Section 6.5), just over the 30 minutes that CI aims at, and it ran beside the last full-preset test (two threads) for its first eight minutes. On two cores it would take about 113 minutes of its CPU time alone, above the 90 minutes that CI aims at, and a CPU about twice as slow would pass the 120 minutes after which CI stops a run. It was not run on two cores this release.
+- `.ci/run` takes 23 min 23 s on 8 cores and 2 h 48 min of CPU time (Section 6.5). It was not run on two cores, where its CPU time alone gives at least 84 minutes against the 90 minutes that CI aims at, so a two-core machine may miss that aim, and a CPU about twice as slow would pass the 120 minutes after which CI stops a run. The top-level tests of the mid preset and the builds of its three reduced tops are the largest part.
 - In cost_saturated one packet to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329 (`make test`, top cost_saturated), because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake. The choice under test passes, and every probe diverts onto a sleeping port.
 - The hold rule is checked per packet only in the adaptive unit bench. At the top level the scoreboard checks that every route is legal, not which legal candidate was taken.
 - The hold slack at BC of the laid-out units ends within a few picoseconds (+2.9 ps in `elh_csr` and +6.7 ps in `elh_in_port` with a 15 ps margin, +3.3 ps in `elh_sub`), because the repair on global-route parasitics aims at a margin of 10 to 20 ps and detailed routing takes up to 13 ps of it (Section 6.4). `elh_in_port`, `elh_sub`, `elh_col` and `elh_row` are laid out only at the formal preset, so none of them has a mid-preset layout.
@@ -240,7 +245,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - The proof of the link credit mirror closes only with four VCs instead of eight (test plan, section 7).
 - Exactly-once delivery is proved by a chain of induction proofs from the row bus input through the subswitch, the column and the egress FIFO to the link credit loop, with the VC buffers as per-VC FIFOs that the vc_buf proofs justify (test plan, section 7.4). The input port joins the chain only by a bounded proof (chain_in, 15 cycles, `make formal`) on a smaller model: a 12-entry buffer, traffic on VCs 0 and 1, a route model without misses, level errors or ECC errors, and bank power and the adaptive choice off. k-induction on it did not close. A delivery behind a full queue after a credit stall, first reached at step 21, is checked only by `make formal-deep` (outside CI), which runs chain_in to 22 cycles on a further reduced model with one link VC, single-flit packets and a zero payload. No proof reaches that trace with two link VCs, multi-flit packets or a free payload, because each further cycle doubled the solver time. The egress proof runs with a far buffer of 10 entries instead of 24.
 - Coverage counts Verilator's coverage points, not source lines, so a continuous assignment without a conditional operator is not in the figures (test plan, section 8).
-- CI leaves out `make lint-full-top` (part of `make lint`), the Verilator lint of the whole full-preset top, because it needs about 10 GB and 11 minutes of one core, which beside the top-level test models exhausts the memory of a 24 GB machine. It passed on the RTL before the committed count (`make lint-full-top`, 10.2 GB) and was not run on this release's RTL. CI lints every unit of the full preset with Verilator and the whole full-preset top with slang.
+- `make lint` fails on a 24 GB machine, because its `lint-full-top` step, the Verilator lint of the whole full-preset top, ran out of memory on this release's RTL alone on the machine (killed at 24.4 GB after 10 minutes). It passed on the RTL before the committed count and the input queues per column with 10.2 GB. CI therefore leaves it out and lints every unit of the full preset with Verilator and the whole full-preset top with slang, which pass.
 - `dv/top/tb_loss.svh` is formatted by hand, because Verible cannot parse its generate loops at file scope (`syn/format_waivers.txt`).
 - The counter read path takes up to about 260 core cycles on the full preset, within the 400 the specification allows, and the counter sweeper reads or writes its RAM in every cycle.
 - The Murphi model leaves out several VCs, the other ports, a core reset during the handshake and wake times above five cycles (specification, section 10.4).
@@ -439,8 +444,8 @@ cores below.
 
 | Revision                                   | Cores                     | Wall time   | CPU time   | Result                               |
 |--------------------------------------------|---------------------------|-------------|------------|--------------------------------------|
-| this release                               | 8, beside one full test   | 30 min 43 s | 3 h 45 min | 231 passed, 0 failed, 4 known issues |
-| the release before                         | 8, nothing else running   | 36 min 56 s | 4 h 30 min | 231 passed, 0 failed, 4 known issues |
+| this release (1.0)                         | 8, nothing else running   | 23 min 23 s | 2 h 48 min | 231 passed, 0 failed, 4 known issues |
+| the release before                         | 8, beside one full test   | 30 min 43 s | 3 h 45 min | 231 passed, 0 failed, 4 known issues |
 | an earlier release                         | 8, nothing else running   | 26 min 34 s | 3 h 27 min | 218 passed, 0 failed, 3 known issues |
 | an earlier release, first run              | 6, beside a layout        | 44 min 54 s | 3 h 13 min | 218 passed, 0 failed, 3 known issues |
 | before the cost broadcast and the priority | 2 (`taskset -c 0,1`)      | 79 min 55 s | 2 h 39 min | 195 passed, 0 failed, 3 known issues |
