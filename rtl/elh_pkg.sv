@@ -197,6 +197,9 @@ package elh_pkg;
   localparam int unsigned HdrNonminBit = 22;
   localparam int unsigned HdrInterLsb = 23;
   localparam int unsigned HdrWidth = 33;
+  // Congestion marks, among the payload bits that the router carries
+  localparam int unsigned HdrEctBit = 33;
+  localparam int unsigned HdrCeBit = 34;
 
   typedef struct packed {
     logic [GroupWidth-1:0]    inter_group;
@@ -209,8 +212,10 @@ package elh_pkg;
     logic [EndpointWidth-1:0] endpoint;
   } hdr_t;
 
-  // Flit inside the switch; flit.vc holds the output VC
+  // Flit inside the switch; flit.vc holds the output VC. pkt_credit marks a
+  // head whose packet took the row credits of all its flits at its grant.
   typedef struct packed {
+    logic                 pkt_credit;
     logic [AgeWidth-1:0]  age;
     logic [PortWidth-1:0] out_port;
     logic [VcWidth-1:0]   in_vc;
@@ -218,6 +223,7 @@ package elh_pkg;
   } iflit_t;
 
   typedef struct packed {
+    logic                 pkt_credit;
     logic [AgeWidth-1:0]  age;
     logic [PortWidth-1:0] out_port;
     logic [VcWidth-1:0]   in_vc;
@@ -389,6 +395,24 @@ package elh_pkg;
   } sel_t;
 
   // --------------------------------------------------------------------------
+  // Congestion marking
+  // --------------------------------------------------------------------------
+  localparam int unsigned MarkQueueWidth = 8;
+  localparam int unsigned MarkSlopeWidth = 16;
+  localparam int unsigned MarkDrawWidth = 24;
+  localparam int unsigned NumMarkRoles = 3;
+
+  // One register set per port role, selected by role - 1
+  typedef struct packed {
+    logic                      enable;
+    logic [MarkQueueWidth-1:0] kmin;
+    logic [MarkQueueWidth-1:0] kmax;
+    logic [MarkSlopeWidth-1:0] slope;
+  } mark_cfg_t;
+
+  localparam mark_cfg_t MarkCfgReset = '{enable: 1'b0, kmin: '0, kmax: '0, slope: '0};
+
+  // --------------------------------------------------------------------------
   // Input port events
   // --------------------------------------------------------------------------
   // route_bad marks a head whose lookup failed, with its destination; the
@@ -417,7 +441,7 @@ package elh_pkg;
   // --------------------------------------------------------------------------
   // Counters
   // --------------------------------------------------------------------------
-  localparam int unsigned NumCounters = 15;
+  localparam int unsigned NumCounters = 16;
   localparam int unsigned CounterWidth = 64;
 
   typedef enum int unsigned {
@@ -435,7 +459,8 @@ package elh_pkg;
     CntEccUncorrected = 11,
     CntNonmin         = 12,
     CntSleepEntries   = 13,
-    CntCyclesAsleep   = 14
+    CntCyclesAsleep   = 14,
+    CntMarked         = 15
   } counter_e;
 
   // One increment bit per counter of a port, indexed by counter_e

@@ -27,7 +27,7 @@ module elh_sub #(
   localparam int unsigned CountW = $clog2(Depth + 1);
   localparam int unsigned IdxW = T > 1 ? $clog2(T) : 1;
   localparam int unsigned NumLists = NumVcs * T;
-  localparam int unsigned DataW = $bits(iflit_t) - AgeWidth - PortWidth - 2 * VcWidth - 3;
+  localparam int unsigned DataW = $bits(iflit_t) - AgeWidth - PortWidth - 2 * VcWidth - 4;
 
   // --------------------------------------------------------------------------
   // Row buffer entry
@@ -64,6 +64,7 @@ module elh_sub #(
   logic     [    IdxW-1:0] rd_chan    [T];
   meta_t                   wr_meta    [T];
   payload_t                wr_data    [T];
+  logic     [       T-1:0] wr_open;
   crd_t                    crd_q      [T];
 
   for (genvar i = 0; i < T; i++) begin : g_rowbuf
@@ -74,6 +75,11 @@ module elh_sub #(
             tail: in_flit_i[i].flit.tail
         };
     assign wr_data[i] = '{poison: in_flit_i[i].flit.poison, data: in_flit_i[i].flit.data};
+
+    // A head with packet credits is never marked open, so the tail rule of
+    // the allocator passes it as soon as it is written.
+    assign wr_open[i] = in_flit_i[i].flit.head && !in_flit_i[i].flit.tail &&
+        !in_flit_i[i].pkt_credit;
 
     elh_vc_buf #(
         .Depth     (Depth),
@@ -89,7 +95,7 @@ module elh_sub #(
         .wr_valid_i    (in_valid_i[i]),
         .wr_vc_i       (in_flit_i[i].in_vc),
         .wr_list_i     (in_flit_i[i].out_port[IdxW+:IdxW]),
-        .wr_open_i     (in_flit_i[i].flit.head && !in_flit_i[i].flit.tail),
+        .wr_open_i     (wr_open[i]),
         .wr_close_i    (in_flit_i[i].flit.tail),
         .wr_meta_i     (wr_meta[i]),
         .wr_data_i     (wr_data[i]),
@@ -237,6 +243,61 @@ module elh_sub #(
     assert property (@(posedge clk) disable iff (!rst_n) &vc_count_match);
     a_list_packet :
     assert property (@(posedge clk) disable iff (!rst_n) &list_packet);
+
+    // Open marks against the flits written to each list. A list head is
+    // marked exactly when it is a head without packet credits whose tail is
+    // not yet written, so a head with packet credits is eligible as soon as
+    // it is written and any other head keeps the tail rule.
+    typedef struct packed {
+      logic head;
+      logic tail;
+      logic reserved;
+    } listed_t;
+
+    listed_t                listed_q      [NumLists][$];
+    listed_t                written;
+    logic    [NumLists-1:0] open_match;
+    logic    [NumLists-1:0] reserved_open;
+
+    assign written.head     = in_flit_i[i].flit.head;
+    assign written.tail     = in_flit_i[i].flit.tail;
+    assign written.reserved = in_flit_i[i].flit.head && in_flit_i[i].pkt_credit;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int unsigned l = 0; l < NumLists; l++) begin
+          listed_q[l].delete();
+        end
+      end else begin
+        if (rd_valid[i] && listed_q[{rd_vc[i], rd_chan[i]}].size() != 0) begin
+          void'(listed_q[{rd_vc[i], rd_chan[i]}].pop_front());
+        end
+        if (in_valid_i[i]) begin
+          listed_q[{in_flit_i[i].in_vc, in_flit_i[i].out_port[IdxW+:IdxW]}].push_back(written);
+        end
+      end
+    end
+
+    always_comb begin
+      for (int unsigned l = 0; l < NumLists; l++) begin
+        logic front_head;
+        logic front_reserved;
+        logic tail_written;
+        front_head     = listed_q[l].size() != 0 && listed_q[l][0].head;
+        front_reserved = front_head && listed_q[l][0].reserved;
+        tail_written   = 1'b0;
+        for (int n = 0; n < listed_q[l].size(); n++) begin
+          if (listed_q[l][n].tail) tail_written = 1'b1;
+        end
+        open_match[l]    = head_open[i][l] == (front_head && !front_reserved && !tail_written);
+        reserved_open[l] = !(front_reserved && head_open[i][l]);
+      end
+    end
+
+    a_open_rule :
+    assert property (@(posedge clk) disable iff (!rst_n) &open_match);
+    a_reserved_not_open :
+    assert property (@(posedge clk) disable iff (!rst_n) &reserved_open);
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif

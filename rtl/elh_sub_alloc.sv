@@ -428,6 +428,7 @@ module elh_sub_alloc #(
   always_ff @(posedge clk) begin
     for (int j = 0; j < T; j++) begin
       if (gnt_any[j]) begin
+        ch_flit_o[j].pkt_credit  <= 1'b0;
         ch_flit_o[j].age         <= prop_age_q[gnt_idx[j]];
         ch_flit_o[j].out_port    <= PortWidth'({idx_t'(j), idx_t'(Col)});
         ch_flit_o[j].in_vc       <= prop_vc_q[gnt_idx[j]];
@@ -486,6 +487,34 @@ module elh_sub_alloc #(
     a_pick_ready :
     assert property (@(posedge clk) disable iff (!rst_n)
         !prop_live[i] && (|base_chan[i]) |-> next_valid[i]);
+
+    // A head flit that is not open, which includes every head with packet
+    // credits, waits only for its column credit and its column VC. Nothing
+    // else its input VC holds in the row buffer keeps it out of stage 1,
+    // neither as a list head nor as the flit behind the pending proposal.
+    logic [NumLists-1:0] closed_offered;
+    logic                chained_offered;
+
+    always_comb begin
+      for (int unsigned l = 0; l < NumLists; l++) begin
+        vc_t  outvc;
+        idx_t chan;
+        logic ready;
+        outvc = head_meta_i[i][l].out_vc;
+        chan = idx_t'(l % T);
+        ready = head_valid_i[i][l] && head_meta_i[i][l].head && !head_open_i[i][l] &&
+            !held_q[chan][outvc] && crd_ok[chan][outvc] && !(prop_live[i] && 32'(prop_list) == l);
+        closed_offered[l] = !ready || rest_req[i][chan][l/T];
+      end
+      chained_offered = !(prop_live[i] && next_valid_i[i] && next_meta_i[i].head &&
+                          !next_open_i[i] && !held_q[prop_chan_q[i]][next_meta_i[i].out_vc] &&
+                          crd_ok[prop_chan_q[i]][next_meta_i[i].out_vc]) || chained[i].valid;
+    end
+
+    a_closed_offered :
+    assert property (@(posedge clk) disable iff (!rst_n) &closed_offered);
+    a_chained_offered :
+    assert property (@(posedge clk) disable iff (!rst_n) chained_offered);
   end
 
   for (genvar j = 0; j < T; j++) begin : g_assert_chan

@@ -8,7 +8,7 @@ module elh_formal_chain_row #(
     localparam int unsigned T = Cfg.tiles_per_side,
     localparam int unsigned IdxW = T > 1 ? $clog2(T) : 1,
     localparam int unsigned FlitBits = elh_pkg::VcWidth + 3 + DataBits,
-    localparam int unsigned   InBits   = elh_pkg::AgeWidth + elh_pkg::PortWidth +
+    localparam int unsigned   InBits   = 5 + elh_pkg::AgeWidth + elh_pkg::PortWidth +
                                          elh_pkg::VcWidth + FlitBits
 ) (
     input logic                        clk,
@@ -24,6 +24,8 @@ module elh_formal_chain_row #(
 
   localparam int unsigned Depth = Cfg.row_buf_depth;
   localparam int unsigned CntW = $clog2(Depth + 1);
+  localparam int unsigned SumW = CntW + 3;
+  localparam int unsigned SharedDepth = Depth - NumVcs;
 
   typedef logic [VcWidth-1:0] vc_t;
   typedef logic [IdxW-1:0] idx_t;
@@ -36,7 +38,12 @@ module elh_formal_chain_row #(
     logic [DataBits-1:0] data;
   } flit_t;
 
+  // The formal flit also carries the length of a packet under packet
+  // credits, so that the tile end of the loop can take the same credits as
+  // the input end
   typedef struct packed {
+    logic [3:0]           length;
+    logic                 pkt_credit;
     logic [AgeWidth-1:0]  age;
     logic [PortWidth-1:0] out_port;
     logic [VcWidth-1:0]   in_vc;
@@ -108,84 +115,117 @@ module elh_formal_chain_row #(
   // Credit mirrors at both ends of the bus
   // --------------------------------------------------------------------------
   // The input end stands for the row credit mirror of elh_in_port, the tile
-  // end for the sender that chain_sub assumes at its row buffer inputs.
-  logic [NumVcs-1:0] near_ok   [T][T];
-  logic [  CntW-1:0] near_occ  [T][T] [NumVcs];
-  logic [  CntW-1:0] near_total[T][T];
-  logic [NumVcs-1:0] far_ok    [T][T];
-  logic [  CntW-1:0] far_occ   [T][T] [NumVcs];
-  logic [  CntW-1:0] far_total [T][T];
-  logic              take      [T][T];
+  // end for the sender that chain_sub assumes at its row buffer inputs. A
+  // head with pkt_credit takes the credits of all its flits, the rest of its
+  // packet takes none, and every other flit takes one.
+  typedef struct packed {
+    logic [CntW-1:0] occ;
+    logic [3:0]      left;
+  } side_t;
+
+  function automatic side_t pass(side_t side, iflit_t flit);
+    side_t next;
+    next = side;
+    if (side.left != '0) begin
+      next.left = side.left - 1'b1;
+    end else if (flit.flit.head && flit.pkt_credit) begin
+      next.occ  = side.occ + CntW'(flit.length);
+      next.left = flit.length - 1'b1;
+    end else begin
+      next.occ = side.occ + 1'b1;
+    end
+    return next;
+  endfunction
+
+  function automatic logic [SumW-1:0] shared_of(side_t sides[NumVcs]);
+    logic [SumW-1:0] sum;
+    sum = '0;
+    for (int v = 0; v < NumVcs; v++) begin
+      if (sides[v].occ > CntW'(1)) sum += SumW'(sides[v].occ) - 1'b1;
+    end
+    return sum;
+  endfunction
+
+  // The packet rule for a marked head, the credit rule for any other flit
+  // that takes a credit
+  function automatic logic rule_ok(side_t sides[NumVcs], iflit_t flit);
+    side_t            side;
+    logic  [SumW-1:0] shared;
+    side   = sides[flit.in_vc];
+    shared = shared_of(sides);
+    if (side.left != '0)
+      return !flit.flit.head && !flit.pkt_credit && flit.flit.tail == (side.left == 4'd1);
+    if (flit.flit.head && flit.pkt_credit) begin
+      if (flit.length == '0 || 32'(flit.length) > MaxPacketFlits) return 1'b0;
+      if (flit.flit.tail != (flit.length == 4'd1)) return 1'b0;
+      if (side.occ == '0) return shared + SumW'(flit.length) - 1'b1 <= SumW'(SharedDepth);
+      return shared + SumW'(flit.length) <= SumW'(SharedDepth);
+    end
+    return !flit.pkt_credit && (side.occ == '0 || shared < SumW'(SharedDepth));
+  endfunction
+
+  side_t near_q[T][T][NumVcs];
+  side_t far_q [T][T][NumVcs];
+  side_t mid   [T][T][NumVcs];
+  side_t due   [T][T][NumVcs];
+  logic  take  [T][T];
 
   for (genvar i = 0; i < T; i++) begin : g_input
     for (genvar c = 0; c < T; c++) begin : g_tile
       assign take[i][c] = in_valid[i] && in_flit[i].out_port[IdxW-1:0] == idx_t'(c);
 
-      elh_credit_mirror #(
-          .Depth (Depth),
-          .NumVcs(NumVcs)
-      ) u_near (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .take_i     (take[i][c]),
-          .take_vc_i  (in_flit[i].in_vc),
-          .free_i     (in_crd[i][c].valid),
-          .free_vc_i  (in_crd[i][c].vc),
-          .ok_o       (near_ok[i][c]),
-          .occupancy_o(near_occ[i][c]),
-          .total_o    (near_total[i][c])
-      );
+      always_ff @(posedge clk) begin
+        for (int v = 0; v < NumVcs; v++) begin
+          side_t near;
+          side_t far;
+          near = near_q[i][c][v];
+          far  = far_q[i][c][v];
+          if (take[i][c] && in_flit[i].in_vc == vc_t'(v)) near = pass(near, in_flit[i]);
+          if (in_crd[i][c].valid && in_crd[i][c].vc == vc_t'(v)) near.occ = near.occ - 1'b1;
+          if (tile_valid[c][i] && tile_flit[c][i].in_vc == vc_t'(v))
+            far = pass(far, tile_flit[c][i]);
+          if (tile_crd[c][i].valid && tile_crd[c][i].vc == vc_t'(v)) far.occ = far.occ - 1'b1;
+          near_q[i][c][v] <= rst_n ? near : '0;
+          far_q[i][c][v]  <= rst_n ? far : '0;
+        end
+      end
 
-      elh_formal_mirror_check #(
-          .Depth (Depth),
-          .NumVcs(NumVcs)
-      ) u_near_check (
-          .rst_n      (rst_n),
-          .ok         (near_ok[i][c]),
-          .occupancy  (near_occ[i][c]),
-          .idle       (u_near.idle_q),
-          .total      (near_total[i][c]),
-          .shared_used(u_near.shared_used_q),
-          .shared_room(u_near.shared_room_q)
-      );
-
-      elh_credit_mirror #(
-          .Depth (Depth),
-          .NumVcs(NumVcs)
-      ) u_far (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .take_i     (tile_valid[c][i]),
-          .take_vc_i  (tile_flit[c][i].in_vc),
-          .free_i     (tile_crd[c][i].valid),
-          .free_vc_i  (tile_crd[c][i].vc),
-          .ok_o       (far_ok[i][c]),
-          .occupancy_o(far_occ[i][c]),
-          .total_o    (far_total[i][c])
-      );
-
-      elh_formal_mirror_check #(
-          .Depth (Depth),
-          .NumVcs(NumVcs)
-      ) u_far_check (
-          .rst_n      (rst_n),
-          .ok         (far_ok[i][c]),
-          .occupancy  (far_occ[i][c]),
-          .idle       (u_far.idle_q),
-          .total      (far_total[i][c]),
-          .shared_used(u_far.shared_used_q),
-          .shared_room(u_far.shared_room_q)
-      );
+      // Tile end after the flits now on the bus, oldest first
+      always_comb begin
+        for (int v = 0; v < NumVcs; v++) begin
+          due[i][c][v] = far_q[i][c][v];
+          if (tile_valid[c][i] && tile_flit[c][i].in_vc == vc_t'(v)) begin
+            due[i][c][v] = pass(due[i][c][v], tile_flit[c][i]);
+          end
+          mid[i][c][v] = due[i][c][v];
+          if (u_row.bus_valid_q[i] && u_row.bus_flit_q[i].out_port[IdxW-1:0] == idx_t'(c) &&
+              u_row.bus_flit_q[i].in_vc == vc_t'(v)) begin
+            due[i][c][v] = pass(due[i][c][v], u_row.bus_flit_q[i]);
+          end
+        end
+      end
 
       // The input port sends under its mirror (a_row_credit of elh_in_port),
       // the subswitch returns credits only for held entries (chain_sub).
       always_comb begin
         if (rst_n) begin
           if (take[i][c]) begin
-            assume (near_ok[i][c][in_flit[i].in_vc]);
+            assume (rule_ok(near_q[i][c], in_flit[i]));
           end
           if (tile_crd[c][i].valid) begin
-            assume (far_occ[i][c][tile_crd[c][i].vc] != '0);
+            assume (far_q[i][c][tile_crd[c][i].vc].occ >
+                    CntW'(far_q[i][c][tile_crd[c][i].vc].left));
+          end
+        end
+      end
+    end
+
+    // The flits of a packet under packet credits stay on its VC and tile
+    always_comb begin
+      if (rst_n && in_valid[i]) begin
+        for (int c = 0; c < T; c++) begin
+          if (near_q[i][c][in_flit[i].in_vc].left != '0) begin
+            assume (in_flit[i].out_port[IdxW-1:0] == idx_t'(c));
           end
         end
       end
@@ -277,25 +317,33 @@ module elh_formal_chain_row #(
       for (int i = 0; i < T; i++) begin
         for (int c = 0; c < T; c++) begin
           for (int v = 0; v < NumVcs; v++) begin
-            assert (near_occ[i][c][v] == far_occ[i][c][v] +
-                    CntW'(u_row.bus_valid_q[i] && u_row.bus_flit_q[i].out_port[IdxW-1:0] == idx_t'(c) &&
-                          u_row.bus_flit_q[i].in_vc == vc_t'(v)) +
-                    CntW'(tile_valid[c][i] && tile_flit[c][i].in_vc == vc_t'(v)) +
+            assert (near_q[i][c][v].occ == due[i][c][v].occ +
                     CntW'(u_row.crd_near_q[i][c].valid && u_row.crd_near_q[i][c].vc == vc_t'(v)) +
                     CntW'(u_row.crd_far_q[i][c].valid && u_row.crd_far_q[i][c].vc == vc_t'(v)));
+            assert (near_q[i][c][v].left == due[i][c][v].left);
+            assert (32'(near_q[i][c][v].occ) <= Depth && 32'(near_q[i][c][v].left) < MaxPacketFlits);
+            assert (far_q[i][c][v].occ >= CntW'(far_q[i][c][v].left));
+            if (near_q[i][c][v].left != '0) begin
+              for (int d = 0; d < T; d++) begin
+                if (d != c) assert (near_q[i][d][v].left == '0);
+              end
+            end
           end
+          assert (shared_of(near_q[i][c]) <= SumW'(SharedDepth));
           if (tile_valid[c][i]) begin
             assert (tile_flit[c][i].out_port[IdxW-1:0] == idx_t'(c));
             assert (32'(tile_flit[c][i].out_port) < Cfg.num_ports);
-            assert (far_ok[i][c][tile_flit[c][i].in_vc]);
+            assert (rule_ok(far_q[i][c], tile_flit[c][i]));
           end
-          assert (!in_crd[i][c].valid || near_occ[i][c][in_crd[i][c].vc] != '0);
+          assert (!in_crd[i][c].valid ||
+                  near_q[i][c][in_crd[i][c].vc].occ > CntW'(near_q[i][c][in_crd[i][c].vc].left));
           if (tile_valid[c][i] && tile_flit[c][i].flit.data[0]) begin
             assert (tracked_q && idx_t'(i) == watch_in_q && age_q == 2'd1);
           end
         end
         if (u_row.bus_valid_q[i]) begin
           assert (32'(u_row.bus_flit_q[i].out_port) < Cfg.num_ports);
+          assert (rule_ok(mid[i][u_row.bus_flit_q[i].out_port[IdxW-1:0]], u_row.bus_flit_q[i]));
           if (u_row.bus_flit_q[i].flit.data[0]) begin
             assert (tracked_q && idx_t'(i) == watch_in_q && age_q == 2'd0);
             assert (u_row.bus_flit_q[i] == tagged_q);
@@ -338,8 +386,15 @@ module elh_formal_chain_row #(
   always_comb begin
     if (rst_n) begin
       c_delivered : cover (tracked_q && tag_out);
-      c_stall : cover (!near_ok[0][0][0] && far_occ[0][0][0] != '0);
-      c_returned : cover (in_crd[0][0].valid && near_occ[0][0][in_crd[0][0].vc] > CntW'(1));
+      c_stall :
+      cover (near_q[0][0][0].occ != '0 && shared_of(
+          near_q[0][0]
+      ) == SumW'(SharedDepth) && far_q[0][0][0].occ != '0);
+      c_returned : cover (in_crd[0][0].valid && near_q[0][0][in_crd[0][0].vc].occ > CntW'(1));
+      c_packet_taken :
+      cover (tile_valid[0][0] && tile_flit[0][0].flit.head && tile_flit[0][0].pkt_credit &&
+             tile_flit[0][0].length == 4'd3);
+      c_packet_body : cover (tile_valid[0][0] && far_q[0][0][tile_flit[0][0].in_vc].left == 4'd1);
     end
   end
 

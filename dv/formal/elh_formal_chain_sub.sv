@@ -8,7 +8,7 @@ module elh_formal_chain_sub #(
     localparam int unsigned T = Cfg.tiles_per_side,
     localparam int unsigned IdxW = T > 1 ? $clog2(T) : 1,
     localparam int unsigned FlitBits = elh_pkg::VcWidth + 3 + DataBits,
-    localparam int unsigned   InBits   = elh_pkg::AgeWidth + elh_pkg::PortWidth +
+    localparam int unsigned   InBits   = 1 + elh_pkg::AgeWidth + elh_pkg::PortWidth +
                                          elh_pkg::VcWidth + FlitBits
 ) (
     input logic                        clk,
@@ -16,6 +16,7 @@ module elh_formal_chain_sub #(
     input logic                        in_early [T],
     input logic                        in_valid [T],
     input logic [          InBits-1:0] in_bits  [T],
+    input logic [                 3:0] in_length[T],
     input logic [            IdxW-1:0] watch_in,
     input logic                        tag,
     input logic                        crd_valid[T],
@@ -24,12 +25,15 @@ module elh_formal_chain_sub #(
 
   import elh_pkg::*;
 
-  // Data bit 0 is the tag, the bits above it the source input
+  // Data bit 0 is the tag, the bits above it the source input and the mark
+  // of a flit sent under packet credits
   localparam int unsigned SrcLsb = 1;
+  localparam int unsigned ResBit = SrcLsb + IdxW;
   localparam int unsigned Depth = Cfg.row_buf_depth;
   localparam int unsigned CntW = $clog2(Depth + 1);
   localparam int unsigned Slots = Depth - NumVcs + 1;
   localparam int unsigned FlightW = 5;
+  localparam int unsigned SumW = CntW + 3;
 
   typedef logic [VcWidth-1:0] vc_t;
   typedef logic [IdxW-1:0] idx_t;
@@ -43,6 +47,7 @@ module elh_formal_chain_sub #(
   } flit_t;
 
   typedef struct packed {
+    logic                 pkt_credit;
     logic [AgeWidth-1:0]  age;
     logic [PortWidth-1:0] out_port;
     logic [VcWidth-1:0]   in_vc;
@@ -69,58 +74,93 @@ module elh_formal_chain_sub #(
   // --------------------------------------------------------------------------
   // Row buffer inputs
   // --------------------------------------------------------------------------
-  // Every input follows the credit rule of its row buffer, as the row credit
-  // mirror of elh_in_port does, and sends only to this column.
-  logic                tracked_q;
-  logic                delivered_q;
-  logic                write_tagged;
-  iflit_t              in_flit      [T];
-  crd_t                row_crd      [T];
-  logic   [NumVcs-1:0] row_ok       [T];
-  logic   [  CntW-1:0] row_occ      [T] [NumVcs];
-  logic   [  CntW-1:0] row_total    [T];
+  // Every input sends only to this column and follows the row credit rule as
+  // the input port does. A head with pkt_credit takes the credits of all
+  // in_length flits of its packet, and the rest of that packet follows on
+  // its VC and channel without credits. Any other flit takes one credit.
+  logic              tracked_q;
+  logic              delivered_q;
+  logic              write_tagged;
+  iflit_t            in_flit      [T];
+  crd_t              row_crd      [T];
+  logic   [CntW-1:0] row_occ      [T] [NumVcs];
+  logic   [     3:0] row_left     [T] [NumVcs];
+  idx_t              row_chan     [T] [NumVcs];
+  logic   [SumW-1:0] row_shared   [T];
+  logic   [   T-1:0] in_reserved;
 
   assign write_tagged = tag && !tracked_q && !delivered_q && in_valid[watch_in_q];
 
   for (genvar i = 0; i < T; i++) begin : g_in
+    vc_t  in_vc;
+    idx_t in_chan;
+
+    assign in_vc = in_flit[i].in_vc;
+    assign in_chan = in_flit[i].out_port[IdxW+:IdxW];
+    assign in_reserved[i] = in_valid[i] &&
+        (row_left[i][in_vc] != '0 || (in_flit[i].flit.head && in_flit[i].pkt_credit));
+
     always_comb begin
       in_flit[i] = iflit_t'(in_bits[i]);
       in_flit[i].flit.data[0] = write_tagged && idx_t'(i) == watch_in_q;
       in_flit[i].flit.data[SrcLsb+:IdxW] = idx_t'(i);
+      in_flit[i].flit.data[ResBit] = row_left[i][in_flit[i].in_vc] != '0 ||
+          (in_flit[i].flit.head && in_flit[i].pkt_credit);
     end
 
-    elh_credit_mirror #(
-        .Depth (Depth),
-        .NumVcs(NumVcs)
-    ) u_mirror (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .take_i     (in_valid[i]),
-        .take_vc_i  (in_flit[i].in_vc),
-        .free_i     (row_crd[i].valid),
-        .free_vc_i  (row_crd[i].vc),
-        .ok_o       (row_ok[i]),
-        .occupancy_o(row_occ[i]),
-        .total_o    (row_total[i])
-    );
+    always_comb begin
+      row_shared[i] = '0;
+      for (int v = 0; v < NumVcs; v++) begin
+        if (row_occ[i][v] > CntW'(1)) row_shared[i] += SumW'(row_occ[i][v]) - 1'b1;
+      end
+    end
 
-    elh_formal_mirror_check #(
-        .Depth (Depth),
-        .NumVcs(NumVcs)
-    ) u_mirror_check (
-        .rst_n      (rst_n),
-        .ok         (row_ok[i]),
-        .occupancy  (row_occ[i]),
-        .idle       (u_mirror.idle_q),
-        .total      (row_total[i]),
-        .shared_used(u_mirror.shared_used_q),
-        .shared_room(u_mirror.shared_room_q)
-    );
+    // Mirror of the row credits
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        for (int v = 0; v < NumVcs; v++) begin
+          row_occ[i][v]  <= '0;
+          row_left[i][v] <= '0;
+          row_chan[i][v] <= '0;
+        end
+      end else begin
+        for (int v = 0; v < NumVcs; v++) begin
+          logic [CntW-1:0] take;
+          take = '0;
+          if (in_valid[i] && in_vc == vc_t'(v)) begin
+            if (row_left[i][v] != '0) begin
+              row_left[i][v] <= row_left[i][v] - 1'b1;
+            end else if (in_flit[i].flit.head && in_flit[i].pkt_credit) begin
+              take = CntW'(in_length[i]);
+              row_left[i][v] <= in_length[i] - 1'b1;
+              row_chan[i][v] <= in_chan;
+            end else begin
+              take = CntW'(1);
+            end
+          end
+          row_occ[i][v] <= row_occ[i][v] + take - CntW'(row_crd[i].valid && row_crd[i].vc == vc_t'(v));
+        end
+      end
+    end
 
     always_comb begin
       if (rst_n && in_valid[i]) begin
-        assume (row_ok[i][in_flit[i].in_vc]);
         assume (in_flit[i].out_port == PortWidth'(0) || in_flit[i].out_port == PortWidth'(2));
+        if (row_left[i][in_vc] != '0) begin
+          assume (!in_flit[i].flit.head && !in_flit[i].pkt_credit && in_chan == row_chan[i][in_vc]);
+          assume (in_flit[i].flit.tail == (row_left[i][in_vc] == 4'd1));
+        end else if (in_flit[i].flit.head && in_flit[i].pkt_credit) begin
+          assume (in_length[i] >= 4'd1 && 32'(in_length[i]) <= MaxPacketFlits);
+          assume (in_flit[i].flit.tail == (in_length[i] == 4'd1));
+          if (row_occ[i][in_vc] == '0) begin
+            assume (row_shared[i] + SumW'(in_length[i]) - 1'b1 <= SumW'(Depth - NumVcs));
+          end else begin
+            assume (row_shared[i] + SumW'(in_length[i]) <= SumW'(Depth - NumVcs));
+          end
+        end else begin
+          assume (!in_flit[i].pkt_credit);
+          assume (row_occ[i][in_vc] == '0 || row_shared[i] < SumW'(Depth - NumVcs));
+        end
       end
     end
   end
@@ -223,6 +263,14 @@ module elh_formal_chain_sub #(
   logic   [FlightW-1:0] tag_place;
   logic   [FlightW-1:0] out_count;
 
+  // The channel does not carry the packet-credit mark
+  iflit_t               tag_flit;
+
+  always_comb begin
+    tag_flit            = in_flit[watch_in_q];
+    tag_flit.pkt_credit = 1'b0;
+  end
+
   assign tagged_vc   = tagged_q.in_vc;
   assign tagged_chan = tagged_q.out_port[IdxW+:IdxW];
 
@@ -251,7 +299,7 @@ module elh_formal_chain_sub #(
     end else begin
       if (write_tagged) begin
         tracked_q <= 1'b1;
-        tagged_q  <= in_flit[watch_in_q];
+        tagged_q  <= tag_flit;
         ahead_q   <= FlightW'(list_count[watch_in_q][list_of(in_flit[watch_in_q])]);
         behind_q  <= list_count[watch_in_q][list_of(in_flit[watch_in_q])] != '0;
       end else if (tracked_q && stream_out && ahead_q != '0) begin
@@ -344,9 +392,14 @@ module elh_formal_chain_sub #(
     if (rst_n) begin
       for (int i = 0; i < T; i++) begin
         for (int v = 0; v < NumVcs; v++) begin
-          assert (row_occ[i][v] == vc_count[i][v] +
+          assert (row_occ[i][v] == vc_count[i][v] + CntW'(row_left[i][v]) +
                   CntW'(u_sub.crd_q[i].valid && u_sub.crd_q[i].vc == vc_t'(v)));
+          assert (32'(row_occ[i][v]) <= Depth && row_left[i][v] < 4'(MaxPacketFlits));
+          if (row_left[i][v] != '0) begin
+            assert (open_in_q[i][v] && open_chan_q[i][v] == row_chan[i][v]);
+          end
         end
+        assert (row_shared[i] <= SumW'(Depth - NumVcs));
         for (int l = 0; l < NumLists; l++) begin
           for (int s = 0; s < Slots; s++) begin
             if (CntW'(s) < list_count[i][l]) begin
@@ -372,6 +425,7 @@ module elh_formal_chain_sub #(
               if (CntW'(s) < list_count[i][v*T+j] && list_mark[i][v*T+j][s]) begin
                 marks += 1'b1;
                 assert (list_head[i][v*T+j][s] && !list_tail[i][v*T+j][s]);
+                assert (!list_data[i][v*T+j][s][ResBit]);
                 if (framed_q) begin
                   assert (open_in_q[i][v] && open_chan_q[i][v] == idx_t'(j));
                 end
@@ -417,9 +471,12 @@ module elh_formal_chain_sub #(
   // before it. Row credits return only for held entries, and every channel
   // flit takes a column credit. The head of a packet whose tail is not yet
   // in the row buffer leaves only as the one packet of its VC there, which
-  // holds while the inputs frame their packets as the input port does.
+  // holds while the inputs frame their packets as the input port does, or
+  // when it was sent under packet credits. The row buffer model checks that
+  // every write, also one without a credit of its own, finds its room.
   logic [T-1:0] read_open;
   logic [T-1:0] read_alone;
+  logic [T-1:0] read_early;
 
   for (genvar i = 0; i < T; i++) begin : g_read
     logic [$clog2(NumLists)-1:0] prop_list;
@@ -429,6 +486,58 @@ module elh_formal_chain_sub #(
     assign prop_list = {prop_vc, u_sub.u_alloc.prop_chan_q[i]};
     assign read_open[i] = u_sub.rd_valid[i] && list_mark[i][prop_list][0];
     assign read_alone[i] = vc_count[i][prop_vc] == list_count[i][prop_list];
+    // A marked head read before its tail is written, past an older packet of
+    // its VC. A list without a tail holds only the packet still to be
+    // completed.
+    logic tail_listed;
+
+    always_comb begin
+      tail_listed = 1'b0;
+      for (int s = 0; s < Slots; s++) begin
+        if (CntW'(s) < list_count[i][prop_list] && list_tail[i][prop_list][s]) tail_listed = 1'b1;
+      end
+    end
+
+    assign read_early[i] = u_sub.rd_valid[i] && row_left[i][prop_vc] != '0 &&
+        u_sub.u_alloc.prop_chan_q[i] == row_chan[i][prop_vc] && list_head[i][prop_list][0] &&
+        list_data[i][prop_list][0][ResBit] && !tail_listed && !read_alone[i];
+  end
+
+  // The older packet passed by an early read keeps waiting until the tail
+  // of the marked packet is on its channel
+  logic [NumVcs-1:0] passing_q       [T];
+  idx_t              passing_chan_q  [T] [NumVcs];
+  logic [     T-1:0] reserved_passed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < T; i++) begin
+        passing_q[i] <= '0;
+        for (int v = 0; v < NumVcs; v++) passing_chan_q[i][v] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < T; i++) begin
+        vc_t vc;
+        vc = u_sub.u_alloc.prop_vc_q[i];
+        if (read_early[i]) begin
+          passing_q[i][vc]      <= 1'b1;
+          passing_chan_q[i][vc] <= u_sub.u_alloc.prop_chan_q[i];
+        end else if (u_sub.rd_valid[i] && u_sub.u_alloc.prop_chan_q[i] != passing_chan_q[i][vc]) begin
+          passing_q[i][vc] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar j = 0; j < T; j++) begin : g_passed
+    idx_t src;
+    vc_t  vc;
+
+    assign src = ch_flit[j].flit.data[SrcLsb+:IdxW];
+    assign vc = ch_flit[j].in_vc;
+    assign reserved_passed[j] = ch_valid[j] && ch_flit[j].flit.tail &&
+        ch_flit[j].flit.data[ResBit] && passing_q[src][vc] && passing_chan_q[src][vc] == idx_t'(j) &&
+        vc_count[src][vc] != '0;
   end
 
   // A flit of input 0 on VC 0 leaves on channel 1 past an older flit of
@@ -453,7 +562,7 @@ module elh_formal_chain_sub #(
         assert (!u_sub.u_alloc.gnt_any[j] || u_sub.u_alloc.crd_ok[j][u_sub.u_alloc.gnt_outvc[j]]);
       end
       for (int i = 0; i < T; i++) begin
-        assert (!row_crd[i].valid || row_occ[i][row_crd[i].vc] != '0);
+        assert (!row_crd[i].valid || row_occ[i][row_crd[i].vc] > CntW'(row_left[i][row_crd[i].vc]));
         assert (!framed_q || !read_open[i] || read_alone[i]);
       end
     end
@@ -467,10 +576,14 @@ module elh_formal_chain_sub #(
     if (rst_n) begin
       c_delivered : cover (tracked_q && tag_out);
       c_delivered_behind : cover (tracked_q && tag_out && behind_q);
-      c_stall : cover (!row_ok[0][0] && list_count[0][0] != '0);
+      c_stall :
+      cover (row_occ[0][0] != '0 && row_shared[0] == SumW'(Depth - NumVcs) &&
+             list_count[0][0] != '0);
       c_vc_full : cover (32'(list_count[0][0]) == Slots);
       c_passed : cover (passed);
       c_open_alone : cover (read_open[0]);
+      c_reserved_early : cover (|read_early);
+      c_reserved_passed : cover (|reserved_passed);
     end
   end
 

@@ -58,7 +58,9 @@ module elh_formal_path #(
     logic [DataBits-1:0] data;
   } flit_t;
 
+  // Flit-by-flit traffic only, so the packet-credit mark stays clear
   typedef struct packed {
+    logic                 pkt_credit;
     logic [AgeWidth-1:0]  age;
     logic [PortWidth-1:0] out_port;
     logic [VcWidth-1:0]   in_vc;
@@ -114,7 +116,7 @@ module elh_formal_path #(
 
   for (genvar i = 0; i < T; i++) begin : g_in
     always_comb begin
-      in_flit[i]                           = iflit_t'(in_bits[i]);
+      in_flit[i]                           = iflit_t'({1'b0, in_bits[i]});
       in_flit[i].flit.data[TagBit]         = write_tagged && idx_t'(i) == watch_in_q;
       in_flit[i].flit.data[SrcLsb+:IdxW]   = idx_t'(i);
       in_flit[i].flit.data[VcLsb+:VcWidth] = in_flit[i].in_vc;
@@ -178,7 +180,7 @@ module elh_formal_path #(
   iflit_t              other_flit;
 
   always_comb begin
-    other_flit                   = iflit_t'(other_bits);
+    other_flit                   = iflit_t'({1'b0, other_bits});
     other_flit.flit.data[TagBit] = 1'b0;
   end
 

@@ -137,6 +137,8 @@ module sub_track #(
         int unsigned leaving;
         flit    = in_flit[tag_input];
         leaving = 0;
+        // The channel does not carry the packet-credit mark
+        flit.pkt_credit = 1'b0;
         for (int c = 0; c < T; c++) begin
           for (int j = 0; j < T; j++) begin
             if (ch_valid[c][j] && 32'(ch_flit[c][j].flit.data[7:0]) == tag_input &&

@@ -21,8 +21,9 @@ module tb_sub;
   localparam int unsigned HangLimit = 4000;
 
   typedef iflit_default_t iflit_t;
+  typedef int unsigned cycle_map_t[int unsigned];
 
-  localparam int unsigned DataW = $bits(iflit_t) - AgeWidth - PortWidth - 2 * VcWidth - 3;
+  localparam int unsigned DataW = $bits(iflit_t) - AgeWidth - PortWidth - 2 * VcWidth - 4;
 
   // --------------------------------------------------------------------------
   // Clock, reset, DUT
@@ -117,6 +118,7 @@ module tb_sub;
   bit          [63:0] port_mask;
   int unsigned        vc_mask;
   bit                 drain_phases;
+  int unsigned        reserve_percent;
 
   // --------------------------------------------------------------------------
   // Model state
@@ -128,6 +130,14 @@ module tb_sub;
   iflit_t             in_flight         [T][     T] [NumVcs] [$];
   // Row buffer credit mirror of each input: [input][tile][input VC]
   int unsigned        row_occ           [T][     T] [NumVcs];
+  // Flits left of a packet sent under packet credits, and sends held back
+  // by a directed test: [input][input VC]
+  int unsigned        reserved_left     [T][NumVcs];
+  bit                 hold_tail         [T][NumVcs];
+  bit                 stall_vc          [T][NumVcs];
+  // Cycles in which each flit was sent and delivered, by sequence number
+  cycle_map_t         sent_cycle;
+  cycle_map_t         out_cycle;
   // Column buffers: [tile][channel][output VC]
   int unsigned        col_occ           [T][     T] [NumVcs];
   // Open packet on each column channel VC
@@ -180,6 +190,18 @@ module tb_sub;
     return occ[vc] == 0 || shared_used < depth - NumVcs;
   endfunction
 
+  // The same rule for all flits of a packet taken at its head
+  function automatic bit packet_ok(int unsigned occ[NumVcs], int unsigned vc, int unsigned length,
+                                   int unsigned depth);
+    int unsigned shared_used;
+    shared_used = 0;
+    for (int v = 0; v < vcs; v++) begin
+      if (occ[v] > 1) shared_used += occ[v] - 1;
+    end
+    if (occ[vc] == 0) return shared_used + length - 1 <= depth - NumVcs;
+    return shared_used + length <= depth - NumVcs;
+  endfunction
+
   // a is older than b under the arrival stamp rule
   function automatic bit older(int unsigned a, int unsigned b);
     int unsigned diff;
@@ -213,6 +235,10 @@ module tb_sub;
   // Source input is kept in the low data bits, the sequence number above it
   function automatic int unsigned source_of(iflit_t flit);
     return 32'(flit.flit.data[7:0]);
+  endfunction
+
+  function automatic int unsigned seq_of(iflit_t flit);
+    return 32'(flit.flit.data[31:8]);
   endfunction
 
   // Oldest flit in flight from one input and input VC toward one channel
@@ -330,6 +356,9 @@ module tb_sub;
           expected = in_flight[c][src][vc][index];
           in_flight[c][src][vc].delete(index);
         end
+        // The column side has no use for the packet-credit mark
+        expected.pkt_credit = 1'b0;
+        out_cycle[seq_of(flit)] = now;
         if (flit !== expected) begin
           fail($sformatf(
                "tile %0d channel %0d flit from input %0d VC %0d out of order or corrupt",
@@ -506,6 +535,30 @@ module tb_sub;
   // --------------------------------------------------------------------------
   // Inputs: one flit per cycle under the row buffer credit rule
   // --------------------------------------------------------------------------
+  // Flits of the packet at the front of a VC, 0 while its tail is not queued
+  function automatic int unsigned packet_length(int unsigned input_idx, int unsigned vc);
+    for (int n = 0; n < pending[input_idx][vc].size(); n++) begin
+      if (pending[input_idx][vc][n].flit.tail) return n + 1;
+    end
+    return 0;
+  endfunction
+
+  // The rest of a packet under packet credits needs no credit. A marked head
+  // needs the credits of all its flits, any other flit one credit.
+  function automatic bit can_send(int unsigned input_idx, int unsigned vc);
+    iflit_t      front;
+    int unsigned c;
+    front = pending[input_idx][vc][0];
+    c     = tile_of(32'(front.out_port));
+    if (stall_vc[input_idx][vc] || (front.flit.tail && hold_tail[input_idx][vc])) return 1'b0;
+    if (reserved_left[input_idx][vc] != 0) return 1'b1;
+    if (front.flit.head && front.pkt_credit) begin
+      return packet_length(input_idx, vc) != 0 &&
+          packet_ok(row_occ[input_idx][c], vc, packet_length(input_idx, vc), RowDepth);
+    end
+    return rule_ok(row_occ[input_idx][c], vc, RowDepth);
+  endfunction
+
   function automatic void drive_inputs(bit generate_packets);
     for (int i = 0; i < tiles; i++) begin
       int unsigned ready[$];
@@ -521,21 +574,34 @@ module tb_sub;
       end
 
       for (int v = 0; v < vcs; v++) begin
-        if (pending[i][v].size() != 0 && rule_ok(
-                row_occ[i][tile_of(32'(pending[i][v][0].out_port))], v, RowDepth
-            )) begin
-          ready.push_back(v);
-        end
+        if (pending[i][v].size() != 0 && can_send(i, v)) ready.push_back(v);
       end
 
       if (ready.size() != 0 && percent(send_percent)) begin
         int unsigned vc;
         int unsigned c;
+        int unsigned length;
+        bit          reserve;
         iflit_t      flit;
-        vc   = ready[$urandom%ready.size()];
+        vc = ready[$urandom%ready.size()];
+        length = packet_length(i, vc);
         flit = pending[i][vc].pop_front();
-        c    = tile_of(32'(flit.out_port));
-        row_occ[i][c][vc]++;
+        c = tile_of(32'(flit.out_port));
+
+        // A whole packet whose credits are free may take them all at its head
+        reserve = flit.flit.head && !flit.pkt_credit && length != 0 &&
+            packet_ok(row_occ[i][c], vc, length, RowDepth);
+        if (reserve && percent(reserve_percent)) flit.pkt_credit = 1'b1;
+
+        if (reserved_left[i][vc] != 0) begin
+          reserved_left[i][vc]--;
+        end else if (flit.pkt_credit) begin
+          row_occ[i][c][vc] += length;
+          reserved_left[i][vc] = length - 1;
+        end else begin
+          row_occ[i][c][vc]++;
+        end
+        sent_cycle[seq_of(flit)] = now;
         in_flight[c][i][vc].push_back(flit);
         in_valid[i] = 1'b1;
         in_flit[i]  = flit;
@@ -575,6 +641,11 @@ module tb_sub;
 
   function automatic void final_checks();
     for (int i = 0; i < tiles; i++) begin
+      for (int v = 0; v < vcs; v++) begin
+        if (reserved_left[i][v] != 0) begin
+          fail($sformatf("input %0d VC %0d: packet under packet credits not finished", i, v));
+        end
+      end
       for (int c = 0; c < tiles; c++) begin
         for (int v = 0; v < vcs; v++) begin
           if (row_occ[i][c][v] != 0) begin
@@ -762,6 +833,7 @@ module tb_sub;
   endtask
 
   `include "dv/unit/sub/tb_sub_blocked.svh"
+  `include "dv/unit/sub/tb_sub_reserved.svh"
 
   // --------------------------------------------------------------------------
   // Main
@@ -771,6 +843,8 @@ module tb_sub;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     // Fewer cycles on larger arrays keep every run within a few minutes
     if (!$value$plusargs("cycles=%d", traffic_cycles)) traffic_cycles = 192000 / (T * T);
+    // Percentage of the whole packets that take their row credits at the head
+    if (!$value$plusargs("reserve=%d", reserve_percent)) reserve_percent = 0;
     void'($urandom(seed));
     tiles         = T;
     vcs           = NumVcs;
@@ -797,6 +871,9 @@ module tb_sub;
       "boundary": ;
       "matching": ;
       "blocked_head": ;
+      "reserved_pass": ;
+      "unmarked_wait": ;
+      "reserved_stream": ;
       "stream": begin
         gen_percent   = 100;
         send_percent  = 100;
@@ -819,6 +896,11 @@ module tb_sub;
     age_checks        = 0;
     gate_en           = 1'b1;
     foreach (row_occ[i, c, v]) row_occ[i][c][v] = 0;
+    foreach (reserved_left[i, v]) begin
+      reserved_left[i][v] = 0;
+      hold_tail[i][v]     = 1'b0;
+      stall_vc[i][v]      = 1'b0;
+    end
     foreach (col_occ[c, j, v]) begin
       col_occ[c][j][v]    = 0;
       open_valid[c][j][v] = 1'b0;
@@ -836,12 +918,15 @@ module tb_sub;
     repeat (2) @(negedge clk);
 
     case (test_name)
-      "latency":      test_latency();
-      "dr1":          test_dr1();
-      "boundary":     test_boundary();
-      "matching":     test_matching();
-      "blocked_head": test_blocked_head();
-      default:        test_random();
+      "latency":         test_latency();
+      "dr1":             test_dr1();
+      "boundary":        test_boundary();
+      "matching":        test_matching();
+      "blocked_head":    test_blocked_head();
+      "reserved_pass":   test_reserved_pass(1'b1);
+      "unmarked_wait":   test_reserved_pass(1'b0);
+      "reserved_stream": test_reserved_stream();
+      default:           test_random();
     endcase
     final_checks();
 
