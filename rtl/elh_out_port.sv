@@ -5,38 +5,45 @@
 module elh_out_port #(
     parameter  elh_pkg::cfg_t Cfg    = elh_pkg::CfgDefault,
     parameter  type           flit_t = elh_pkg::flit_default_t,
+    parameter  int unsigned   Port   = 0,
     localparam int unsigned   T      = Cfg.tiles_per_side,
     localparam int unsigned   SrcW   = T > 1 ? $clog2(T) : 1
 ) (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  logic                                       grant_valid_i,
-    input  flit_t                                      grant_flit_i,
-    input  logic             [               SrcW-1:0] grant_src_i,
-    output logic             [    elh_pkg::NumVcs-1:0] vc_held_o,
-    output logic             [               SrcW-1:0] vc_owner_o     [elh_pkg::NumVcs],
-    output logic             [    elh_pkg::NumVcs-1:0] vc_credit_ok_o,
-    output logic                                       egress_ready_o,
-    input  logic             [                    7:0] col_occupancy_i,
-    input  logic             [elh_pkg::AllowWidth-1:0] allowance_i,
-    output logic                                       out_valid_o,
-    input  logic                                       out_ready_i,
-    output flit_t                                      out_flit_o,
-    input  logic                                       out_crd_valid_i,
-    input  logic             [   elh_pkg::VcWidth-1:0] out_crd_vc_i,
-    input  logic             [ elh_pkg::HintWidth-1:0] out_hint_i,
-    output logic                                       sent_o,
-    output logic                                       sent_tail_o,
-    input  logic                                       block_i,
-    input  elh_pkg::sleep_e                            sleep_i,
-    input  logic                                       shed_i,
-    input  elh_pkg::crd_t                              in_crd_i,
-    input  logic             [ elh_pkg::HintWidth-1:0] hint_i,
-    output logic                                       in_crd_valid_o,
-    output logic             [   elh_pkg::VcWidth-1:0] in_crd_vc_o,
-    output logic             [ elh_pkg::HintWidth-1:0] in_hint_o,
-    output elh_pkg::status_t                           status_o,
-    output logic                                       drained_o
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic                                             grant_valid_i,
+    input  flit_t                                            grant_flit_i,
+    input  logic               [                   SrcW-1:0] grant_src_i,
+    output logic               [        elh_pkg::NumVcs-1:0] vc_held_o,
+    output logic               [                   SrcW-1:0] vc_owner_o     [elh_pkg::NumVcs],
+    output logic               [        elh_pkg::NumVcs-1:0] vc_credit_ok_o,
+    output logic                                             egress_ready_o,
+    input  logic               [                        7:0] col_occupancy_i,
+    input  logic               [    elh_pkg::AllowWidth-1:0] allowance_i,
+    output logic                                             out_valid_o,
+    input  logic                                             out_ready_i,
+    output flit_t                                            out_flit_o,
+    input  logic                                             out_crd_valid_i,
+    input  logic               [       elh_pkg::VcWidth-1:0] out_crd_vc_i,
+    input  logic               [     elh_pkg::HintWidth-1:0] out_hint_i,
+    output logic                                             sent_o,
+    output logic                                             sent_tail_o,
+    input  logic                                             block_i,
+    input  elh_pkg::sleep_e                                  sleep_i,
+    input  logic                                             shed_i,
+    input  elh_pkg::crd_t                                    in_crd_i,
+    input  logic               [     elh_pkg::HintWidth-1:0] hint_i,
+    output logic                                             in_crd_valid_o,
+    output logic               [       elh_pkg::VcWidth-1:0] in_crd_vc_o,
+    output logic               [     elh_pkg::HintWidth-1:0] in_hint_o,
+    output elh_pkg::status_t                                 status_o,
+    output logic                                             drained_o,
+    input  logic               [elh_pkg::MarkQueueWidth-1:0] col_flits_i,
+    input  elh_pkg::mark_cfg_t                               mark_cfg_i,
+    output logic               [elh_pkg::MarkQueueWidth-1:0] queue_o,
+    output logic                                             mark_o,
+    output logic               [ elh_pkg::MarkDrawWidth-1:0] draw_o,
+    output logic                                             marked_o
 );
 
   import elh_pkg::*;
@@ -103,6 +110,57 @@ module elh_out_port #(
   );
 
   // --------------------------------------------------------------------------
+  // Congestion mark
+  // --------------------------------------------------------------------------
+  logic  [MarkQueueWidth-1:0] queue;
+  logic                       mark;
+  logic                       ect;
+  logic                       ce;
+  logic                       marked_q;
+  flit_t                      fifo_flit;
+
+  elh_mark #(
+      .Port(Port)
+  ) u_mark (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cfg_i  (mark_cfg_i),
+      .queue_i(queue),
+      .mark_o (mark),
+      .draw_o (draw_o)
+  );
+
+  // A flit type too narrow for the mark bits, as in some formal wrappers, is
+  // never marked. The indices fall back to 0 there to stay in range.
+  localparam int unsigned DataBits = $bits(grant_flit_i.data);
+  localparam bit HasMarks = DataBits > HdrCeBit;
+  localparam int unsigned EctIndex = HasMarks ? HdrEctBit : 0;
+  localparam int unsigned CeIndex = HasMarks ? HdrCeBit : 0;
+
+  // The decision is registered, so the grant adds only one gate to ce
+  assign ect = HasMarks && grant_flit_i.data[EctIndex];
+  assign ce  = HasMarks && grant_flit_i.data[CeIndex];
+
+  always_comb begin
+    fifo_flit = grant_flit_i;
+    if (HasMarks) begin
+      fifo_flit.data[CeIndex] = ce || (grant_flit_i.head && ect && mark);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marked_q <= 1'b0;
+    end else begin
+      marked_q <= grant_valid_i && grant_flit_i.head && ect && !ce && mark;
+    end
+  end
+
+  assign queue_o  = queue;
+  assign mark_o   = mark;
+  assign marked_o = marked_q;
+
+  // --------------------------------------------------------------------------
   // Egress FIFO
   // --------------------------------------------------------------------------
   // The head entry is out_flit_o itself, the other entries wait behind it.
@@ -155,10 +213,10 @@ module elh_out_port #(
     if (load_spare) begin
       head_q <= spare_q[rd_ptr_q];
     end else if (load_grant) begin
-      head_q <= grant_flit_i;
+      head_q <= fifo_flit;
     end
     if (spare_push) begin
-      spare_q[wr_ptr_q] <= grant_flit_i;
+      spare_q[wr_ptr_q] <= fifo_flit;
     end
   end
 
@@ -172,6 +230,9 @@ module elh_out_port #(
   assign sent_tail_o    = sending && head_q.tail;
   assign out_flit_o     = head_q;
   assign drained_o      = !head_valid_q && spare_empty && (vc_held_q == '0);
+
+  // Both terms are registers and count exactly, so the sum needs no clamp
+  assign queue          = col_flits_i + MarkQueueWidth'(fill);
 
   // --------------------------------------------------------------------------
   // Upstream credit and hint
@@ -244,7 +305,35 @@ module elh_out_port #(
   initial begin
     assert (FifoDepth >= 2)
     else $fatal(1, "%m: egress FIFO below two entries");
+    assert (T * Cfg.col_buf_depth + FifoDepth < (1 << MarkQueueWidth))
+    else $fatal(1, "%m: queue measure does not fit its width");
   end
+
+  flit_t grant_unmarked;
+  flit_t fifo_unmarked;
+
+  always_comb begin
+    grant_unmarked               = grant_flit_i;
+    grant_unmarked.data[CeIndex] = 1'b0;
+    fifo_unmarked                = fifo_flit;
+    fifo_unmarked.data[CeIndex]  = 1'b0;
+  end
+
+  a_ce_needs_ect :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    HasMarks && grant_valid_i && fifo_flit.data[CeIndex] && !ce |-> ect && grant_flit_i.head);
+
+  a_ce_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grant_valid_i && ce |-> fifo_flit.data[CeIndex]);
+
+  a_mark_one_bit :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid_i |-> fifo_unmarked == grant_unmarked);
+
+  a_marked_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) marked_q |-> $past(
+      grant_valid_i && fifo_flit.data[CeIndex] && !ce
+  ));
 
   a_head_vc_free :
   assert property (@(posedge clk) disable iff (!rst_n)

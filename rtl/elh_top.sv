@@ -103,7 +103,8 @@ module elh_top #(
   err_cfg_t                    err_cfg;
   logic        [NumCauses-1:0] err_clear;
   err_status_t                 err_status;
-  cnt_inc_t                    cnt_inc    [P];
+  cnt_inc_t                    cnt_inc    [           P];
+  mark_cfg_t                   mark_cfg   [NumMarkRoles];
 
   elh_csr #(
       .Cfg      (Cfg),
@@ -134,7 +135,8 @@ module elh_top #(
       .cnt_inc_i     (cnt_inc),
       .err_cfg_o     (err_cfg),
       .err_clear_o   (err_clear),
-      .err_status_i  (err_status)
+      .err_status_i  (err_status),
+      .mark_cfg_o    (mark_cfg)
   );
 
   // --------------------------------------------------------------------------
@@ -224,12 +226,24 @@ module elh_top #(
   );
 
   // --------------------------------------------------------------------------
+  // Congestion marking
+  // --------------------------------------------------------------------------
+  // The testbenches read the four hook arrays, so their names stay fixed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the testbenches only
+  logic      [MarkQueueWidth-1:0] mark_queue   [P];
+  logic                           mark_decision[P];
+  logic                           mark_grant   [P];
+  logic      [ MarkDrawWidth-1:0] mark_draw    [P];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // --------------------------------------------------------------------------
   // Error block
   // --------------------------------------------------------------------------
-  in_event_t              port_event [P];
-  logic      [NumVcs-1:0] port_queued[P];
-  logic      [NumVcs-1:0] port_moved [P];
-  in_scan_t               in_scan    [P];
+  in_event_t                      port_event   [P];
+  logic      [        NumVcs-1:0] port_queued  [P];
+  logic      [        NumVcs-1:0] port_moved   [P];
+  in_scan_t                       in_scan      [P];
 
   elh_err #(
       .Cfg(Cfg)
@@ -282,18 +296,20 @@ module elh_top #(
     logic      [  SrcW-1:0] vc_owner      [NumVcs];
     logic      [NumVcs-1:0] vc_credit_ok;
     logic                   egress_ready;
-
-    // The committed count covers the column buffer, so its occupancy is not
-    // read here.
-    /* verilator lint_off UNUSEDSIGNAL */
     logic      [       7:0] col_occupancy;
-    /* verilator lint_on UNUSEDSIGNAL */
+    mark_cfg_t              port_mark_cfg;
+    logic                   marked;
 
     in_event_t              in_event;
     logic      [NumVcs-1:0] vc_queued;
     logic      [NumVcs-1:0] vc_moved;
 
     assign flit_granted[p] = grant_valid;
+    assign mark_grant[p] = grant_valid && grant_flit.head;
+
+    // Set r serves role r + 1, and an unused port never marks
+    assign port_mark_cfg = port_cfg[p].role == RoleUnused ? MarkCfgReset
+                         : mark_cfg[32'(port_cfg[p].role) - 1];
 
     elh_in_port #(
         .Cfg    (Cfg),
@@ -365,7 +381,8 @@ module elh_top #(
 
     elh_out_port #(
         .Cfg   (Cfg),
-        .flit_t(flit_t)
+        .flit_t(flit_t),
+        .Port  (p)
     ) u_out_port (
         .clk            (clk),
         .rst_n          (core_rst_n),
@@ -395,7 +412,13 @@ module elh_top #(
         .in_crd_vc_o    (in_crd_vc[p]),
         .in_hint_o      (in_hint[p]),
         .status_o       (status[p]),
-        .drained_o      (drained[p])
+        .drained_o      (drained[p]),
+        .col_flits_i    (col_occupancy),
+        .mark_cfg_i     (port_mark_cfg),
+        .queue_o        (mark_queue[p]),
+        .mark_o         (mark_decision[p]),
+        .draw_o         (mark_draw[p]),
+        .marked_o       (marked)
     );
 
     // Error block inputs
@@ -452,6 +475,7 @@ module elh_top #(
       increment[CntNonmin]         = Cfg.en_nonminimal && in_event.nonmin;
       increment[CntSleepEntries]   = asleep_entry_q;
       increment[CntCyclesAsleep]   = asleep_q;
+      increment[CntMarked]         = Cfg.en_counters && marked;
     end
 
     assign cnt_inc[p] = increment;

@@ -29,6 +29,10 @@ module elh_out_port_gate_tb;
   logic [      2:0] in_hint;
   logic [      9:0] status;
   logic             drained;
+  logic [      7:0] queue;
+  logic             mark;
+  logic [     23:0] draw;
+  logic             marked;
 
   `include "syn/gate_reset.svh"
 
@@ -64,7 +68,13 @@ module elh_out_port_gate_tb;
       .in_crd_vc_o    (in_crd_vc),
       .in_hint_o      (in_hint),
       .status_o       (status),
-      .drained_o      (drained)
+      .drained_o      (drained),
+      .col_flits_i    (8'd0),
+      .mark_cfg_i     ('0),
+      .queue_o        (queue),
+      .mark_o         (mark),
+      .draw_o         (draw),
+      .marked_o       (marked)
   );
 
   // Nothing granted or held. Both sides of the credit loop start empty, so
@@ -83,6 +93,11 @@ module elh_out_port_gate_tb;
     expect_bits("in_hint_o", in_hint, '0, '1);
     expect_bits("status_o", status, '0, '1);
     expect_bits("drained_o", drained, 64'd1, '1);
+    expect_bits("queue_o", queue, '0, '1);
+    expect_bits("mark_o", mark, '0, '1);
+    expect_bits("marked_o", marked, '0, '1);
+    // The draw runs freely from its seed, so only its being known is checked
+    expect_bits("draw_o", draw, draw, '1);
   endtask
 
 endmodule

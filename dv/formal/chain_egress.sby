@@ -16,7 +16,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS elh_pkg.sv elh_credit_mirror.sv elh_formal_mirror_check.sv elh_out_port.sv elh_formal_chain_egress.sv --top elh_formal_chain_egress
+read_slang -DSYNTHESIS elh_pkg.sv elh_credit_mirror.sv elh_formal_mirror_check.sv elh_mark.sv elh_out_port.sv elh_formal_chain_egress.sv --top elh_formal_chain_egress
 prep -top elh_formal_chain_egress
 memory_map
 opt -fast
@@ -24,6 +24,7 @@ opt -fast
 [files]
 rtl/elh_pkg.sv
 rtl/common/elh_credit_mirror.sv
+rtl/elh_mark.sv
 rtl/elh_out_port.sv
 dv/formal/elh_formal_mirror_check.sv
 dv/formal/elh_formal_chain_egress.sv

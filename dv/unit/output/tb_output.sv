@@ -24,45 +24,57 @@ module tb_output;
 
   localparam int unsigned DataW = $bits(flit_t) - VcWidth - 3;
 
+  // Congestion marking
+  localparam int unsigned QueueMax = T * ColDepth + FifoDepth;
+  localparam int unsigned DrawPorts = 64;
+  localparam longint unsigned LfsrPoly = 64'h1_0040_0007;
+  localparam int unsigned DrawLow = 1 << 21;
+
   // --------------------------------------------------------------------------
   // Clock, reset, DUT
   // --------------------------------------------------------------------------
-  logic                     clk;
-  logic                     rst_n;
+  logic                       clk;
+  logic                       rst_n;
 
-  logic                     ch_valid      [     T];
-  iflit_t                   ch_flit       [     T];
-  crd_t                     ch_crd        [     T];
-  logic                     grant_valid;
-  flit_t                    grant_flit;
-  logic    [      SrcW-1:0] grant_src;
-  logic    [    NumVcs-1:0] vc_held;
-  logic    [      SrcW-1:0] vc_owner      [NumVcs];
-  logic    [    NumVcs-1:0] vc_credit_ok;
-  logic                     egress_ready;
-  logic    [           7:0] occupancy;
-  logic                     busy;
-  logic    [    NumVcs-1:0] vc_queued;
-  logic                     colbuf_clk_on [     T];
-  logic    [AllowWidth-1:0] allowance;
-  logic                     out_valid;
-  logic                     out_ready;
-  flit_t                    out_flit;
-  logic                     out_crd_valid;
-  logic    [   VcWidth-1:0] out_crd_vc;
-  logic    [ HintWidth-1:0] out_hint;
-  logic                     egress_sent;
-  logic                     sent_tail;
-  logic                     block;
-  sleep_e                   sleep_state;
-  logic                     shed;
-  crd_t                     in_crd;
-  logic    [ HintWidth-1:0] hint;
-  logic                     in_crd_valid;
-  logic    [   VcWidth-1:0] in_crd_vc;
-  logic    [ HintWidth-1:0] in_hint;
-  status_t                  status;
-  logic                     drained;
+  logic                       ch_valid      [        T];
+  iflit_t                     ch_flit       [        T];
+  crd_t                       ch_crd        [        T];
+  logic                       grant_valid;
+  flit_t                      grant_flit;
+  logic      [      SrcW-1:0] grant_src;
+  logic      [    NumVcs-1:0] vc_held;
+  logic      [      SrcW-1:0] vc_owner      [   NumVcs];
+  logic      [    NumVcs-1:0] vc_credit_ok;
+  logic                       egress_ready;
+  logic      [           7:0] occupancy;
+  logic                       busy;
+  logic      [    NumVcs-1:0] vc_queued;
+  logic                       colbuf_clk_on [        T];
+  logic      [AllowWidth-1:0] allowance;
+  logic                       out_valid;
+  logic                       out_ready;
+  flit_t                      out_flit;
+  logic                       out_crd_valid;
+  logic      [   VcWidth-1:0] out_crd_vc;
+  logic      [ HintWidth-1:0] out_hint;
+  logic                       egress_sent;
+  logic                       sent_tail;
+  logic                       block;
+  sleep_e                     sleep_state;
+  logic                       shed;
+  crd_t                       in_crd;
+  logic      [ HintWidth-1:0] hint;
+  logic                       in_crd_valid;
+  logic      [   VcWidth-1:0] in_crd_vc;
+  logic      [ HintWidth-1:0] in_hint;
+  status_t                    status;
+  logic                       drained;
+  mark_cfg_t                  mark_cfg;
+  logic      [           7:0] mark_queue;
+  logic                       mark_decision;
+  logic      [          23:0] mark_draw;
+  logic                       marked;
+  logic      [          23:0] port_draw     [DrawPorts];
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -93,7 +105,8 @@ module tb_output;
 
   elh_out_port #(
       .Cfg   (Cfg),
-      .flit_t(flit_t)
+      .flit_t(flit_t),
+      .Port  (Port)
   ) u_out_port (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -123,8 +136,30 @@ module tb_output;
       .in_crd_vc_o    (in_crd_vc),
       .in_hint_o      (in_hint),
       .status_o       (status),
-      .drained_o      (drained)
+      .drained_o      (drained),
+      .col_flits_i    (occupancy),
+      .mark_cfg_i     (mark_cfg),
+      .queue_o        (mark_queue),
+      .mark_o         (mark_decision),
+      .draw_o         (mark_draw),
+      .marked_o       (marked)
   );
+
+  // Draws of every port of the full preset, for the seed spacing
+  for (genvar p = 0; p < DrawPorts; p++) begin : g_draw
+    /* verilator lint_off PINCONNECTEMPTY */
+    elh_mark #(
+        .Port(p)
+    ) u_mark (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .cfg_i  (MarkCfgReset),
+        .queue_i(8'd0),
+        .mark_o (),
+        .draw_o (port_draw[p])
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+  end
 
   // --------------------------------------------------------------------------
   // Test knobs
@@ -139,6 +174,10 @@ module tb_output;
   logic        [NumVcs-1:0] vc_mask;
   int unsigned              cycle_limit;
   int unsigned              min_rate_pct;
+  int unsigned              stall_permille;
+  string                    mark_mode;
+  mark_cfg_t                mark_fixed;
+  int unsigned              draw_cycles;
 
   `include "dv/common/tb_random.svh"
 
@@ -151,60 +190,158 @@ module tb_output;
   // Reference state
   // --------------------------------------------------------------------------
   // Subswitch side
-  int unsigned                 col_occ_tb         [     T] [NumVcs];
-  int unsigned                 open_left          [     T] [NumVcs];
-  int unsigned                 open_seq           [     T] [NumVcs];
-  int unsigned                 open_index         [     T] [NumVcs];
-  int unsigned                 open_length        [     T] [NumVcs];
-  int unsigned                 open_birth         [     T] [NumVcs];
-  int unsigned                 packets_left       [     T];
-  int unsigned                 next_seq           [     T];
-  int unsigned                 sent               [     T] [NumVcs];
-  int unsigned                 returned           [     T] [NumVcs];
-  int unsigned                 granted            [     T] [NumVcs];
+  int unsigned                     col_occ_tb         [        T] [   NumVcs];
+  int unsigned                     open_left          [        T] [   NumVcs];
+  int unsigned                     open_seq           [        T] [   NumVcs];
+  int unsigned                     open_index         [        T] [   NumVcs];
+  int unsigned                     open_length        [        T] [   NumVcs];
+  int unsigned                     open_birth         [        T] [   NumVcs];
+  int unsigned                     packets_left       [        T];
+  int unsigned                     next_seq           [        T];
+  int unsigned                     sent               [        T] [   NumVcs];
+  int unsigned                     returned           [        T] [   NumVcs];
+  int unsigned                     granted            [        T] [   NumVcs];
 
   // Flits written or in flight, per column buffer and VC
-  flit_t                       expected_q         [     T] [NumVcs] [$];
-  int unsigned                 birth_q            [     T] [NumVcs] [$];
-  int unsigned                 visible            [     T] [NumVcs];
-  int                          sent_vc_d1         [     T];
-  int                          sent_vc_d2         [     T];
+  flit_t                           expected_q         [        T] [   NumVcs] [$];
+  int unsigned                     birth_q            [        T] [   NumVcs] [$];
+  int unsigned                     visible            [        T] [   NumVcs];
+  int                              sent_vc_d1         [        T];
+  int                              sent_vc_d2         [        T];
 
   // Output port side
-  flit_t                       grant_order_q      [     $];
-  logic                        model_held         [NumVcs];
-  int unsigned                 model_owner        [NumVcs];
-  int unsigned                 far_taken          [NumVcs];
-  int unsigned                 far_occ            [NumVcs];
-  logic                        credit_seen_d1     [NumVcs];
-  logic                        credit_seen_d2     [NumVcs];
-  int unsigned                 col_occ_model;
-  logic                        open_out           [NumVcs];
-  int unsigned                 open_out_row       [NumVcs];
-  int unsigned                 open_out_seq       [NumVcs];
-  logic                        pending_valid;
-  flit_t                       pending_flit;
-  int                          grant_d1_src;
-  int                          grant_d1_vc;
-  int                          grant_d2_src;
-  int                          grant_d2_vc;
-  status_t                     status_expected;
-  logic                        status_check;
-  crd_t                        in_crd_d1;
-  logic        [HintWidth-1:0] hint_d1;
+  flit_t                           grant_order_q      [        $];
+  logic                            model_held         [   NumVcs];
+  int unsigned                     model_owner        [   NumVcs];
+  int unsigned                     far_taken          [   NumVcs];
+  int unsigned                     far_occ            [   NumVcs];
+  logic                            credit_seen_d1     [   NumVcs];
+  logic                            credit_seen_d2     [   NumVcs];
+  int unsigned                     col_occ_model;
+  logic                            open_out           [   NumVcs];
+  int unsigned                     open_out_row       [   NumVcs];
+  int unsigned                     open_out_seq       [   NumVcs];
+  logic                            pending_valid;
+  flit_t                           pending_flit;
+  int                              grant_d1_src;
+  int                              grant_d1_vc;
+  int                              grant_d2_src;
+  int                              grant_d2_vc;
+  status_t                         status_expected;
+  logic                            status_check;
+  crd_t                            in_crd_d1;
+  logic            [HintWidth-1:0] hint_d1;
 
   // Statistics
-  int unsigned                 cycle;
-  int unsigned                 flits_out;
-  int unsigned                 grants_total;
-  int unsigned                 first_out_cycle;
-  int unsigned                 last_out_cycle;
-  int unsigned                 last_progress;
-  int unsigned                 sleep_block_cycles;
-  int unsigned                 max_backlog;
-  int unsigned                 max_far_in_use;
-  int unsigned                 latency_start;
-  int                          latency_seen;
+  int unsigned                     cycle;
+  int unsigned                     flits_out;
+  int unsigned                     grants_total;
+  int unsigned                     first_out_cycle;
+  int unsigned                     last_out_cycle;
+  int unsigned                     last_progress;
+  int unsigned                     sleep_block_cycles;
+  int unsigned                     max_backlog;
+  int unsigned                     max_far_in_use;
+  int unsigned                     latency_start;
+  int                              latency_seen;
+
+  // Marking model
+  longint unsigned                 lfsr_model;
+  longint unsigned                 lfsr_advance;
+  longint unsigned                 port_lfsr          [DrawPorts];
+  int unsigned                     queue_d1;
+  int unsigned                     queue_d2;
+  mark_cfg_t                       mark_cfg_d1;
+  mark_cfg_t                       mark_cfg_d2;
+  int unsigned                     draw_d1;
+  logic                            marked_expected;
+  int unsigned                     stall_left;
+  int unsigned                     decision_count     [      256];
+  int unsigned                     decision_marks     [      256];
+  int unsigned                     ect_clear_heads;
+  int unsigned                     heads_marked;
+  int unsigned                     heads_below_step;
+  real                             mark_mean;
+  real                             mark_variance;
+  int unsigned                     equal_hits;
+  int unsigned                     queue_top_cycles;
+  int unsigned                     pulses_seen;
+  logic            [DrawPorts-1:0] draw_low_history   [        5];
+  int unsigned                     draw_pairs         [DrawPorts] [DrawPorts] [5];
+  int unsigned                     draw_samples;
+
+  // Carry-less product modulo the LFSR polynomial
+  function automatic longint unsigned poly_mulmod(longint unsigned a, longint unsigned b);
+    longint unsigned result = 0;
+    for (int i = 0; i < 32; i++) begin
+      if (b[i]) result ^= a;
+      a <<= 1;
+      if (a[32]) a ^= LfsrPoly;
+    end
+    return result;
+  endfunction
+
+  // x^n modulo the polynomial, by square and multiply
+  function automatic longint unsigned poly_power_x(longint unsigned n);
+    longint unsigned result = 1;
+    longint unsigned base = 2;
+    while (n != 0) begin
+      if (n[0]) result = poly_mulmod(result, base);
+      base = poly_mulmod(base, base);
+      n >>= 1;
+    end
+    return result;
+  endfunction
+
+  function automatic longint unsigned mark_product(int unsigned queue, mark_cfg_t c);
+    int unsigned excess = queue - 32'(c.kmin);
+    return longint'(excess) * longint'(c.slope);
+  endfunction
+
+  function automatic bit mark_rule(int unsigned queue, mark_cfg_t c, int unsigned draw);
+    if (!c.enable) return 1'b0;
+    if (queue >= 32'(c.kmax)) return 1'b1;
+    return queue > 32'(c.kmin) && longint'(draw) < mark_product(queue, c);
+  endfunction
+
+  function automatic real mark_probability(int unsigned queue, mark_cfg_t c);
+    real p;
+    if (!c.enable) return 0.0;
+    if (queue >= 32'(c.kmax)) return 1.0;
+    if (queue <= 32'(c.kmin)) return 0.0;
+    p = real'(queue - 32'(c.kmin)) * real'(c.slope) / real'(1 << 24);
+    return p > 1.0 ? 1.0 : p;
+  endfunction
+
+  function automatic mark_cfg_t random_mark_cfg();
+    mark_cfg_t c;
+    c.enable = chance(85);
+    case (rand_below(
+        4
+    ))
+      0: c.kmin = '0;
+      1: c.kmin = 8'(rand_below(QueueMax + 1));
+      2: c.kmin = 8'(rand32());
+      default: c.kmin = 8'(rand_below(8));
+    endcase
+    case (rand_below(
+        5
+    ))
+      0: c.kmax = '0;
+      1: c.kmax = c.kmin;
+      2: c.kmax = 8'(QueueMax);
+      3: c.kmax = '1;
+      default: c.kmax = 8'(rand_below(QueueMax + 8));
+    endcase
+    case (rand_below(
+        3
+    ))
+      0: c.slope = '0;
+      1: c.slope = '1;
+      default: c.slope = 16'(rand32());
+    endcase
+    return c;
+  endfunction
 
   function automatic int unsigned col_shared(int unsigned r);
     int unsigned used = 0;
@@ -281,8 +418,12 @@ module tb_output;
     vc_mask         = '1;
     cycle_limit     = 400_000;
     min_rate_pct    = 0;
+    stall_permille  = 0;
+    mark_mode       = "random";
+    mark_fixed      = MarkCfgReset;
+    draw_cycles     = 0;
     case (test_name)
-      "random": ;
+      "random":   ;
       "stream": begin
         inject_pct     = 100;
         ready_pct      = 100;
@@ -311,7 +452,41 @@ module tb_output;
         credit_pct      = 100;
         sleep_permille  = 0;
       end
-      default:  fail("unknown test");
+      "mark_zero": begin
+        mark_mode  = "fixed";
+        mark_fixed = '{enable: 1'b1, kmin: 8'd0, kmax: 8'd0, slope: 16'(rand32())};
+      end
+      "mark_step": begin
+        mark_mode      = "fixed";
+        mark_fixed     = '{enable: 1'b1, kmin: 8'(QueueMax / 2), kmax: 8'(QueueMax / 2), slope: '1};
+        stall_permille = 3;
+      end
+      "mark_ramp": begin
+        mark_mode       = "fixed";
+        mark_fixed      = '{enable: 1'b1, kmin: 8'd4, kmax: 8'd255, slope: '1};
+        packets_per_row = 1500;
+        inject_pct      = 90;
+        ready_pct       = 70;
+        credit_pct      = 40;
+        stall_permille  = 4;
+      end
+      "mark_off": mark_mode = "off";
+      "mark_top": begin
+        mark_mode      = "fixed";
+        mark_fixed     = '{enable: 1'b1, kmin: 8'(QueueMax - 1), kmax: 8'(QueueMax), slope: '0};
+        inject_pct     = 90;
+        stall_permille = 5;
+      end
+      "mark_edge": begin
+        mark_mode      = "edge";
+        inject_pct     = 90;
+        stall_permille = 3;
+      end
+      "draws": begin
+        packets_per_row = 0;
+        draw_cycles     = 16_384;
+      end
+      default:    fail("unknown test");
     endcase
   end
 
@@ -330,6 +505,7 @@ module tb_output;
     shed          = 1'b0;
     in_crd        = '0;
     hint          = '0;
+    mark_cfg      = MarkCfgReset;
     for (int r = 0; r < T; r++) begin
       ch_valid[r] = 1'b0;
       ch_flit[r]  = '0;
@@ -383,8 +559,39 @@ module tb_output;
         visible[r][v]    = 0;
       end
     end
-    in_crd_d1 = '0;
-    hint_d1   = '0;
+    in_crd_d1    = '0;
+    hint_d1      = '0;
+
+    // The seed of port p is x^(p 2^26), the start state 1 moved p 2^26 steps
+    lfsr_advance = poly_power_x(32);
+    lfsr_model   = poly_power_x(longint'(Port) << 26);
+    for (int p = 0; p < DrawPorts; p++) port_lfsr[p] = poly_power_x(longint'(p) << 26);
+    queue_d1         = 0;
+    queue_d2         = 0;
+    mark_cfg_d1      = MarkCfgReset;
+    mark_cfg_d2      = MarkCfgReset;
+    draw_d1          = 0;
+    marked_expected  = 1'b0;
+    stall_left       = 0;
+    ect_clear_heads  = 0;
+    heads_marked     = 0;
+    heads_below_step = 0;
+    mark_mean        = 0.0;
+    mark_variance    = 0.0;
+    equal_hits       = 0;
+    queue_top_cycles = 0;
+    pulses_seen      = 0;
+    draw_samples     = 0;
+    for (int q = 0; q < 256; q++) begin
+      decision_count[q] = 0;
+      decision_marks[q] = 0;
+    end
+    for (int l = 0; l < 5; l++) draw_low_history[l] = '0;
+    for (int p = 0; p < DrawPorts; p++) begin
+      for (int q = 0; q < DrawPorts; q++) begin
+        for (int l = 0; l < 5; l++) draw_pairs[p][q][l] = 0;
+      end
+    end
 
     @(posedge rst_n);
     for (int r = 0; r < T; r++) packets_left[r] = packets_per_row;
@@ -412,9 +619,46 @@ module tb_output;
     int unsigned r_g;
     int unsigned v_g;
     bit          credit_now    [NumVcs];
+    int unsigned queue_now;
+    bit          decision;
 
     fifo_fill  = grant_order_q.size();
     far_in_use = sum_vc(far_taken);
+
+    // Queue measure, draw and decision
+    queue_now  = col_occ_model + fifo_fill;
+    if (mark_queue !== 8'(queue_now)) begin
+      fail($sformatf("queue measure %0d, expected %0d", mark_queue, queue_now));
+    end
+    if (mark_draw !== 24'(lfsr_model))
+      fail($sformatf("draw %h, expected %h", mark_draw, 24'(lfsr_model)));
+    decision = mark_rule(queue_d2, mark_cfg_d2, draw_d1);
+    if (mark_decision !== decision) begin
+      fail($sformatf(
+           "decision %0b, expected %0b from queue %0d, draw %h and %p",
+           mark_decision,
+           decision,
+           queue_d2,
+           draw_d1,
+           mark_cfg_d2
+           ));
+    end
+    if (marked !== marked_expected)
+      fail($sformatf("marked pulse %0b, expected %0b", marked, marked_expected));
+    if (marked) pulses_seen++;
+    if (mark_mode == "fixed" && mark_cfg_d2 == mark_fixed) begin
+      decision_count[queue_d2]++;
+      if (decision) decision_marks[queue_d2]++;
+    end
+    if (mark_cfg_d2.enable && queue_d2 > 32'(mark_cfg_d2.kmin) && queue_d2 < 32'(mark_cfg_d2.kmax)
+        && longint'(draw_d1) == mark_product(
+            queue_d2, mark_cfg_d2
+        )) begin
+      equal_hits++;
+    end
+    if (queue_now == QueueMax) queue_top_cycles++;
+    if (test_name == "draws") check_draws();
+    marked_expected = 1'b0;
 
     // Status, one cycle after its inputs
     if (status_check && status !== status_expected) begin
@@ -542,7 +786,17 @@ module tb_output;
       void'(birth_q[r_g][v_g].pop_front());
       visible[r_g][v_g]--;
       granted[r_g][v_g]++;
-      grant_order_q.push_back(grant_flit);
+      grant_order_q.push_back(marked_flit(f, decision));
+      if (f.head && f.data[HdrEctBit] && !f.data[HdrCeBit]) begin
+        real p;
+        p = mark_probability(queue_d2, mark_cfg_d2);
+        ect_clear_heads++;
+        mark_mean += p;
+        mark_variance += p * (1.0 - p);
+        marked_expected = decision;
+        if (decision) heads_marked++;
+        if (queue_d2 < 32'(mark_cfg_d2.kmax)) heads_below_step++;
+      end
       far_taken[v_g]++;
       if (f.head && !f.tail) begin
         model_held[v_g]  = 1'b1;
@@ -654,9 +908,63 @@ module tb_output;
       credit_seen_d1[v] = credit_now[v];
     end
 
+    // Marking history for the next cycle
+    queue_d2    = queue_d1;
+    queue_d1    = queue_now;
+    mark_cfg_d2 = mark_cfg_d1;
+    mark_cfg_d1 = mark_cfg;
+    draw_d1     = 32'(lfsr_model[23:0]);
+    lfsr_model  = poly_mulmod(lfsr_model, lfsr_advance);
+
     drive_next();
     finish_check();
   endtask
+
+  // The header as it must enter the egress FIFO
+  function automatic flit_t marked_flit(flit_t f, bit decision);
+    if (f.head && f.data[HdrEctBit] && decision) f.data[HdrCeBit] = 1'b1;
+    return f;
+  endfunction
+
+  // Draws of all ports against the model, with pair counts of low draws
+  task automatic check_draws();
+    for (int p = 0; p < DrawPorts; p++) begin
+      if (port_draw[p] !== 24'(port_lfsr[p])) begin
+        fail($sformatf("port %0d draw %h, expected %h", p, port_draw[p], 24'(port_lfsr[p])));
+      end
+      if (port_lfsr[p] == 0) fail("LFSR model reached zero");
+    end
+    for (int l = 4; l > 0; l--) draw_low_history[l] = draw_low_history[l-1];
+    for (int p = 0; p < DrawPorts; p++) draw_low_history[0][p] = 32'(port_lfsr[p][23:0]) < DrawLow;
+    if (cycle > 5 && draw_samples < draw_cycles) begin
+      draw_samples++;
+      for (int p = 0; p < DrawPorts; p++) begin
+        if (!draw_low_history[0][p]) continue;
+        for (int q = 0; q < DrawPorts; q++) begin
+          if (q == p) continue;
+          for (int l = 0; l < 5; l++) if (draw_low_history[l][q]) draw_pairs[p][q][l]++;
+        end
+      end
+    end
+    for (int p = 0; p < DrawPorts; p++) port_lfsr[p] = poly_mulmod(port_lfsr[p], lfsr_advance);
+  endtask
+
+  // Settings under which the product equals the draw of the decision
+  function automatic mark_cfg_t edge_mark_cfg();
+    int unsigned queue_next;
+    int unsigned draw_next;
+    mark_cfg_t   c;
+    queue_next = col_occ_model + grant_order_q.size();
+    draw_next  = 32'(poly_mulmod(lfsr_model, lfsr_advance) & 64'hFF_FFFF);
+    c          = random_mark_cfg();
+    if (queue_next >= 1 && draw_next != 0 && draw_next < (1 << 16)) begin
+      c = '{enable: 1'b1, kmin: 8'(queue_next - 1), kmax: '1, slope: 16'(draw_next)};
+      if (chance(25) && draw_next < 16'hFFFF) c.slope = 16'(draw_next + 1);
+    end else if (queue_next >= 2 && draw_next != 0 && draw_next < (1 << 17) && draw_next % 2 == 0) begin
+      c = '{enable: 1'b1, kmin: 8'(queue_next - 2), kmax: '1, slope: 16'(draw_next / 2)};
+    end
+    return c;
+  endfunction
 
   function automatic bit any_sent(int sent_vc[T]);
     for (int r = 0; r < T; r++) if (sent_vc[r] >= 0) return 1'b1;
@@ -717,7 +1025,7 @@ module tb_output;
         f.data[7:0]   = 8'(r);
         f.data[15:8]  = 8'(v);
         f.data[31:16] = 16'(open_seq[r][v]);
-        f.data[35:32] = 4'(open_index[r][v]);
+        f.data[39:36] = 4'(open_index[r][v]);
         f.vc          = VcWidth'(v);
         f.head        = open_index[r][v] == 0;
         f.tail        = open_left[r][v] == 1;
@@ -737,8 +1045,27 @@ module tb_output;
       ch_flit[r]  <= item;
     end
 
-    // Link side
-    out_ready <= chance(ready_pct);
+    // Marking settings
+    case (mark_mode)
+      "fixed": mark_cfg <= mark_fixed;
+      "edge":  mark_cfg <= edge_mark_cfg();
+      "off": begin
+        if (chance(50)) mark_cfg <= '{enable: 1'b0, kmin: '0, kmax: '0, slope: '1};
+        else mark_cfg <= '{enable: 1'b1, kmin: '0, kmax: '1, slope: '0};
+      end
+      default: if (chance(2)) mark_cfg <= random_mark_cfg();
+    endcase
+
+    // Link side, with long stalls of the egress where asked
+    if (stall_left > 0) begin
+      stall_left--;
+      out_ready <= 1'b0;
+    end else if (stall_permille > 0 && rand32() % 1000 < stall_permille) begin
+      stall_left = 100 + rand_below(300);
+      out_ready <= 1'b0;
+    end else begin
+      out_ready <= chance(ready_pct);
+    end
     if (chance(credit_pct)) begin
       start = rand32() % NumVcs;
       pick  = -1;
@@ -785,6 +1112,7 @@ module tb_output;
       for (int v = 0; v < NumVcs; v++) if (open_left[r][v] != 0) all_sent = 1'b0;
     end
     if (test_name == "latency") all_sent = cycle > 21;
+    if (test_name == "draws") all_sent = draw_samples >= draw_cycles;
 
     all_out = all_sent && grant_order_q.size() == 0 && flits_out == total_sent();
 
@@ -827,12 +1155,108 @@ module tb_output;
           fail($sformatf("egress rate %0d flits in %0d cycles", flits_out, span));
         end
       end
+      check_mark_totals();
       $display(
           "stats: %0d flits, %0d cycles, %0d sleep cycles, far credits up to %0d, backlog up to %0d",
           flits_out, cycle, sleep_block_cycles, max_far_in_use, max_backlog);
+      $display("marks: %0d of %0d ect heads, %0d cycles at the top, %0d draws equal to the product",
+               heads_marked, ect_clear_heads, queue_top_cycles, equal_hits);
       $display("PASS %s", test_name);
       $finish;
     end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Marking totals
+  // --------------------------------------------------------------------------
+  function automatic real deviation(real observed, real mean);
+    return observed > mean ? observed - mean : mean - observed;
+  endfunction
+
+  task automatic check_mark_totals();
+    int unsigned queue_bins;
+    if (pulses_seen != heads_marked) begin
+      fail($sformatf("%0d counter pulses for %0d marked heads", pulses_seen, heads_marked));
+    end
+    case (test_name)
+      "mark_zero": begin
+        if (ect_clear_heads == 0 || heads_marked != ect_clear_heads) begin
+          fail($sformatf("%0d of %0d ect heads marked at kmax 0", heads_marked, ect_clear_heads));
+        end
+      end
+      "mark_off": if (heads_marked != 0) fail("a head was marked with marking off");
+      "mark_step": begin
+        if (heads_marked == 0 || heads_below_step == 0) begin
+          fail($sformatf(
+               "step not crossed: %0d heads marked, %0d below the step",
+               heads_marked,
+               heads_below_step
+               ));
+        end
+      end
+      "mark_top": begin
+        if (queue_top_cycles == 0 || heads_marked == 0) fail("queue never at its top with a mark");
+      end
+      "mark_edge": begin
+        if (equal_hits < 10) fail($sformatf("only %0d draws equal to the product", equal_hits));
+      end
+      "mark_ramp": begin
+        queue_bins = 0;
+        for (int q = 0; q < 256; q++) begin
+          real p;
+          real n;
+          p = mark_probability(q, mark_fixed);
+          n = real'(decision_count[q]);
+          if (decision_count[q] < 400 || p == 0.0 || p == 1.0) continue;
+          queue_bins++;
+          if (deviation(
+                  real'(decision_marks[q]), n * p
+              ) > 5.0 * $sqrt(
+                  n * p * (1.0 - p)
+              ) + 1.0) begin
+            fail($sformatf(
+                 "queue %0d: %0d marks in %0d decisions, expected %0.1f",
+                 q,
+                 decision_marks[q],
+                 decision_count[q],
+                 n * p
+                 ));
+          end
+        end
+        if (queue_bins < 8)
+          fail($sformatf("only %0d queue bins with enough decisions", queue_bins));
+        if (deviation(real'(heads_marked), mark_mean) > 5.0 * $sqrt(mark_variance) + 1.0) begin
+          fail($sformatf("%0d heads marked, expected %0.1f", heads_marked, mark_mean));
+        end
+      end
+      "draws": begin
+        real n;
+        real mean;
+        real limit;
+        n     = real'(draw_samples);
+        mean  = n / 64.0;
+        // Six standard deviations, because about 20,000 counts are judged at once
+        limit = 6.0 * $sqrt(n * (1.0 / 64.0) * (63.0 / 64.0));
+        for (int p = 0; p < DrawPorts; p++) begin
+          for (int q = 0; q < DrawPorts; q++) begin
+            if (q == p) continue;
+            for (int l = 0; l < 5; l++) begin
+              if (deviation(real'(draw_pairs[p][q][l]), mean) > limit) begin
+                fail($sformatf(
+                     "ports %0d and %0d at lag %0d: %0d joint low draws, expected %0.1f",
+                     p,
+                     q,
+                     l,
+                     draw_pairs[p][q][l],
+                     mean
+                     ));
+              end
+            end
+          end
+        end
+      end
+      default:    ;
+    endcase
   endtask
 
   function automatic int unsigned total_sent();
