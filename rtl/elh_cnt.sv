@@ -25,7 +25,7 @@ module elh_cnt #(
   // --------------------------------------------------------------------------
   // A port's counters are split over two words of eight slots. The 512-bit
   // word tiles the full preset's RAM with eight 128 by 64 macros, where one
-  // 960-bit word per port would need 46 of the 64 by 21 macros.
+  // 1024-bit word per port would need 49 of the 64 by 21 macros.
   localparam int unsigned WordsPerPort = 2;
   localparam int unsigned Slots = 8;
   localparam int unsigned HalfSelW = $clog2(WordsPerPort);

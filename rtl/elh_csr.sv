@@ -15,24 +15,25 @@ module elh_csr #(
     input  apb_req_t                                        apb_req_i,
     output apb_rsp_t                                        apb_rsp_o,
     output elh_pkg::own_cfg_t                               own_o,
-    output elh_pkg::port_cfg_t                              port_cfg_o    [P],
+    output elh_pkg::port_cfg_t                              port_cfg_o    [                    P],
     output elh_pkg::adapt_cfg_t                             adapt_cfg_o,
     output logic                 [elh_pkg::CommitWidth-1:0] commit_limit_o,
     output logic                 [                   P-1:0] commit_read_o,
-    input  logic                 [elh_pkg::CommitWidth-1:0] commit_count_i[P],
-    input  logic                 [elh_pkg::CommitWidth-1:0] commit_peak_i [P],
+    input  logic                 [elh_pkg::CommitWidth-1:0] commit_count_i[                    P],
+    input  logic                 [elh_pkg::CommitWidth-1:0] commit_peak_i [                    P],
     output elh_pkg::pwr_cfg_t                               pwr_cfg_o,
     output logic                                            clk_force_o,
     output elh_pkg::tbl_wr_t                                tbl_wr_o,
     output logic                                            tbl_swap_o,
-    output elh_pkg::tbl_rd_req_t                            tbl_rd_req_o  [P],
-    input  elh_pkg::tbl_rd_rsp_t                            tbl_rd_rsp_i  [P],
-    input  logic                                            copy_busy_i   [P],
-    input  logic                                            sweep_busy_i  [P],
-    input  elh_pkg::cnt_inc_t                               cnt_inc_i     [P],
+    output elh_pkg::tbl_rd_req_t                            tbl_rd_req_o  [                    P],
+    input  elh_pkg::tbl_rd_rsp_t                            tbl_rd_rsp_i  [                    P],
+    input  logic                                            copy_busy_i   [                    P],
+    input  logic                                            sweep_busy_i  [                    P],
+    input  elh_pkg::cnt_inc_t                               cnt_inc_i     [                    P],
     output elh_pkg::err_cfg_t                               err_cfg_o,
     output logic                 [  elh_pkg::NumCauses-1:0] err_clear_o,
-    input  elh_pkg::err_status_t                            err_status_i
+    input  elh_pkg::err_status_t                            err_status_i,
+    output elh_pkg::mark_cfg_t                              mark_cfg_o    [elh_pkg::NumMarkRoles]
 );
 
   import elh_pkg::*;
@@ -64,6 +65,8 @@ module elh_csr #(
   localparam logic [AddrW-1:0] AddrPwrShed = 16'h0808;
   localparam logic [AddrW-1:0] AddrPwrAwake = 16'h080C;
   localparam logic [AddrW-1:0] AddrPwrClock = 16'h0810;
+  localparam logic [AddrW-1:0] AddrMarkBase = 16'h0C00;
+  localparam logic [AddrW-1:0] AddrMarkEnd = 16'h0C18;
   localparam logic [AddrW-1:0] AddrCountBase = 16'h1000;
   localparam logic [AddrW-1:0] AddrCountEnd = 16'h3000;
   localparam int unsigned CountPortShift = 7;
@@ -81,6 +84,11 @@ module elh_csr #(
   localparam int unsigned ClockForceBit = 0;
   localparam int unsigned CommitCountLsb = 0;
   localparam int unsigned CommitPeakLsb = 16;
+  localparam int unsigned KminLsb = 0;
+  localparam int unsigned KmaxLsb = 8;
+  localparam int unsigned MarkEnableBit = 31;
+  localparam int unsigned SlopeLsb = 0;
+  localparam int unsigned RoleSelW = $clog2(NumMarkRoles);
 
   // A quarter of the row buffers of one tile column
   localparam logic [CommitW-1:0] CommitLimitReset = CommitW'(P * Cfg.row_buf_depth / 4);
@@ -206,13 +214,14 @@ module elh_csr #(
   // Registers
   // --------------------------------------------------------------------------
   own_cfg_t                      own_q;
-  role_e                         role_q          [P];
-  logic       [  AllowWidth-1:0] allowance_q     [P];
-  logic       [  GroupWidth-1:0] far_group_q     [P];
+  role_e                         role_q          [           P];
+  logic       [  AllowWidth-1:0] allowance_q     [           P];
+  logic       [  GroupWidth-1:0] far_group_q     [           P];
   adapt_cfg_t                    adapt_q;
   logic       [     CommitW-1:0] commit_limit_q;
   pwr_cfg_t                      pwr_q;
   logic                          clk_force_q;
+  mark_cfg_t                     mark_q          [NumMarkRoles];
   logic       [CounterWidth-1:0] count_snapshot;
   logic                          count_done;
 
@@ -260,6 +269,11 @@ module elh_csr #(
   logic       [       PortW-1:0] commit_index;
   logic                          commit_valid;
   logic       [        SelW-1:0] commit_sel;
+  logic                          mark_range;
+  logic       [    RoleSelW-1:0] mark_role;
+  logic                          mark_slope;
+  logic                          wr_mark_k;
+  logic                          wr_mark_slope;
 
   assign port_range  = cap_addr_q >= AddrPortBase && cap_addr_q < AddrPortEnd;
   assign port_index  = PortW'((cap_addr_q - AddrPortBase) >> 3);
@@ -279,6 +293,10 @@ module elh_csr #(
   assign commit_valid = !cap_write_q && 32'(commit_index) < P;
   assign commit_sel   = SelW'(commit_index);
 
+  assign mark_range = cap_addr_q >= AddrMarkBase && cap_addr_q < AddrMarkEnd;
+  assign mark_role  = RoleSelW'((cap_addr_q - AddrMarkBase) >> 3);
+  assign mark_slope = cap_addr_q[2];
+
   always_comb begin
     dec_err        = 1'b0;
     dec_rdata      = '0;
@@ -293,6 +311,8 @@ module elh_csr #(
     wr_pwr_shed    = 1'b0;
     wr_pwr_awake   = 1'b0;
     wr_pwr_clock   = 1'b0;
+    wr_mark_k      = 1'b0;
+    wr_mark_slope  = 1'b0;
 
     if (cap_addr_q[1:0] != 2'b00 || (cap_write_q && cap_strb_q != '1) || !ready_q) begin
       dec_err = 1'b1;
@@ -306,6 +326,16 @@ module elh_csr #(
         wr_port_cfg = cap_write_q;
         dec_rdata[1:0] = role_q[port_sel];
         dec_rdata[16+:AllowWidth] = allowance_q[port_sel];
+      end
+    end else if (mark_range) begin
+      if (mark_slope) begin
+        wr_mark_slope = cap_write_q;
+        dec_rdata[SlopeLsb+:MarkSlopeWidth] = mark_q[mark_role].slope;
+      end else begin
+        wr_mark_k = cap_write_q;
+        dec_rdata[KminLsb+:MarkQueueWidth] = mark_q[mark_role].kmin;
+        dec_rdata[KmaxLsb+:MarkQueueWidth] = mark_q[mark_role].kmax;
+        dec_rdata[MarkEnableBit] = mark_q[mark_role].enable;
       end
     end else if (commit_range) begin
       if (!commit_valid) begin
@@ -576,6 +606,32 @@ module elh_csr #(
   assign clk_force_o = clk_force_q;
 
   // --------------------------------------------------------------------------
+  // Marking settings
+  // --------------------------------------------------------------------------
+  // Stored and driven in every build, because every build marks.
+  for (genvar r = 0; r < NumMarkRoles; r++) begin : g_mark_reg
+    mark_cfg_t set_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        set_q <= MarkCfgReset;
+      end else if (decode_now && !dec_err && 32'(mark_role) == r) begin
+        if (wr_mark_k) begin
+          set_q.kmin   <= cap_wdata_q[KminLsb+:MarkQueueWidth];
+          set_q.kmax   <= cap_wdata_q[KmaxLsb+:MarkQueueWidth];
+          set_q.enable <= cap_wdata_q[MarkEnableBit];
+        end
+        if (wr_mark_slope) begin
+          set_q.slope <= cap_wdata_q[SlopeLsb+:MarkSlopeWidth];
+        end
+      end
+    end
+
+    assign mark_q[r]     = set_q;
+    assign mark_cfg_o[r] = set_q;
+  end
+
+  // --------------------------------------------------------------------------
   // Error block registers
   // --------------------------------------------------------------------------
   elh_csr_err u_err (
@@ -690,6 +746,21 @@ module elh_csr #(
   assert property (@(posedge clk) disable iff (!rst_n)
     !(decode_now && !dec_err && wr_pwr_clock) |=> $stable(
       clk_force_q
+  ));
+  // Checked on the packed sets. The same check on each struct register inside
+  // the generate block failed with no change to the register in Verilator
+  // 5.052.
+  logic [NumMarkRoles*$bits(mark_cfg_t)-1:0] mark_packed;
+  always_comb begin
+    for (int unsigned r = 0; r < NumMarkRoles; r++) begin
+      mark_packed[r*$bits(mark_cfg_t)+:$bits(mark_cfg_t)] = mark_q[r];
+    end
+  end
+
+  a_mark_needs_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(decode_now && !dec_err && (wr_mark_k || wr_mark_slope)) |=> $stable(
+      mark_packed
   ));
   a_commit_read_single :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(commit_read_o));

@@ -36,11 +36,18 @@
 #define ELH_ROUTE_CAPT_OFFSET     0x0A18u
 #define ELH_ROUTE_DEST_OFFSET     0x0A1Cu
 #define ELH_WD_CAPTURE_OFFSET     0x0A20u
+#define ELH_MARK_K_OFFSET(r)      (0x0C00u + 8u * (unsigned)(r))
+#define ELH_MARK_SLOPE_OFFSET(r)  (0x0C04u + 8u * (unsigned)(r))
 
 /* Error block registers, and the reserved rest of their block */
 #define ELH_ERR_BASE              0x0A00u
 #define ELH_ERR_RESERVED_BASE     0x0A24u
-#define ELH_ERR_LAST              0x0FFFu
+#define ELH_ERR_LAST              0x0BFFu
+
+/* Marking sets, one per port role, and the reserved rest of their block */
+#define ELH_MARK_BASE             0x0C00u
+#define ELH_MARK_RESERVED_BASE    0x0C18u
+#define ELH_MARK_LAST             0x0FFFu
 
 /* Counter k of port p, read as the low word first, then the high word */
 #define ELH_COUNTER_PORT_STRIDE   0x80u
@@ -74,6 +81,8 @@
 #define ELH_WD_CFG_RESET          0x00000CFFu
 #define ELH_CAPTURE_RESET         0x00000000u
 #define ELH_COUNTER_RESET         0x00000000u
+#define ELH_MARK_K_RESET          0x00000000u
+#define ELH_MARK_SLOPE_RESET      0x00000000u
 
 /* ----------------------------------------------------------------------------
  * CONFIG
@@ -298,6 +307,26 @@
 #define ELH_WD_CAPTURE_COLUMN_MASK       0x07000000u
 
 /* ----------------------------------------------------------------------------
+ * MARK_K and MARK_SLOPE
+ * ----------------------------------------------------------------------------
+ */
+#define ELH_MARK_K_KMIN_SHIFT            0u
+#define ELH_MARK_K_KMIN_MASK             0x000000FFu
+#define ELH_MARK_K_KMAX_SHIFT            8u
+#define ELH_MARK_K_KMAX_MASK             0x0000FF00u
+#define ELH_MARK_K_ENABLE_SHIFT          31u
+#define ELH_MARK_K_ENABLE_MASK           0x80000000u
+
+#define ELH_MARK_SLOPE_SLOPE_SHIFT       0u
+#define ELH_MARK_SLOPE_SLOPE_MASK        0x0000FFFFu
+
+/* Set r serves the ports of role r + 1 */
+#define ELH_MARK_ENDPOINT                0u
+#define ELH_MARK_LOCAL                   1u
+#define ELH_MARK_GLOBAL                  2u
+#define ELH_NUM_MARK_SETS                3u
+
+/* ----------------------------------------------------------------------------
  * Counter index k
  * ----------------------------------------------------------------------------
  */
@@ -316,6 +345,7 @@
 #define ELH_COUNTER_NONMIN               12u
 #define ELH_COUNTER_SLEEP_ENTRIES        13u
 #define ELH_COUNTER_CYCLES_ASLEEP        14u
-#define ELH_NUM_COUNTERS                 15u
+#define ELH_COUNTER_MARKED               15u
+#define ELH_NUM_COUNTERS                 16u
 
 #endif /* ELH_REGS_H */

@@ -239,6 +239,56 @@ int regs_commit_mask(int id)
   }
 }
 
+/* Identifiers follow mark_fld_e in tb_csr.sv. A range identifier is 0 for
+ * the first set, 1 for the reserved rest of the block and 2 for its end. */
+
+int regs_mark_offset(int set, int slope)
+{
+  return slope ? (int)ELH_MARK_SLOPE_OFFSET(set) : (int)ELH_MARK_K_OFFSET(set);
+}
+
+int regs_mark_reset(int slope)
+{
+  return slope ? (int)ELH_MARK_SLOPE_RESET : (int)ELH_MARK_K_RESET;
+}
+
+int regs_mark_shift(int id)
+{
+  switch (id) {
+    case 0:  return (int)ELH_MARK_K_KMIN_SHIFT;
+    case 1:  return (int)ELH_MARK_K_KMAX_SHIFT;
+    case 2:  return (int)ELH_MARK_K_ENABLE_SHIFT;
+    case 3:  return (int)ELH_MARK_SLOPE_SLOPE_SHIFT;
+    default: return -1;
+  }
+}
+
+int regs_mark_mask(int id)
+{
+  switch (id) {
+    case 0:  return (int)ELH_MARK_K_KMIN_MASK;
+    case 1:  return (int)ELH_MARK_K_KMAX_MASK;
+    case 2:  return (int)ELH_MARK_K_ENABLE_MASK;
+    case 3:  return (int)ELH_MARK_SLOPE_SLOPE_MASK;
+    default: return 0;
+  }
+}
+
+int regs_mark_range(int id)
+{
+  switch (id) {
+    case 0:  return (int)ELH_MARK_BASE;
+    case 1:  return (int)ELH_MARK_RESERVED_BASE;
+    case 2:  return (int)ELH_MARK_LAST;
+    default: return -1;
+  }
+}
+
+int regs_counter_marked(void)
+{
+  return (int)ELH_COUNTER_MARKED;
+}
+
 #ifdef __cplusplus
 }
 #endif

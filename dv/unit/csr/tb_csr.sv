@@ -22,7 +22,8 @@ module tb_csr;
   localparam int unsigned WatchdogCycles = 1200000;
 
   // Counters (Table 10a and Section 12.3)
-  localparam int unsigned SpecCounters = 15;
+  localparam int unsigned SpecCounters = 16;
+  localparam int unsigned MarkedCounter = 15;
   localparam int unsigned CounterAccessCycles = 400;
   // Longer than any sweep of the counter RAM, so every increment has reached it
   localparam int unsigned SettleCycles = 600;
@@ -47,7 +48,7 @@ module tb_csr;
   localparam logic [15:0] RegRouteDest = 16'h0A1C;
   localparam logic [15:0] RegWdCapture = 16'h0A20;
 
-  localparam logic [15:0] UnlistedAddrs[26] = '{
+  localparam logic [15:0] UnlistedAddrs[27] = '{
       16'h000C,
       16'h001C,
       16'h0028,
@@ -63,13 +64,14 @@ module tb_csr;
       16'h0A0C,
       16'h0A24,
       16'h0A28,
-      16'h0C00,
+      16'h0BF8,
+      16'h0BFC,
+      16'h0C18,
+      16'h0C1C,
+      16'h0C20,
+      16'h0D00,
+      16'h0E00,
       16'h0FFC,
-      16'h1078,
-      16'h107C,
-      16'h17F8,
-      16'h17FC,
-      16'h2FFC,
       16'h3000,
       16'h3004,
       16'h8000,
@@ -84,6 +86,26 @@ module tb_csr;
   localparam logic [31:0] MaskTblIndex = 32'h3F01_33FF;
   localparam logic [31:0] MaskPortCfg = 32'h01FF_0003;
   localparam logic [31:0] MaskPortFar = 32'h0000_03FF;
+
+  // Marking sets (Table 10), one per role from endpoint to global
+  localparam int unsigned MarkSets = 3;
+  localparam logic [15:0] RegMarkK = 16'h0C00;
+  localparam logic [15:0] RegMarkSlope = 16'h0C04;
+  localparam logic [15:0] RegMarkReserved = 16'h0C18;
+  localparam logic [15:0] RegMarkLast = 16'h0FFF;
+  localparam logic [31:0] MaskMarkK = 32'h8000_FFFF;
+  localparam logic [31:0] MaskMarkSlope = 32'h0000_FFFF;
+
+  typedef enum int {
+    MarkFldKmin,
+    MarkFldKmax,
+    MarkFldEnable,
+    MarkFldSlope,
+    NumMarkFields
+  } mark_fld_e;
+
+  localparam int SpecMarkFieldLsb[NumMarkFields] = '{0, 8, 31, 0};
+  localparam int SpecMarkFieldWidth[NumMarkFields] = '{8, 8, 1, 16};
 
   // Adaptive and power settings, in Table 10 order
   typedef enum int {
@@ -248,6 +270,15 @@ module tb_csr;
   import "DPI-C" function int regs_commit_offset(input int port);
   import "DPI-C" function int regs_commit_shift(input int id);
   import "DPI-C" function int regs_commit_mask(input int id);
+  import "DPI-C" function int regs_mark_offset(
+    input int set,
+    input int slope
+  );
+  import "DPI-C" function int regs_mark_reset(input int slope);
+  import "DPI-C" function int regs_mark_shift(input int id);
+  import "DPI-C" function int regs_mark_mask(input int id);
+  import "DPI-C" function int regs_mark_range(input int id);
+  import "DPI-C" function int regs_counter_marked();
 
   function automatic setting_reg_e field_register(setting_fld_e field);
     case (field)
@@ -295,6 +326,14 @@ module tb_csr;
     return 16'(16'h0104 + 8 * p);
   endfunction
 
+  function automatic logic [15:0] reg_mark_k(int r);
+    return RegMarkK + 16'(8 * r);
+  endfunction
+
+  function automatic logic [15:0] reg_mark_slope(int r);
+    return RegMarkSlope + 16'(8 * r);
+  endfunction
+
   function automatic logic [15:0] reg_counter(int p, int k, bit high = 1'b0);
     return 16'(32'h1000 + 32'h80 * p + 8 * k + (high ? 4 : 0));
   endfunction
@@ -330,24 +369,25 @@ module tb_csr;
   apb_req_t                    apb_req;
   apb_rsp_t                    apb_rsp;
   own_cfg_t                    own;
-  port_cfg_t                   port_cfg     [P];
+  port_cfg_t                   port_cfg     [       P];
   adapt_cfg_t                  adapt_cfg;
   pwr_cfg_t                    pwr_cfg;
   logic                        clk_force;
   tbl_wr_t                     tbl_wr;
   logic                        tbl_swap;
-  tbl_rd_req_t                 tbl_rd_req   [P];
-  tbl_rd_rsp_t                 tbl_rd_rsp   [P];
-  logic                        copy_busy    [P];
-  logic                        sweep_busy   [P];
-  cnt_inc_t                    cnt_inc      [P];
+  tbl_rd_req_t                 tbl_rd_req   [       P];
+  tbl_rd_rsp_t                 tbl_rd_rsp   [       P];
+  logic                        copy_busy    [       P];
+  logic                        sweep_busy   [       P];
+  cnt_inc_t                    cnt_inc      [       P];
   err_cfg_t                    err_cfg;
   logic        [NumCauses-1:0] err_clear;
   err_status_t                 err_status;
   logic        [         15:0] commit_limit;
-  logic        [         15:0] commit_count [P];
-  logic        [         15:0] commit_peak  [P];
+  logic        [         15:0] commit_count [       P];
+  logic        [         15:0] commit_peak  [       P];
   logic        [        P-1:0] commit_read;
+  mark_cfg_t                   mark_cfg     [MarkSets];
 
   elh_csr #(
       .Cfg      (Cfg),
@@ -378,7 +418,8 @@ module tb_csr;
       .commit_limit_o(commit_limit),
       .commit_count_i(commit_count),
       .commit_peak_i (commit_peak),
-      .commit_read_o (commit_read)
+      .commit_read_o (commit_read),
+      .mark_cfg_o    (mark_cfg)
   );
 
   // --------------------------------------------------------------------------
@@ -671,6 +712,8 @@ module tb_csr;
   logic        [31:0] ref_setting     [NumSettings];
   logic        [31:0] ref_irq_enable;
   logic        [31:0] ref_wd_cfg;
+  logic        [31:0] ref_mark_k      [   MarkSets];
+  logic        [31:0] ref_mark_slope  [   MarkSets];
   logic        [63:0] ref_snapshot;
   bit                 ref_active;
   int                 ref_commit_port;
@@ -693,6 +736,10 @@ module tb_csr;
     ref_setting[SetAdaptLimit] = ResetAdaptLimit;
     ref_irq_enable = '0;
     ref_wd_cfg = ResetWdCfg;
+    for (int r = 0; r < int'(MarkSets); r++) begin
+      ref_mark_k[r]     = '0;
+      ref_mark_slope[r] = '0;
+    end
     ref_snapshot = '0;
     ref_clear_log.delete();
     clear_log.delete();
@@ -742,6 +789,18 @@ module tb_csr;
       end else begin
         rdata = ref_port_cfg[port];
         if (write && apply) ref_port_cfg[port] = wdata & MaskPortCfg;
+      end
+      return 1'b0;
+    end
+    if (addr >= RegMarkK && addr < RegMarkReserved) begin
+      int set;
+      set = (int'(addr) - int'(RegMarkK)) / 8;
+      if (addr[2]) begin
+        rdata = ref_mark_slope[set];
+        if (write && apply) ref_mark_slope[set] = wdata & MaskMarkSlope;
+      end else begin
+        rdata = ref_mark_k[set];
+        if (write && apply) ref_mark_k[set] = wdata & MaskMarkK;
       end
       return 1'b0;
     end
@@ -1022,6 +1081,7 @@ module tb_csr;
     end
     check_setting_outputs();
     check_err_outputs();
+    check_mark_outputs();
     if (commit_pulses.size() != int'(commit_reads)) begin
       fail($sformatf(
            "%0d commit_read pulses for %0d COMMIT reads", commit_pulses.size(), commit_reads));
@@ -1069,6 +1129,23 @@ module tb_csr;
                  field
              ),
              expected
+             ));
+      end
+    end
+  endtask
+
+  // mark_cfg_o against the model, without waiting
+  task automatic check_mark_outputs();
+    for (int r = 0; r < int'(MarkSets); r++) begin
+      if (mark_cfg[r].kmin !== ref_mark_k[r][7:0] || mark_cfg[r].kmax !== ref_mark_k[r][15:8]
+          || mark_cfg[r].enable !== ref_mark_k[r][31] || mark_cfg[r].slope !== ref_mark_slope[r][15:0])
+      begin
+        fail($sformatf(
+             "mark_cfg_o[%0d] drives 0x%0h, MARK_K 0x%08h and MARK_SLOPE 0x%08h",
+             r,
+             mark_cfg[r],
+             ref_mark_k[r],
+             ref_mark_slope[r]
              ));
       end
     end
@@ -1177,7 +1254,7 @@ module tb_csr;
             HeaderErrBase
         ) != 'h0A24 || regs_header_offset(
             HeaderErrLast
-        ) != 'h0FFF || regs_header_offset(
+        ) != 'h0BFF || regs_header_offset(
             HeaderCounterBase
         ) != 'h1000) begin
       fail("header error or counter range differs from Table 10");
@@ -1188,6 +1265,11 @@ module tb_csr;
     for (int r = 0; r < int'(NumErrRegs); r++) rd(SpecErrAddrs[r]);
     if (err_cfg.irq_enable != '0 || err_cfg.wd_limit != 8'd255 || err_cfg.wd_shift != 5'd12) begin
       fail("err_cfg_o differs from the IRQ_ENABLE and WD_CFG reset values");
+    end
+    check_mark_header();
+    for (int r = 0; r < int'(MarkSets); r++) begin
+      rd(reg_mark_k(r));
+      rd(reg_mark_slope(r));
     end
     rd(reg_counter(0, 0, 1'b1));
     rd(reg_counter(P - 1, SpecCounters - 1));
@@ -1291,6 +1373,75 @@ module tb_csr;
           fail($sformatf("header offset of counter %0d of port %0d differs from Table 10", k, p));
         end
       end
+    end
+  endtask
+
+  // MARK offsets, fields, reset values and reserved range, and counter 15
+  task automatic check_mark_header();
+    for (int r = 0; r < int'(MarkSets); r++) begin
+      if (regs_mark_offset(
+              r, 0
+          ) != int'(reg_mark_k(
+              r
+          )) || regs_mark_offset(
+              r, 1
+          ) != int'(reg_mark_slope(
+              r
+          ))) begin
+        fail($sformatf(
+             "header places MARK_K[%0d] at 0x%04h and MARK_SLOPE[%0d] at 0x%04h",
+             r,
+             regs_mark_offset(
+                 r, 0
+             ),
+             r,
+             regs_mark_offset(
+                 r, 1
+             )
+             ));
+      end
+    end
+    if (regs_mark_reset(0) != 0 || regs_mark_reset(1) != 0) fail("header MARK reset values differ");
+    for (int f = 0; f < int'(NumMarkFields); f++) begin
+      logic [31:0] mask;
+      mask = 32'(((64'h1 << SpecMarkFieldWidth[f]) - 1) << SpecMarkFieldLsb[f]);
+      if (regs_mark_shift(f) != SpecMarkFieldLsb[f] || 32'(regs_mark_mask(f)) != mask) begin
+        fail($sformatf(
+             "header MARK field %0d at bit %0d mask 0x%08h, specified bit %0d mask 0x%08h",
+             f,
+             regs_mark_shift(
+                 f
+             ),
+             regs_mark_mask(
+                 f
+             ),
+             SpecMarkFieldLsb[f],
+             mask
+             ));
+      end
+    end
+    if (32'(regs_mark_mask(
+            MarkFldKmin
+        ) | regs_mark_mask(
+            MarkFldKmax
+        ) | regs_mark_mask(
+            MarkFldEnable
+        )) != MaskMarkK || 32'(regs_mark_mask(
+            MarkFldSlope
+        )) != MaskMarkSlope) begin
+      fail("header MARK masks differ from the testbench masks");
+    end
+    if (regs_mark_range(
+            0
+        ) != int'(RegMarkK) || regs_mark_range(
+            1
+        ) != int'(RegMarkReserved) || regs_mark_range(
+            2
+        ) != int'(RegMarkLast)) begin
+      fail("header MARK block or its reserved range differs from Table 10");
+    end
+    if (regs_counter_marked() != int'(MarkedCounter) || int'(CntMarked) != int'(MarkedCounter)) begin
+      fail("marked counter index differs from Table 10a");
     end
   endtask
 
@@ -1419,12 +1570,12 @@ module tb_csr;
     end
     for (int p = P; p < 64; p += (p < P + 2 ? 1 : 9)) begin
       apb_expect_error(1'b0, reg_counter(p, 0), 32'h0);
-      apb_expect_error(1'b0, reg_counter(p, 14, 1'b1), 32'h0);
-    end
-    for (int p = 0; p < P; p += 5) begin
       apb_expect_error(1'b0, reg_counter(p, 15), 32'h0);
       apb_expect_error(1'b0, reg_counter(p, 15, 1'b1), 32'h0);
+    end
+    for (int p = 0; p < P; p += 5) begin
       apb_expect_error(1'b0, reg_counter(p, 3) + 16'h1, 32'h0);
+      apb_expect_error(1'b0, reg_counter(p, 15) + 16'h2, 32'h0);
     end
     for (int offset = 1; offset < 4; offset++) begin
       apb_expect_error(1'b1, RegIrqEnable + 16'(offset), 32'hFFFF_FFFF);
@@ -1832,7 +1983,7 @@ module tb_csr;
       int          p;
       int          t;
       logic [15:0] addr;
-      kind = draw(0, 13);
+      kind = draw(0, 15);
       p    = draw(0, P - 1);
       t    = draw(0, 3);
       unique case (kind)
@@ -1857,6 +2008,8 @@ module tb_csr;
         10: rd(RegStatus);
         12: wr(setting_addr(setting_reg_e'(draw(0, int'(NumSettings) - 1))), $urandom);
         13: rd(setting_addr(setting_reg_e'(draw(0, int'(NumSettings) - 1))));
+        14: wr(draw(0, 1) == 1 ? reg_mark_slope(t % 3) : reg_mark_k(t % 3), $urandom);
+        15: rd(draw(0, 1) == 1 ? reg_mark_slope(t % 3) : reg_mark_k(t % 3));
         default: begin
           wr(RegTblIndex, tbl_index_value(t % 3, random_index(t % 3), 1'($urandom), p));
           rd(RegTblData);
@@ -1866,6 +2019,125 @@ module tb_csr;
     wait_copy_done();
     rd(RegStatus);
     check_outputs();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Marking settings
+  // --------------------------------------------------------------------------
+  // A written value must be at mark_cfg_o by the time its access completes.
+  task automatic mark_write(logic [15:0] addr, logic [31:0] value);
+    wr(addr, value);
+    check_mark_outputs();
+  endtask
+
+  task automatic read_mark_regs();
+    for (int r = 0; r < int'(MarkSets); r++) begin
+      rd(reg_mark_k(r));
+      rd(reg_mark_slope(r));
+    end
+  endtask
+
+  task automatic test_mark_regs();
+    logic [15:0] addr;
+    logic [31:0] mask;
+    logic [31:0] rdata;
+    bit          err;
+
+    // reset values
+    read_mark_regs();
+    check_mark_outputs();
+
+    // every bit alone, every field at once and the reserved bits alone
+    for (int r = 0; r < int'(MarkSets); r++) begin
+      for (int slope = 0; slope < 2; slope++) begin
+        addr = slope == 1 ? reg_mark_slope(r) : reg_mark_k(r);
+        mask = slope == 1 ? MaskMarkSlope : MaskMarkK;
+        for (int b = 0; b < 32; b++) begin
+          mark_write(addr, 32'h1 << b);
+          rd(addr);
+        end
+        mark_write(addr, 32'hFFFF_FFFF);
+        rd(addr);
+        mark_write(addr, ~mask);
+        rd(addr);
+        mark_write(addr, $urandom);
+      end
+    end
+    read_mark_regs();
+    check_outputs();
+
+    // distinct sets, then random accesses across them
+    for (int r = 0; r < int'(MarkSets); r++) begin
+      mark_write(reg_mark_k(r), {1'b1, 15'($urandom), 8'(16 * r + 32), 8'(16 * r + 8)});
+      mark_write(reg_mark_slope(r), {16'($urandom), 16'(r + 1) << 12});
+    end
+    read_mark_regs();
+    for (int n = 0; n < 60; n++) begin
+      int r;
+      r    = draw(0, int'(MarkSets) - 1);
+      addr = draw(0, 1) == 1 ? reg_mark_slope(r) : reg_mark_k(r);
+      if (draw(0, 1) == 1) mark_write(addr, $urandom);
+      else rd(addr);
+    end
+    check_outputs();
+
+    // reserved neighbours and the reserved rest of the block
+    for (int a = int'(RegMarkReserved); a <= int'(RegMarkLast); a += 'h7C) begin
+      apb_expect_error(1'b1, 16'(a), 32'hFFFF_FFFF);
+      apb_expect_error(1'b0, 16'(a), 32'h0);
+    end
+    apb_expect_error(1'b1, RegMarkK - 16'h4, 32'hFFFF_FFFF);
+    apb_expect_error(1'b0, RegMarkK - 16'h4, 32'h0);
+    apb_expect_error(1'b1, RegMarkReserved, 32'hFFFF_FFFF);
+    apb_expect_error(1'b0, RegMarkReserved, 32'h0);
+    apb_expect_error(1'b0, 16'(RegMarkLast - 3), 32'h0);
+
+    // misaligned and partial accesses
+    for (int r = 0; r < int'(MarkSets); r++) begin
+      for (int slope = 0; slope < 2; slope++) begin
+        addr = slope == 1 ? reg_mark_slope(r) : reg_mark_k(r);
+        for (int offset = 1; offset < 4; offset++) begin
+          apb_expect_error(1'b1, addr + 16'(offset), 32'hFFFF_FFFF);
+          apb_expect_error(1'b0, addr + 16'(offset), 32'h0);
+        end
+        for (int strb = 0; strb < 15; strb++) begin
+          apb_expect_error(1'b1, addr, 32'hFFFF_FFFF, 4'(strb));
+        end
+      end
+    end
+    check_mark_outputs();
+    read_mark_regs();
+
+    // an APB reset alone leaves the sets as written
+    apb_reset_during(1'b0, reg_mark_k(1), 32'h0, 2, 3);
+    read_mark_regs();
+    check_outputs();
+
+    // a core reset clears them, also when it meets a write to them
+    for (int n = 0; n < 4; n++) begin
+      for (int r = 0; r < int'(MarkSets); r++) begin
+        mark_write(reg_mark_k(r), $urandom | 32'h8000_0101);
+        mark_write(reg_mark_slope(r), $urandom | 32'h0000_0001);
+      end
+      fork
+        apb_raw(1'b1, draw(0, 1) == 1 ? reg_mark_slope(n % MarkSets) : reg_mark_k(n % MarkSets),
+                $urandom, 4'hF, rdata, err);
+        begin
+          repeat (draw(0, 12)) @(posedge clk);
+          core_reset_pulse(draw(3, 20));
+        end
+        begin
+          @(negedge rst_n);
+          @(negedge clk);
+          check_mark_outputs();
+        end
+      join
+      apb_expect_error(1'b1, reg_mark_k(0), 32'h8000_0303);
+      apb_expect_error(1'b0, reg_mark_slope(2), 32'h0);
+      wait_ready();
+      read_mark_regs();
+      check_outputs();
+    end
   endtask
 
   // --------------------------------------------------------------------------
@@ -2107,6 +2379,55 @@ module tb_csr;
     check_outputs();
   endtask
 
+  // Counter 15 from its own increment bit, alone and beside the others
+  task automatic test_counter_marked();
+    int          port;
+    int          cycles;
+    logic [63:0] start_count;
+    if (!Cfg.en_counters) begin
+      drive_events(IncOne, 300, P - 1, MarkedCounter);
+      settle_counters();
+      check_no_counters();
+      return;
+    end
+
+    // one port at a time, so its other counters stay at zero
+    for (int n = 0; n < 4; n++) begin
+      port = n == 0 ? P - 1 : draw(0, P - 1);
+      cycles = draw(1, 700);
+      start_count = model_count[port][MarkedCounter];
+      drive_events(IncOne, cycles, port, MarkedCounter);
+      settle_counters();
+      if (model_count[port][MarkedCounter] != start_count + 64'(cycles)) begin
+        fail("increments of counter 15 were not driven as planned");
+      end
+      for (int k = 0; k < int'(SpecCounters); k++) read_counter(port, k);
+    end
+
+    // carry into the high word and wrap to zero
+    preload_counter(0, MarkedCounter, 64'h0000_0000_FFFF_FFF8);
+    preload_counter(P - 1, MarkedCounter, 64'hFFFF_FFFF_FFFF_FFFD);
+    drive_events(IncOne, 20, 0, MarkedCounter);
+    drive_events(IncOne, 5, P - 1, MarkedCounter);
+    settle_counters();
+    if (model_count[0][MarkedCounter] != 64'h1_0000_000C ||
+        model_count[P-1][MarkedCounter] != 64'h2) begin
+      fail("increments of the counter 15 carry test were not driven as planned");
+    end
+    read_counter(0, MarkedCounter);
+    read_counter(P - 1, MarkedCounter);
+
+    // live reads while every counter of every port runs
+    for (int n = 0; n < 40; n++) begin
+      if (n % 20 == 10) drive_events(IncAll);
+      if (n % 20 == 0) drive_events(IncRandom);
+      read_counter_live(draw(0, P - 1), MarkedCounter);
+    end
+    settle_counters();
+    for (int p = 0; p < P; p++) read_counter(p, MarkedCounter);
+    check_outputs();
+  endtask
+
   // Reads while every counter runs, also across the 32-bit carry
   task automatic test_counter_live();
     if (!Cfg.en_counters) begin
@@ -2266,6 +2587,8 @@ module tb_csr;
       "counter_live":     test_counter_live();
       "counter_reset":    test_counter_reset();
       "commit_regs":      test_commit_regs();
+      "mark_regs":        test_mark_regs();
+      "counter_marked":   test_counter_marked();
       default:            fail($sformatf("unknown test %s", test_name));
     endcase
 
