@@ -24,6 +24,7 @@ module elh_in_link #(
     input  logic                                write_tail_i,
     input  logic                [ AgeWidth-1:0] write_age_i,
     input  elh_pkg::hdr_t                       write_hdr_i,
+    input  logic                [          1:0] write_marks_i,
     input  logic                                route_valid_i,
     input  logic                [PortWidth-1:0] route_port_i,
     input  logic                [  VcWidth-1:0] route_vc_i,
@@ -42,6 +43,10 @@ module elh_in_link #(
     input  logic                [   NumVcs-1:0] vc_empty_i,
     input  logic                [NumQueues-1:0] drop_i,
     input  logic                [   NumVcs-1:0] row_ok_i         [        T],
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Read only under the first flit-by-flit rule
+    input  logic                [   NumVcs-1:0] idle_i           [        T],
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                [        T-1:0] column_wanted_i,
     input  logic                [ AgeWidth-1:0] follow_age_i     [NumQueues],
     output logic                                link_valid_o,
@@ -76,6 +81,7 @@ module elh_in_link #(
   // stored flit.
   hdr_t                  link_hdr_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic   [         1:0] link_marks_q;
   route_t                chosen;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -88,11 +94,12 @@ module elh_in_link #(
 
   always_ff @(posedge clk) begin
     if (write_valid_i) begin
-      link_vc_q   <= write_vc_i;
+      link_vc_q <= write_vc_i;
       link_head_q <= write_head_i;
       link_tail_q <= write_tail_i;
-      link_age_q  <= write_age_i;
-      link_hdr_q  <= write_hdr_i;
+      link_age_q <= write_age_i;
+      link_hdr_q <= write_hdr_i;
+      link_marks_q <= write_marks_i;
     end
   end
 
@@ -133,6 +140,8 @@ module elh_in_link #(
     chosen.group       = link_hdr_q.group;
     chosen.router      = link_hdr_q.router;
     chosen.endpoint    = link_hdr_q.endpoint;
+    chosen.ect         = link_marks_q[0];
+    chosen.ce          = link_marks_q[1];
     if (divert) begin
       chosen.port        = route_cand_i[pick].port;
       chosen.vc          = route_cand_i[pick].vc;
@@ -251,8 +260,9 @@ module elh_in_link #(
   logic         follow_free;
   logic [T-1:0] queue_free;
   logic [T-1:0] column_free;
+  logic [T-1:0] head_column_free;
   logic [T-1:0] min_take;
-  logic [T-1:0] cand_take   [2];
+  logic [T-1:0] cand_take        [2];
   logic [T-1:0] follow_take;
   logic         cut;
   logic [T-1:0] cut_take;
@@ -262,11 +272,16 @@ module elh_in_link #(
 
   always_comb begin
     for (int unsigned c = 0; c < T; c++) begin
-      queue_free[c]   = empty_i[{link_vc_q, ColW'(c)}] && !drop_i[{link_vc_q, ColW'(c)}];
-      column_free[c]  = queue_free[c] && row_ok_i[c][link_vc_q] && !column_wanted_i[c];
-      min_take[c]     = column_free[c] && min_col == ColW'(c);
-      cand_take[0][c] = column_free[c] && cand_col[0] == ColW'(c);
-      cand_take[1][c] = column_free[c] && cand_col[1] == ColW'(c);
+      queue_free[c]  = empty_i[{link_vc_q, ColW'(c)}] && !drop_i[{link_vc_q, ColW'(c)}];
+      column_free[c] = queue_free[c] && row_ok_i[c][link_vc_q] && !column_wanted_i[c];
+`ifdef ELH_FBF_RULE_A
+      head_column_free[c] = column_free[c] && idle_i[c][link_vc_q];
+`else
+      head_column_free[c] = column_free[c];
+`endif
+      min_take[c]     = head_column_free[c] && min_col == ColW'(c);
+      cand_take[0][c] = head_column_free[c] && cand_col[0] == ColW'(c);
+      cand_take[1][c] = head_column_free[c] && cand_col[1] == ColW'(c);
       follow_take[c]  = column_free[c] && open_col_q[link_vc_q] == ColW'(c);
     end
     if (!cut_ready) begin
@@ -281,9 +296,9 @@ module elh_in_link #(
   end
 
   // The decision itself picks one bit, not the column vector
-  assign min_free     = column_free[min_col];
-  assign cand_free[0] = column_free[cand_col[0]];
-  assign cand_free[1] = column_free[cand_col[1]];
+  assign min_free     = head_column_free[min_col];
+  assign cand_free[0] = head_column_free[cand_col[0]];
+  assign cand_free[1] = head_column_free[cand_col[1]];
   assign head_free    = divert ? cand_free[pick] : min_free;
   assign follow_free  = column_free[open_col_q[link_vc_q]];
 

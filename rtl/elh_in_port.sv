@@ -60,6 +60,7 @@ module elh_in_port #(
   localparam int unsigned EccAddrW = $bits(event_o.ecc_addr);
   localparam int unsigned FreeW = $clog2(BankDepth + 1);
   localparam int unsigned BankWakeCycles = 16;
+  localparam int unsigned LenW = $clog2(MaxPacketFlits + 1);
 
   typedef struct packed {
     logic [BankW-1:0] bank;
@@ -77,6 +78,8 @@ module elh_in_port #(
     logic [GroupWidth-1:0]    group;
     logic [RouterWidth-1:0]   router;
     logic [EndpointWidth-1:0] endpoint;
+    logic                     ect;
+    logic                     ce;
   } route_t;
 
   // A route RAM of 96 entries or a little fewer is padded to 128 by 64, the
@@ -155,7 +158,17 @@ module elh_in_port #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign ingress_hdr = hdr_t'(ingress_flit_q.data[HdrWidth-1:0]);
-  assign ingress_vc  = ingress_flit_q.vc;
+
+  // Congestion marks, kept with the route result for a rebuilt header. A
+  // payload too narrow to hold them, as in some unit proofs, carries none.
+  logic [1:0] ingress_marks;
+
+  if (DataW > HdrCeBit) begin : g_marks
+    assign ingress_marks = {ingress_flit_q.data[HdrCeBit], ingress_flit_q.data[HdrEctBit]};
+  end else begin : g_no_marks
+    assign ingress_marks = '0;
+  end
+  assign ingress_vc = ingress_flit_q.vc;
 
   elh_in_check #(
       .Cfg(Cfg)
@@ -318,6 +331,7 @@ module elh_in_port #(
   logic                write_tail_q;
   logic [AgeWidth-1:0] write_age_q;
   hdr_t                write_hdr_q;
+  logic [         1:0] write_marks_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -346,13 +360,14 @@ module elh_in_port #(
 
   always_ff @(posedge clk) begin
     if (store) begin
-      write_ptr_q  <= '{bank: alloc_bank, addr: alloc_addr};
+      write_ptr_q <= '{bank: alloc_bank, addr: alloc_addr};
       write_word_q <= store_word;
-      write_vc_q   <= ingress_vc;
+      write_vc_q <= ingress_vc;
       write_head_q <= ingress_flit_q.head;
       write_tail_q <= store_tail;
-      write_age_q  <= age_q;
-      write_hdr_q  <= ingress_hdr;
+      write_age_q <= age_q;
+      write_hdr_q <= ingress_hdr;
+      write_marks_q <= ingress_marks;
     end
   end
 
@@ -360,6 +375,13 @@ module elh_in_port #(
   // Queues and read scheduling
   // --------------------------------------------------------------------------
   logic   [   NumVcs-1:0] row_ok        [        T];
+  logic   [   NumVcs-1:0] row_idle      [        T];
+  logic   [     LenW-1:0] row_fit       [        T] [NumVcs];
+  logic                   pop_reserve;
+  logic                   pop_held;
+  logic   [     LenW-1:0] pop_length;
+  logic   [     LenW-1:0] pop_rest;
+  logic                   unlock;
   logic   [NumQueues-1:0] dropping;
   logic   [   CountW-1:0] count         [NumQueues];
   logic   [NumQueues-1:0] queue_empty;
@@ -406,6 +428,9 @@ module elh_in_port #(
       .read_col_i     (read_col),
       .drop_i         (dropping),
       .row_ok_i       (row_ok),
+      .idle_i         (row_idle),
+      .fit_i          (row_fit),
+      .unlock_i       (unlock),
       .pop_o          (pop),
       .pop_vc_o       (pop_vc),
       .pop_col_o      (pop_col),
@@ -415,6 +440,10 @@ module elh_in_port #(
       .pop_miss_o     (pop_miss),
       .pop_age_o      (pop_age),
       .pop_discard_o  (pop_discard),
+      .pop_reserve_o  (pop_reserve),
+      .pop_held_o     (pop_held),
+      .pop_length_o   (pop_length),
+      .pop_rest_o     (pop_rest),
       .blocked_o      (blocked),
       .column_wanted_o(column_wanted),
       .empty_o        (queue_empty),
@@ -463,6 +492,7 @@ module elh_in_port #(
       .write_tail_i     (write_tail_q),
       .write_age_i      (write_age_q),
       .write_hdr_i      (write_hdr_q),
+      .write_marks_i    (write_marks_q),
       .route_valid_i    (route_valid),
       .route_port_i     (route_port),
       .route_vc_i       (route_vc),
@@ -477,6 +507,7 @@ module elh_in_port #(
       .vc_empty_i       (vc_empty),
       .drop_i           (dropping),
       .row_ok_i         (row_ok),
+      .idle_i           (row_idle),
       .column_wanted_i  (column_wanted),
       .follow_age_i     (follow_age),
       .link_valid_o     (link_valid),
@@ -592,11 +623,16 @@ module elh_in_port #(
   // --------------------------------------------------------------------------
   // SECDED check and header rewrite
   // --------------------------------------------------------------------------
-  logic            squash;
-  logic [ColW-1:0] squash_col;
-  logic            ecc_corrected;
-  logic            ecc_uncorrected;
-  ptr_t            ecc_ptr;
+  logic               squash;
+  logic [   ColW-1:0] squash_col;
+  logic               squash_restore;
+  logic               give;
+  logic [VcWidth-1:0] give_vc;
+  logic [   ColW-1:0] give_col;
+  logic [   LenW-1:0] give_count;
+  logic               ecc_corrected;
+  logic               ecc_uncorrected;
+  ptr_t               ecc_ptr;
 
   elh_in_read #(
       .Cfg    (Cfg),
@@ -615,6 +651,9 @@ module elh_in_port #(
       .pop_last_i       (pop_last),
       .pop_age_i        (pop_age),
       .pop_discard_i    (pop_discard),
+      .pop_reserve_i    (pop_reserve),
+      .pop_held_i       (pop_held),
+      .pop_rest_i       (pop_rest),
       .cut_i            (cut),
       .cut_vc_i         (link_vc),
       .cut_first_i      (link_front.first),
@@ -634,6 +673,12 @@ module elh_in_port #(
       .drop_o           (dropping),
       .squash_o         (squash),
       .squash_col_o     (squash_col),
+      .restore_o        (squash_restore),
+      .give_o           (give),
+      .give_vc_o        (give_vc),
+      .give_col_o       (give_col),
+      .give_count_o     (give_count),
+      .unlock_o         (unlock),
       .release_o        (release_o),
       .ecc_corrected_o  (ecc_corrected),
       .ecc_uncorrected_o(ecc_uncorrected),
@@ -643,13 +688,18 @@ module elh_in_port #(
   // --------------------------------------------------------------------------
   // Row buffer credits
   // --------------------------------------------------------------------------
-  logic [T-1:0] pop_take;
+  // A reserved head takes the credits of its whole packet, and the flits
+  // behind it take none.
+  logic [   T-1:0] pop_take;
+  logic [LenW-1:0] take_count;
 
   always_comb begin
     for (int unsigned c = 0; c < T; c++) begin
-      pop_take[c] = pop_read && pop_col == ColW'(c);
+      pop_take[c] = pop_read && pop_col == ColW'(c) && (pop_reserve || !pop_held);
     end
   end
+
+  assign take_count = pop_read && pop_reserve ? pop_length : LenW'(1);
 
   elh_in_row_credit #(
       .Cfg(Cfg)
@@ -658,11 +708,18 @@ module elh_in_port #(
       .rst_n        (rst_n),
       .take_i       (pop_take | cut_take),
       .take_vc_i    (pop_read ? pop_vc : link_vc),
-      .restore_i    (squash),
+      .take_count_i (take_count),
+      .restore_i    (squash_restore),
       .restore_col_i(squash_col),
       .restore_vc_i (read_vc),
+      .give_i       (give),
+      .give_col_i   (give_col),
+      .give_vc_i    (give_vc),
+      .give_count_i (give_count),
       .row_crd_i    (row_crd_i),
-      .ok_o         (row_ok)
+      .ok_o         (row_ok),
+      .idle_o       (row_idle),
+      .fit_o        (row_fit)
   );
 
   // --------------------------------------------------------------------------

@@ -14,7 +14,8 @@ module elh_in_queue #(
     localparam int unsigned   AgeWidth  = elh_pkg::AgeWidth,
     localparam int unsigned   BankW     = $clog2(NumBanks),
     localparam int unsigned   ColW      = T > 1 ? $clog2(T) : 1,
-    localparam int unsigned   CountW    = $clog2(elh_pkg::in_buf_depth(Cfg.bank_depth) + 1)
+    localparam int unsigned   CountW    = $clog2(elh_pkg::in_buf_depth(Cfg.bank_depth) + 1),
+    localparam int unsigned   LenW      = $clog2(elh_pkg::MaxPacketFlits + 1)
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -33,6 +34,12 @@ module elh_in_queue #(
     input  logic              [     ColW-1:0] read_col_i,
     input  logic              [NumQueues-1:0] drop_i,
     input  logic              [   NumVcs-1:0] row_ok_i       [        T],
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Read only under the first flit-by-flit rule
+    input  logic              [   NumVcs-1:0] idle_i         [        T],
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic              [     LenW-1:0] fit_i          [        T][NumVcs],
+    input  logic                              unlock_i,
     output logic                              pop_o,
     output logic              [  VcWidth-1:0] pop_vc_o,
     output logic              [     ColW-1:0] pop_col_o,
@@ -42,6 +49,10 @@ module elh_in_queue #(
     output logic                              pop_miss_o,
     output logic              [ AgeWidth-1:0] pop_age_o,
     output logic                              pop_discard_o,
+    output logic                              pop_reserve_o,
+    output logic                              pop_held_o,
+    output logic              [     LenW-1:0] pop_length_o,
+    output logic              [     LenW-1:0] pop_rest_o,
     output logic              [NumQueues-1:0] blocked_o,
     output logic              [        T-1:0] column_wanted_o,
     output logic              [NumQueues-1:0] empty_o,
@@ -67,11 +78,15 @@ module elh_in_queue #(
   // --------------------------------------------------------------------------
   // Queue state
   // --------------------------------------------------------------------------
-  ptr_t                   head_q      [NumQueues];
-  ptr_t                   tail_q      [NumQueues];
-  logic   [   CountW-1:0] count_q     [NumQueues];
-  front_t                 front_q     [NumQueues];
-  logic   [ AgeWidth-1:0] follow_age_q[NumQueues];
+  ptr_t                   head_q        [NumQueues];
+  ptr_t                   tail_q        [NumQueues];
+  logic   [   CountW-1:0] count_q       [NumQueues];
+  front_t                 front_q       [NumQueues];
+  logic   [ AgeWidth-1:0] follow_age_q  [NumQueues];
+  logic   [     LenW-1:0] front_len_q   [NumQueues];
+  logic   [NumQueues-1:0] front_known_q;
+  logic   [     LenW-1:0] next_len_q    [NumQueues];
+  logic   [NumQueues-1:0] next_known_q;
   logic   [NumQueues-1:0] occupied;
   logic   [NumQueues-1:0] remove;
 
@@ -133,17 +148,38 @@ module elh_in_queue #(
   link_t              refill_link;
   logic               refill_needed;
 
+  // Packet length beside the entry of its head, written when the tail is in
+  // the link stage and read with the link of the entry before the head
+  logic               length_write;
+  ptr_t               length_at;
+  logic  [  LenW-1:0] length_value;
+  logic  [  LenW-1:0] run_len_q      [  NumVcs];
+  ptr_t               open_head_q    [  NumVcs];
+  logic  [NumVcs-1:0] head_queued_q;
+  logic  [  LenW-1:0] link_len;
+  logic               close;
+  logic  [  LenW-1:0] close_len;
+  logic  [QueueW-1:0] close_queue;
+  logic  [CountW-1:0] close_place;
+
+  logic  [  LenW-1:0] bank_length    [NumBanks];
+
   for (genvar b = 0; b < NumBanks; b++) begin : g_entry
-    link_t link_mem[BankDepth];
+    link_t            link_mem  [BankDepth];
+    logic  [LenW-1:0] length_mem[BankDepth];
 
     always_ff @(posedge clk) begin
       if (pend_valid_q && pend_at_q.bank == BankW'(b)) begin
         link_mem[pend_at_q.addr] <= pend_link_q;
       end
+      if (length_write && length_at.bank == BankW'(b)) begin
+        length_mem[length_at.addr] <= length_value;
+      end
     end
 
     assign bank_link[b]   = link_mem[refill_at_q.addr];
     assign bank_stream[b] = link_mem[stream_head.addr].next.bank;
+    assign bank_length[b] = length_mem[refill_link.next.addr];
   end
 
   assign refill_link = pend_valid_q && pend_at_q == refill_at_q ? pend_link_q :
@@ -170,6 +206,12 @@ module elh_in_queue #(
   link_t                 head_link_q  [NumQueues];
   link_t                 head_link    [NumQueues];
   logic  [NumQueues-1:0] refill_after;
+  logic  [     LenW-1:0] next_len     [NumQueues];
+  logic  [NumQueues-1:0] next_known;
+  logic  [     LenW-1:0] refill_len;
+  logic                  refill_known;
+  logic  [NumQueues-1:0] close_front;
+  logic  [NumQueues-1:0] close_next;
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_queue
     logic append;
@@ -180,6 +222,8 @@ module elh_in_queue #(
     assign renew = count_q[q] == '0 || (count_q[q] == CountW'(1) && remove[q]);
     assign refilling = refill_valid_q && refill_queue_q == QueueW'(q);
     assign head_link[q] = refilling ? refill_link : head_link_q[q];
+    assign next_len[q] = refilling ? refill_len : next_len_q[q];
+    assign next_known[q] = refilling ? refill_known : next_known_q[q];
 
     // A pop leaves a head with a link to read when two flits stay behind it
     assign refill_after[q] = count_q[q] > CountW'(2) || (count_q[q] == CountW'(2) && append);
@@ -190,6 +234,36 @@ module elh_in_queue #(
         head_link_q[q].front <= append_front_i;
       end else if (refilling) begin
         head_link_q[q] <= refill_link;
+      end
+    end
+
+    // Length of the front and of the entry behind it, known once closed
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        front_known_q[q] <= 1'b0;
+        next_known_q[q]  <= 1'b0;
+      end else begin
+        if (append && renew) begin
+          front_len_q[q]   <= LenW'(1);
+          front_known_q[q] <= append_front_i.first && append_front_i.last;
+        end else if (remove[q]) begin
+          front_len_q[q]   <= close_next[q] ? close_len : next_len[q];
+          front_known_q[q] <= close_next[q] || next_known[q];
+        end else if (close_front[q]) begin
+          front_len_q[q]   <= close_len;
+          front_known_q[q] <= 1'b1;
+        end
+
+        if (append && count_q[q] == CountW'(1) && !remove[q]) begin
+          next_len_q[q]   <= LenW'(1);
+          next_known_q[q] <= append_front_i.first && append_front_i.last;
+        end else if (refilling) begin
+          next_len_q[q]   <= refill_len;
+          next_known_q[q] <= refill_known;
+        end else if (close_next[q] && !remove[q]) begin
+          next_len_q[q]   <= close_len;
+          next_known_q[q] <= 1'b1;
+        end
       end
     end
 
@@ -262,7 +336,7 @@ module elh_in_queue #(
     assign leave = pop && pop_vc == VcWidth'(v);
     assign open_leave = open_i[v] && (remove[v*T+:T] & open_alone[v*T+:T]) != '0;
 
-    assign open_now[v] = open_i[v] && !(arrive && append_front_i.last);
+    assign open_now[v] = open_i[v];
     assign open_others[v] = total_q[v] != CountW'(open_count_q[v]);
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -290,6 +364,78 @@ module elh_in_queue #(
   end
 
   // --------------------------------------------------------------------------
+  // Packet length
+  // --------------------------------------------------------------------------
+  // The running length is kept per VC. A tail writes it beside its head only
+  // while that head is queued, because the entry of a head that has left may
+  // already hold another flit. The head is found by its place in its queue:
+  // the open packet's flits are the last open_count_q of the open column.
+
+  assign link_len = append_front_i.first ? LenW'(1) : run_len_q[append_vc_i] + 1'b1;
+  assign close = append_i && append_front_i.last && !append_front_i.first &&
+      head_queued_q[append_vc_i];
+  assign close_len = link_len;
+  assign close_queue = {append_vc_i, append_col_i};
+  assign close_place = count_q[close_queue] - CountW'(open_count_q[append_vc_i]);
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_close
+    assign close_front[q] = close && close_queue == QueueW'(q) && close_place == '0;
+    assign close_next[q]  = close && close_queue == QueueW'(q) && close_place == CountW'(1);
+  end
+
+  for (genvar v = 0; v < NumVcs; v++) begin : g_length
+    logic arrive;
+    logic head_leaves;
+
+    assign arrive = append_i && append_vc_i == VcWidth'(v);
+    assign head_leaves = pop && pop_vc == VcWidth'(v) && pop_front.first && open_i[v] &&
+        open_alone[{VcWidth'(v), pop_col}];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        run_len_q[v]     <= '0;
+        head_queued_q[v] <= 1'b0;
+      end else begin
+        if (arrive) begin
+          run_len_q[v] <= link_len;
+        end
+        if (arrive && append_front_i.first) begin
+          head_queued_q[v] <= !append_front_i.last && !cut_i;
+        end else if ((arrive && append_front_i.last) || head_leaves) begin
+          head_queued_q[v] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (arrive && append_front_i.first) begin
+        open_head_q[v] <= append_ptr_i;
+      end
+    end
+  end
+
+  // A one-flit packet writes its own entry. A cut-through frees the entry
+  // only from the next cycle, so the write never meets a new flit.
+  assign length_write = close || (append_i && append_front_i.first && append_front_i.last);
+  assign length_at = append_front_i.first ? append_ptr_i : open_head_q[append_vc_i];
+  assign length_value = link_len;
+
+  // The refill reads the length of the entry that becomes the second of its
+  // queue. That entry is the open head exactly when it sits in place 1 of
+  // the open column, and a close in the same cycle is taken by bypass.
+  logic [VcWidth-1:0] refill_vc;
+  logic [   ColW-1:0] refill_col;
+  logic               refill_open;
+
+  assign refill_vc = refill_queue_q[QueueW-1:ColW];
+  assign refill_col = refill_queue_q[ColW-1:0];
+  assign refill_open = open_i[refill_vc] && head_queued_q[refill_vc] &&
+      open_col_i[refill_vc] == refill_col &&
+      count_q[refill_queue_q] - CountW'(open_count_q[refill_vc]) == CountW'(1);
+  assign refill_len = refill_open ? close_len : bank_length[refill_link.next.bank];
+  assign refill_known = !refill_open || (close && append_vc_i == refill_vc);
+
+  // --------------------------------------------------------------------------
   // Eligible heads
   // --------------------------------------------------------------------------
   // The bank written in this cycle was fixed a cycle ago, so the read goes
@@ -303,18 +449,40 @@ module elh_in_queue #(
 
   assign head_busy = write_busy_i | route_busy_i;
 
+  // A closed routable head whose length fits the registered room of its VC
+  // is granted under packet credits. Its queue is then locked: only its
+  // front is granted, without a row credit, until the tail is granted.
+  logic                 lock_q;
+  logic [   QueueW-1:0] lock_queue_q;
+  logic [     LenW-1:0] lock_rest_q;
+  logic [NumQueues-1:0] reserve;
+
   for (genvar q = 0; q < NumQueues; q++) begin : g_head
     localparam int unsigned V = q / T;
     localparam int unsigned C = q % T;
     logic clash;
     logic hold;
+    logic head_ok;
+    logic credit_ok;
+    logic locked;
 
+`ifdef ELH_FBF_RULE_A
+    assign head_ok = idle_i[C][V];
+`else
+    assign head_ok = row_ok_i[C][V];
+`endif
     assign discard[q] = front_q[q].first ? front_q[q].bad : drop_i[q];
     assign want_age[q] = front_q[q].first ? front_q[q].age : follow_age_q[q];
     assign clash = front_q[q].first ? head_busy[head_q[q].bank] : write_busy_i[head_q[q].bank];
     assign hold = open_now[V] && open_others[V] && open_alone[q] && front_q[q].first;
-    assign want[q] = occupied[q] && !hold && (discard[q] || (!clash && row_ok_i[C][V]));
-    assign blocked_o[q] = occupied[q] && !hold && !discard[q] && clash && row_ok_i[C][V];
+    assign reserve[q] = front_q[q].first && front_known_q[q] && !front_q[q].bad &&
+        front_len_q[q] <= fit_i[C][V];
+    assign credit_ok = front_q[q].first ? reserve[q] || head_ok : row_ok_i[C][V];
+    assign locked = lock_q && lock_queue_q == QueueW'(q);
+    assign want[q] = occupied[q] && (lock_q ? locked && !clash :
+        !hold && (discard[q] || (!clash && credit_ok)));
+    assign blocked_o[q] = occupied[q] && clash && (lock_q ? locked :
+        !hold && !discard[q] && credit_ok);
   end
 
   // --------------------------------------------------------------------------
@@ -350,12 +518,47 @@ module elh_in_queue #(
   front_t pick_front[NumVcs];
   link_t pick_link[NumVcs];
   logic [NumVcs-1:0] pick_refill;
+  logic [NumVcs-1:0] pick_reserve;
+  logic [LenW-1:0] pick_len[NumVcs];
 
   for (genvar v = 0; v < NumVcs; v++) begin : g_pick
-    assign pick_head[v]   = head_q[{VcWidth'(v), col_pick[v]}];
-    assign pick_front[v]  = front_q[{VcWidth'(v), col_pick[v]}];
-    assign pick_link[v]   = head_link[{VcWidth'(v), col_pick[v]}];
+    assign pick_head[v] = head_q[{VcWidth'(v), col_pick[v]}];
+    assign pick_front[v] = front_q[{VcWidth'(v), col_pick[v]}];
+    assign pick_link[v] = head_link[{VcWidth'(v), col_pick[v]}];
     assign pick_refill[v] = refill_after[{VcWidth'(v), col_pick[v]}];
+    assign pick_reserve[v] = reserve[{VcWidth'(v), col_pick[v]}];
+    assign pick_len[v] = front_len_q[{VcWidth'(v), col_pick[v]}];
+  end
+
+  // --------------------------------------------------------------------------
+  // Lock
+  // --------------------------------------------------------------------------
+  // The lock also ends in the cycle after a double-bit error on one of its
+  // flits, when the queue starts to discard the rest of the packet.
+  logic pop_reserve;
+  logic pop_held;
+
+  assign pop_reserve = pop && !lock_q && pick_reserve[pop_vc];
+  assign pop_held    = pop && lock_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_q       <= 1'b0;
+      lock_queue_q <= '0;
+      lock_rest_q  <= '0;
+    end else begin
+      if (pop_reserve) begin
+        lock_q       <= !pop_front.last;
+        lock_queue_q <= {pop_vc, pop_col};
+        lock_rest_q  <= pick_len[pop_vc] - 1'b1;
+      end else if (pop_held) begin
+        lock_q      <= !pop_front.last;
+        lock_rest_q <= lock_rest_q - 1'b1;
+      end
+      if (unlock_i) begin
+        lock_q <= 1'b0;
+      end
+    end
   end
 
   assign pop_col       = col_pick[pop_vc];
@@ -385,6 +588,10 @@ module elh_in_queue #(
   assign pop_miss_o    = pop_front.miss;
   assign pop_age_o     = pick_age[pop_vc];
   assign pop_discard_o = discard[{pop_vc, pop_col}];
+  assign pop_reserve_o = pop_reserve;
+  assign pop_held_o    = pop_reserve || pop_held;
+  assign pop_length_o  = pick_len[pop_vc];
+  assign pop_rest_o    = pop_reserve ? pick_len[pop_vc] - 1'b1 : lock_rest_q - 1'b1;
 
   // --------------------------------------------------------------------------
   // Bank steering
@@ -507,6 +714,63 @@ module elh_in_queue #(
       total_q[pop_vc] == count_q[{pop_vc, pop_col}]);
   a_scan_range :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(scan_out_q.column) < T);
+  a_lock_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop_held |-> {pop_vc, pop_col} == lock_queue_q && !pop_discard_o && !pop_front.first);
+  a_lock_tail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop_held |-> pop_front.last == (lock_rest_q == LenW'(1)) && lock_rest_q != '0);
+  a_lock_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lock_q |-> occupied[lock_queue_q] && !drop_i[lock_queue_q]);
+  a_reserve_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop_reserve |-> pop_front.first && !pop_front.bad &&
+                      pick_len[pop_vc] <= fit_i[pop_col][pop_vc] && pick_len[pop_vc] != '0);
+
+  // Packet lengths from the appends alone. Every head takes a packet number,
+  // and the front of a queue must know the length of its packet exactly when
+  // the packet's tail was appended in an earlier cycle.
+  localparam int unsigned PacketSlots = 1024;
+
+  int unsigned model_packet_q;
+  int unsigned model_open_q   [     NumVcs];
+  int unsigned entry_packet_q [   NumBanks] [BankDepth];
+  int unsigned packet_len_q   [PacketSlots];
+  logic        packet_closed_q[PacketSlots];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_packet_q <= 0;
+    end else if (append_i) begin
+      if (append_front_i.first) begin
+        model_packet_q <= (model_packet_q + 1) % PacketSlots;
+        model_open_q[append_vc_i] <= model_packet_q;
+        entry_packet_q[append_ptr_i.bank][append_ptr_i.addr] <= model_packet_q;
+        packet_len_q[model_packet_q] <= 1;
+        packet_closed_q[model_packet_q] <= append_front_i.last;
+      end else begin
+        entry_packet_q[append_ptr_i.bank][append_ptr_i.addr] <= model_open_q[append_vc_i];
+        packet_len_q[model_open_q[append_vc_i]] <= packet_len_q[model_open_q[append_vc_i]] + 1;
+        packet_closed_q[model_open_q[append_vc_i]] <= append_front_i.last;
+      end
+    end
+  end
+
+  logic [NumQueues-1:0] front_len_match;
+
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      logic [$clog2(PacketSlots)-1:0] packet;
+      packet = $clog2(PacketSlots)'(entry_packet_q[head_q[q].bank][head_q[q].addr]);
+      front_len_match[q] = !occupied[q] || !front_q[q].first ||
+          (front_known_q[q] == packet_closed_q[packet] &&
+           (!front_known_q[q] || 32'(front_len_q[q]) == packet_len_q[packet]));
+    end
+  end
+
+  a_front_length :
+  assert property (@(posedge clk) disable iff (!rst_n) &front_len_match);
 
   for (genvar v = 0; v < NumVcs; v++) begin : g_vc_check
     a_total_sum :

@@ -16,7 +16,8 @@ module elh_in_read #(
     localparam int unsigned   AgeWidth  = elh_pkg::AgeWidth,
     localparam int unsigned   ColW      = T > 1 ? $clog2(T) : 1,
     localparam int unsigned   QueueW    = $clog2(NumQueues),
-    localparam int unsigned   WordW     = DataW + 1 + elh_pkg::secded_check_bits(DataW + 1)
+    localparam int unsigned   WordW     = DataW + 1 + elh_pkg::secded_check_bits(DataW + 1),
+    localparam int unsigned   LenW      = $clog2(elh_pkg::MaxPacketFlits + 1)
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -28,6 +29,9 @@ module elh_in_read #(
     input  logic                          pop_last_i,
     input  logic          [ AgeWidth-1:0] pop_age_i,
     input  logic                          pop_discard_i,
+    input  logic                          pop_reserve_i,
+    input  logic                          pop_held_i,
+    input  logic          [     LenW-1:0] pop_rest_i,
     input  logic                          cut_i,
     input  logic          [  VcWidth-1:0] cut_vc_i,
     input  logic                          cut_first_i,
@@ -47,6 +51,12 @@ module elh_in_read #(
     output logic          [NumQueues-1:0] drop_o,
     output logic                          squash_o,
     output logic          [     ColW-1:0] squash_col_o,
+    output logic                          restore_o,
+    output logic                          give_o,
+    output logic          [  VcWidth-1:0] give_vc_o,
+    output logic          [     ColW-1:0] give_col_o,
+    output logic          [     LenW-1:0] give_count_o,
+    output logic                          unlock_o,
     output elh_pkg::sel_t                 release_o,
     output logic                          ecc_corrected_o,
     output logic                          ecc_uncorrected_o,
@@ -70,6 +80,9 @@ module elh_in_read #(
   logic                   check_last_q;
   logic   [     ColW-1:0] check_col_q;
   logic   [ AgeWidth-1:0] check_age_q;
+  logic                   check_mark_q;
+  logic                   check_held_q;
+  logic   [     LenW-1:0] check_rest_q;
   route_t                 check_route;
   logic   [NumQueues-1:0] drop_q;
 
@@ -79,9 +92,11 @@ module elh_in_read #(
     if (!rst_n) begin
       check_valid_q <= 1'b0;
       check_cut_q   <= 1'b0;
+      check_held_q  <= 1'b0;
     end else begin
       check_valid_q <= pop_read || cut_i;
       check_cut_q   <= cut_i;
+      check_held_q  <= pop_read && pop_held_i;
     end
   end
 
@@ -95,12 +110,15 @@ module elh_in_read #(
       check_last_q  <= pop_last_i;
       check_col_q   <= pop_col_i;
       check_age_q   <= pop_age_i;
+      check_mark_q  <= pop_reserve_i;
+      check_rest_q  <= pop_rest_i;
     end else if (cut_i) begin
       check_vc_q    <= cut_vc_i;
       check_first_q <= cut_first_i;
       check_last_q  <= cut_last_i;
       check_col_q   <= cut_col_i;
       check_age_q   <= cut_age_i;
+      check_mark_q  <= 1'b0;
     end
     if (cut_i) begin
       cut_data_q   <= cut_data_i;
@@ -185,8 +203,21 @@ module elh_in_read #(
     rebuilt.endpoint    = check_route.endpoint;
   end
 
+  logic [DataW-1:0] rebuilt_data;
+
+  if (DataW > HdrCeBit) begin : g_marks
+    always_comb begin
+      rebuilt_data            = DataW'(rebuilt);
+      rebuilt_data[HdrEctBit] = check_route.ect;
+      rebuilt_data[HdrCeBit]  = check_route.ce;
+    end
+  end else begin : g_no_marks
+    assign rebuilt_data = DataW'(rebuilt);
+  end
+
   always_comb begin
     row_flit             = '0;
+    row_flit.pkt_credit  = check_first_q && check_mark_q;
     row_flit.age         = check_age_q;
     row_flit.out_port    = check_route.port;
     row_flit.in_vc       = check_vc_q;
@@ -197,7 +228,7 @@ module elh_in_read #(
     row_flit.flit.data   = corrected[DataW-1:0];
     if (check_first_q) begin
       if (double_error) begin
-        row_flit.flit.data = DataW'(rebuilt);
+        row_flit.flit.data = rebuilt_data;
       end else begin
         row_flit.flit.data[HdrNonminBit]            = check_route.nonmin;
         row_flit.flit.data[HdrInterLsb+:GroupWidth] = check_route.inter_group;
@@ -248,6 +279,24 @@ module elh_in_read #(
           drop_q[q] <= 1'b1;
         end
       end
+    end
+  end
+
+  // A reserved packet cut short gives back the credits of its flits behind
+  // the failing one in the next cycle, and its squashed flit restores none.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      give_o <= 1'b0;
+    end else begin
+      give_o <= unlock_o;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (unlock_o) begin
+      give_vc_o    <= check_vc_q;
+      give_col_o   <= check_col_q;
+      give_count_o <= check_rest_q;
     end
   end
 
@@ -306,6 +355,8 @@ module elh_in_read #(
   assign drop_o            = drop_q;
   assign squash_o          = squash;
   assign squash_col_o      = check_col_q;
+  assign restore_o         = squash && !check_held_q;
+  assign unlock_o          = fail && check_held_q;
   assign ecc_corrected_o   = deliver && single_error;
   assign ecc_uncorrected_o = deliver && double_error;
   assign ecc_ptr_o         = check_ptr_q;
@@ -348,6 +399,11 @@ module elh_in_read #(
   a_route_known :
   assert property (@(posedge clk) disable iff (!rst_n)
       check_valid_q && !check_first_q |-> route_known_q[check_queue]);
+  a_give_rest :
+  assert property (@(posedge clk) disable iff (!rst_n) unlock_o |-> check_rest_q != '0);
+  a_held_rest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_valid_q && check_held_q && !squash |-> check_last_q == (check_rest_q == '0));
   a_release_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(squash && discard_counted_q));
   a_squash_counted :

@@ -5,17 +5,25 @@
 module elh_in_row_credit #(
     parameter  elh_pkg::cfg_t Cfg  = elh_pkg::CfgDefault,
     localparam int unsigned   T    = Cfg.tiles_per_side,
-    localparam int unsigned   ColW = T > 1 ? $clog2(T) : 1
+    localparam int unsigned   ColW = T > 1 ? $clog2(T) : 1,
+    localparam int unsigned   LenW = $clog2(elh_pkg::MaxPacketFlits + 1)
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
     input  logic          [               T-1:0] take_i,
     input  logic          [elh_pkg::VcWidth-1:0] take_vc_i,
+    input  logic          [            LenW-1:0] take_count_i,
     input  logic                                 restore_i,
     input  logic          [            ColW-1:0] restore_col_i,
     input  logic          [elh_pkg::VcWidth-1:0] restore_vc_i,
+    input  logic                                 give_i,
+    input  logic          [            ColW-1:0] give_col_i,
+    input  logic          [elh_pkg::VcWidth-1:0] give_vc_i,
+    input  logic          [            LenW-1:0] give_count_i,
     input  elh_pkg::crd_t                        row_crd_i    [T],
-    output logic          [ elh_pkg::NumVcs-1:0] ok_o         [T]
+    output logic          [ elh_pkg::NumVcs-1:0] ok_o         [T],
+    output logic          [ elh_pkg::NumVcs-1:0] idle_o       [T],
+    output logic          [            LenW-1:0] fit_o        [T][elh_pkg::NumVcs]
 );
 
   import elh_pkg::*;
@@ -26,8 +34,10 @@ module elh_in_row_credit #(
   // --------------------------------------------------------------------------
   // One mirror per tile column
   // --------------------------------------------------------------------------
-  // A squashed flit gives its credit back through a pending count, because
-  // the mirror takes one free per cycle and the row may return one too.
+  // A squashed flit sent flit by flit gives its credit back through a
+  // pending count, because the row may return a credit in the same cycle.
+  // The credits of a reserved packet cut short come back in one step beside
+  // the row return.
   for (genvar c = 0; c < T; c++) begin : g_column
     logic [ CountW-1:0] restore_q       [NumVcs];
     logic [ NumVcs-1:0] restore_waiting;
@@ -66,19 +76,70 @@ module elh_in_row_credit #(
     end
 
     elh_credit_mirror #(
-        .Depth (Depth),
-        .NumVcs(NumVcs)
+        .Depth  (Depth),
+        .NumVcs (NumVcs),
+        .MaxTake(MaxPacketFlits)
     ) u_mirror (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .take_i     (take_i[c]),
-        .take_vc_i  (take_vc_i),
-        .free_i     (row_crd_i[c].valid || restore),
-        .free_vc_i  (row_crd_i[c].valid ? row_crd_i[c].vc : restore_vc),
-        .ok_o       (ok_o[c]),
-        .occupancy_o(occupancy),
-        .total_o    (total)
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .take_i      (take_i[c]),
+        .take_vc_i   (take_vc_i),
+        .take_count_i(take_count_i),
+        .free_i      (row_crd_i[c].valid || restore),
+        .free_vc_i   (row_crd_i[c].valid ? row_crd_i[c].vc : restore_vc),
+        .give_i      (give_i && give_col_i == ColW'(c)),
+        .give_vc_i   (give_vc_i),
+        .give_count_i(give_count_i),
+        .ok_o        (ok_o[c]),
+        .occupancy_o (occupancy),
+        .total_o     (total)
     );
+
+    // ------------------------------------------------------------------------
+    // Room per VC
+    // ------------------------------------------------------------------------
+    // The largest packet that each VC may reserve is registered from the
+    // mirror's next state, so the scheduler compares a length against flops.
+    logic [CountW-1:0] occupancy_next[NumVcs];
+    logic [CountW+2:0] shared_next;
+    logic [CountW+2:0] room_next;
+    logic [  LenW-1:0] fit_q         [NumVcs];
+    logic [NumVcs-1:0] idle_q;
+
+    always_comb begin
+      shared_next = '0;
+      for (int unsigned v = 0; v < NumVcs; v++) begin
+        occupancy_next[v] = occupancy[v]
+            + (take_i[c] && take_vc_i == VcWidth'(v) ? CountW'(take_count_i) : '0)
+            - CountW'(row_crd_i[c].valid ? row_crd_i[c].vc == VcWidth'(v) :
+                                           restore && restore_vc == VcWidth'(v))
+            - (give_i && give_col_i == ColW'(c) && give_vc_i == VcWidth'(v) ?
+               CountW'(give_count_i) : '0);
+        if (occupancy_next[v] > CountW'(1)) begin
+          shared_next = shared_next + (CountW + 3)'(occupancy_next[v] - 1'b1);
+        end
+      end
+      room_next = (CountW + 3)'(Depth - NumVcs) - shared_next;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        idle_q <= '1;
+        for (int unsigned v = 0; v < NumVcs; v++) begin
+          fit_q[v] <= LenW'(Depth - NumVcs + 1 < MaxPacketFlits ? Depth - NumVcs + 1 : MaxPacketFlits);
+        end
+      end else begin
+        for (int unsigned v = 0; v < NumVcs; v++) begin
+          logic [CountW+2:0] fit;
+          fit = room_next + (CountW + 3)'(occupancy_next[v] == '0);
+          idle_q[v] <= occupancy_next[v] == '0;
+          fit_q[v]  <= fit > (CountW + 3)'(MaxPacketFlits) ? LenW'(MaxPacketFlits) : LenW'(fit);
+        end
+      end
+    end
+
+    assign idle_o[c] = idle_q;
+    assign fit_o[c]  = fit_q;
 
     // ------------------------------------------------------------------------
     // Assertions
@@ -100,6 +161,26 @@ module elh_in_row_credit #(
 
     a_restore_held :
     assert property (@(posedge clk) disable iff (!rst_n) &vc_restore_held);
+
+    // Room against the credit rule on the mirror's own counts
+    int                shared_sum;
+    logic [NumVcs-1:0] vc_room;
+
+    always_comb begin
+      shared_sum = 0;
+      for (int v = 0; v < NumVcs; v++) begin
+        if (occupancy[v] > 1) shared_sum += int'(occupancy[v]) - 1;
+      end
+      for (int v = 0; v < NumVcs; v++) begin
+        int room;
+        room = int'(Depth - NumVcs) - shared_sum + int'(occupancy[v] == '0);
+        vc_room[v] = idle_q[v] == (occupancy[v] == '0) &&
+            int'(fit_q[v]) == (room < int'(MaxPacketFlits) ? room : int'(MaxPacketFlits));
+      end
+    end
+
+    a_room :
+    assert property (@(posedge clk) disable iff (!rst_n) &vc_room);
     /* verilator lint_on SYNCASYNCNET */
 `endif
   end

@@ -8,7 +8,7 @@
 module elh_col_gate_tb;
 
   localparam int unsigned T = 2;
-  localparam int unsigned IFlitW = 89;
+  localparam int unsigned IFlitW = 90;
   localparam int unsigned FlitW = 70;
   localparam int unsigned CrdW = 4;
   localparam int unsigned RunCycles = 20;

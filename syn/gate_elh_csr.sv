@@ -11,8 +11,9 @@ module elh_csr_gate_tb;
   localparam int unsigned PortCfgW = 21;
   localparam int unsigned RdReqW = 14;
   localparam int unsigned RdRspW = 9;
-  localparam int unsigned IncW = 15;
+  localparam int unsigned IncW = 16;
   localparam int unsigned ErrStatusW = 78;
+  localparam int unsigned MarkCfgW = 3 * 33;
   localparam int unsigned RunCycles = 24;
   localparam int unsigned AccessLimit = 200;
 
@@ -49,6 +50,7 @@ module elh_csr_gate_tb;
   logic [  Ports*RdReqW-1:0] tbl_rd_req;
   logic [              17:0] err_cfg;
   logic [               4:0] err_clear;
+  logic [      MarkCfgW-1:0] mark_cfg;
 
   `include "syn/gate_reset.svh"
 
@@ -77,7 +79,8 @@ elh_csr u_dut (
       .cnt_inc_i     ({(Ports * IncW) {1'b0}}),
       .err_cfg_o     (err_cfg),
       .err_clear_o   (err_clear),
-      .err_status_i  ({ErrStatusW{1'b0}})
+      .err_status_i  ({ErrStatusW{1'b0}}),
+      .mark_cfg_o    (mark_cfg)
   );
 
   // Every setting at its reset value and no table operation or clear pulse.
@@ -96,6 +99,7 @@ elh_csr u_dut (
     expect_bits("tbl_rd_req_o valid", tbl_rd_req, '0, RdValid);
     expect_bits("err_cfg_o", err_cfg, ErrCfgReset, '1);
     expect_bits("err_clear_o", err_clear, '0, '1);
+    expect_bits("mark_cfg_o", mark_cfg, '0, '1);
   endtask
 
   // The COMMIT read pulses its port's bit in exactly one core cycle

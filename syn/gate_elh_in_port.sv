@@ -11,7 +11,7 @@ module elh_in_port_gate_tb;
   localparam int unsigned Groups = 5;
   localparam int unsigned Banks = 4;
   localparam int unsigned FlitW = 70;
-  localparam int unsigned RowFlitW = 89;
+  localparam int unsigned RowFlitW = 90;
   localparam int unsigned EventW = 41;
   localparam int unsigned PortCfgW = 21;
   localparam int unsigned CostW = 33;

@@ -69,6 +69,7 @@ module elh_formal_chain_in #(
   } flit_t;
 
   typedef struct packed {
+    logic                 pkt_credit;
     logic [AgeWidth-1:0]  age;
     logic [PortWidth-1:0] out_port;
     logic [VcWidth-1:0]   in_vc;
@@ -406,6 +407,7 @@ module elh_formal_chain_in #(
       p_no_squash : assert (!u_in.squash && !u_in.ecc_corrected && !u_in.ecc_uncorrected);
       p_row_rule : assert (!row_valid || near_ok[row_flit.out_port[ColW-1:0]][row_flit.in_vc]);
       p_row_port : assert (!row_valid || 32'(row_flit.out_port) < P);
+      p_mark_head : assert (!row_valid || !row_flit.pkt_credit || row_flit.flit.head);
       p_return_held : assert (!crd.valid || send_occ[crd.vc] != '0);
       p_free_held : assert (!u_in.leave || u_in.link_occupancy[u_in.leave_vc] != '0);
     end

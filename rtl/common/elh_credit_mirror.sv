@@ -3,18 +3,24 @@
 // ============================================================================
 
 module elh_credit_mirror #(
-    parameter  int unsigned Depth  = 16,
-    parameter  int unsigned NumVcs = 8,
-    localparam int unsigned CntW   = $clog2(Depth + 1)
+    parameter  int unsigned Depth   = 16,
+    parameter  int unsigned NumVcs  = 8,
+    parameter  int unsigned MaxTake = 1,
+    localparam int unsigned CntW    = $clog2(Depth + 1),
+    localparam int unsigned TakeW   = $clog2(MaxTake + 1)
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
     input  logic                        take_i,
     input  logic [elh_pkg::VcWidth-1:0] take_vc_i,
+    input  logic [           TakeW-1:0] take_count_i = TakeW'(1),
     input  logic                        free_i,
     input  logic [elh_pkg::VcWidth-1:0] free_vc_i,
+    input  logic                        give_i = 1'b0,
+    input  logic [elh_pkg::VcWidth-1:0] give_vc_i = '0,
+    input  logic [           TakeW-1:0] give_count_i = '0,
     output logic [          NumVcs-1:0] ok_o,
-    output logic [            CntW-1:0] occupancy_o[NumVcs],
+    output logic [            CntW-1:0] occupancy_o             [NumVcs],
     output logic [            CntW-1:0] total_o
 );
 
@@ -24,42 +30,83 @@ module elh_credit_mirror #(
   // Counters
   // --------------------------------------------------------------------------
   // shared_used_q counts the entries above the first one of each VC. It moves
-  // by at most one per cycle, so the rule needs no sum over the VCs.
+  // by the change of max(occupancy - 1, 0) of every VC, so it never needs a
+  // sum over the VCs and never drifts from it.
   logic [  CntW-1:0] occupancy_q      [NumVcs];
   logic [NumVcs-1:0] idle_q;
   logic [  CntW-1:0] total_q;
   logic [  CntW-1:0] shared_used_q;
   logic              shared_room_q;
 
-  logic              same_vc;
-  logic              take_shared;
-  logic              free_shared;
   logic [  CntW-1:0] shared_used_next;
   logic [  CntW-1:0] occupancy_next   [NumVcs];
+  logic [  CntW-1:0] total_next;
 
-  assign same_vc = take_i && free_i && (take_vc_i == free_vc_i);
-  assign take_shared = take_i && !same_vc && !idle_q[take_vc_i];
-  assign free_shared = free_i && !same_vc && (occupancy_q[free_vc_i] > CntW'(1));
+  if (MaxTake == 1) begin : g_single
+    // One credit in, one out, as every loop but the row credits has it
+    logic same_vc;
+    logic take_shared;
+    logic free_shared;
 
-  always_comb begin
-    shared_used_next = shared_used_q;
-    if (take_shared && !free_shared) begin
-      shared_used_next = shared_used_q + 1'b1;
-    end else if (free_shared && !take_shared) begin
-      shared_used_next = shared_used_q - 1'b1;
+    assign same_vc = take_i && free_i && (take_vc_i == free_vc_i);
+    assign take_shared = take_i && !same_vc && !idle_q[take_vc_i];
+    assign free_shared = free_i && !same_vc && (occupancy_q[free_vc_i] > CntW'(1));
+
+    always_comb begin
+      shared_used_next = shared_used_q;
+      if (take_shared && !free_shared) begin
+        shared_used_next = shared_used_q + 1'b1;
+      end else if (free_shared && !take_shared) begin
+        shared_used_next = shared_used_q - 1'b1;
+      end
     end
-  end
 
-  always_comb begin
-    for (int unsigned v = 0; v < NumVcs; v++) begin
-      occupancy_next[v] = occupancy_q[v];
-      if (!same_vc) begin
-        if (take_i && (take_vc_i == elh_pkg::VcWidth'(v))) begin
-          occupancy_next[v] = occupancy_q[v] + 1'b1;
+    always_comb begin
+      for (int unsigned v = 0; v < NumVcs; v++) begin
+        occupancy_next[v] = occupancy_q[v];
+        if (!same_vc) begin
+          if (take_i && (take_vc_i == elh_pkg::VcWidth'(v))) begin
+            occupancy_next[v] = occupancy_q[v] + 1'b1;
+          end
+          if (free_i && (free_vc_i == elh_pkg::VcWidth'(v))) begin
+            occupancy_next[v] = occupancy_q[v] - 1'b1;
+          end
         end
-        if (free_i && (free_vc_i == elh_pkg::VcWidth'(v))) begin
-          occupancy_next[v] = occupancy_q[v] - 1'b1;
-        end
+      end
+    end
+
+    always_comb begin
+      total_next = total_q;
+      if (take_i && !free_i) begin
+        total_next = total_q + 1'b1;
+      end else if (free_i && !take_i) begin
+        total_next = total_q - 1'b1;
+      end
+    end
+  end else begin : g_multi
+    // Several credits of one VC in, one credit of any VC and several of one
+    // VC out, all in one cycle
+    localparam int unsigned DeltaW = CntW + 2;
+
+    logic [  CntW-1:0] take_amount[NumVcs];
+    logic [  CntW-1:0] out_amount [NumVcs];
+    logic [  CntW-1:0] above_now  [NumVcs];
+    logic [  CntW-1:0] above_next [NumVcs];
+    logic [DeltaW-1:0] change     [NumVcs];
+
+    always_comb begin
+      shared_used_next = shared_used_q;
+      total_next       = total_q;
+      for (int unsigned v = 0; v < NumVcs; v++) begin
+        take_amount[v] = take_i && take_vc_i == elh_pkg::VcWidth'(v) ? CntW'(take_count_i) : '0;
+        out_amount[v] = CntW'(free_i && free_vc_i == elh_pkg::VcWidth'(v)) +
+            (give_i && give_vc_i == elh_pkg::VcWidth'(v) ? CntW'(give_count_i) : '0);
+        occupancy_next[v] = occupancy_q[v] + take_amount[v] - out_amount[v];
+        above_now[v] = idle_q[v] ? '0 : occupancy_q[v] - 1'b1;
+        above_next[v] = occupancy_next[v] == '0 ? '0 : occupancy_next[v] - 1'b1;
+        change[v] = DeltaW'(above_next[v]) - DeltaW'(above_now[v]);
+        shared_used_next = shared_used_next + CntW'(change[v]);
+        total_next = total_next + take_amount[v] - out_amount[v];
       end
     end
   end
@@ -78,11 +125,7 @@ module elh_credit_mirror #(
         occupancy_q[v] <= occupancy_next[v];
         idle_q[v]      <= occupancy_next[v] == '0;
       end
-      if (take_i && !free_i) begin
-        total_q <= total_q + 1'b1;
-      end else if (free_i && !take_i) begin
-        total_q <= total_q - 1'b1;
-      end
+      total_q       <= total_next;
       shared_used_q <= shared_used_next;
       shared_room_q <= shared_used_next < CntW'(SharedDepth);
     end
@@ -106,10 +149,13 @@ module elh_credit_mirror #(
     else $fatal(1, "elh_credit_mirror: Depth below NumVcs");
     assert (NumVcs <= (1 << elh_pkg::VcWidth))
     else $fatal(1, "elh_credit_mirror: NumVcs above the VC field");
+    assert (MaxTake >= 1 && MaxTake <= Depth)
+    else $fatal(1, "elh_credit_mirror: MaxTake outside 1 to Depth");
   end
 
   logic [31:0] occupancy_sum;
   logic [31:0] shared_sum;
+  logic [31:0] out_sum;
 
   always_comb begin
     occupancy_sum = '0;
@@ -120,15 +166,21 @@ module elh_credit_mirror #(
         shared_sum += 32'(occupancy_q[v]) - 1;
       end
     end
+    out_sum = 32'(free_i && give_i && free_vc_i == give_vc_i) + 32'(give_i ? give_count_i : '0);
   end
 
   a_take_ok :
-  assert property (@(posedge clk) disable iff (!rst_n) take_i |-> ok_o[take_vc_i]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_i |-> ok_o[take_vc_i] && take_count_i != '0 &&
+                 32'(take_count_i) <= SharedDepth - shared_sum + 32'(idle_q[take_vc_i]));
   a_take_vc :
   assert property (@(posedge clk) disable iff (!rst_n) take_i |-> (32'(take_vc_i) < NumVcs));
   a_free_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       free_i |-> (32'(free_vc_i) < NumVcs) && (occupancy_q[free_vc_i] != '0));
+  a_give_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      give_i |-> 32'(give_vc_i) < NumVcs && out_sum <= 32'(occupancy_q[give_vc_i]));
   a_total_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(total_q) <= Depth);
   a_total_sum :

@@ -109,6 +109,7 @@ module in_track #(
   logic        at_check_q;
   logic        at_row_q;
   logic        uncorrected_q;
+  logic        tag_cut_q;
   flit_t       tagged_q;
   queue_t      tag_queue_q;
   ptr_t        tag_ptr_q;
@@ -145,10 +146,11 @@ module in_track #(
     end else begin
       if (arm_q != 0 && !tracked_q) arm_q <= arm_q - 1;
 
-      at_ingress_q  <= tagging;
-      at_write_q    <= at_ingress_q && store;
-      at_link_q     <= at_write_q;
-      at_check_q    <= (at_link_q && cut) || (tag_pop && !pop_discard);
+      at_ingress_q <= tagging;
+      at_write_q   <= at_ingress_q && store;
+      at_link_q    <= at_write_q;
+      at_check_q   <= (at_link_q && cut) || (tag_pop && !pop_discard);
+      if (at_link_q) tag_cut_q <= cut;
       at_row_q      <= at_check_q && !squash;
       uncorrected_q <= at_check_q && uncorrected;
 
@@ -214,6 +216,11 @@ module in_track #(
   assert property (@(posedge clk) disable iff (!rst_n) at_row_q |-> row_valid);
   a_track_intact :
   assert property (@(posedge clk) disable iff (!rst_n) at_row_q && !uncorrected_q |-> intact);
+  a_mark_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_valid && row_flit.pkt_credit |-> row_flit.flit.head);
+  a_track_cut_unmarked :
+  assert property (@(posedge clk) disable iff (!rst_n) at_row_q && tag_cut_q |-> !row_flit.pkt_credit);
   a_track_column :
   assert property (@(posedge clk) disable iff (!rst_n)
       at_row_q |-> row_flit.out_port[ColW-1:0] == tag_queue_q[ColW-1:0]);

@@ -139,6 +139,47 @@ module tb_in_port;
   );
 
   // --------------------------------------------------------------------------
+  // Row credit probes
+  // --------------------------------------------------------------------------
+  logic [$clog2(RowDepth+1)-1:0] mirror_occ    [T][NumVcs];
+  logic [$clog2(RowDepth+1)-1:0] mirror_restore[T][NumVcs];
+
+  for (genvar c = 0; c < T; c++) begin : g_mirror_probe
+    assign mirror_occ[c]     = dut.u_row_credit.g_column[c].occupancy;
+    assign mirror_restore[c] = dut.u_row_credit.g_column[c].restore_q;
+  end
+
+  // Reserved grants seen, with the length the port took
+  int     grant_count = 0;
+  int     grant_length    [$];
+  longint grant_cycle_q   [$];
+  int     lock_stalls = 0;
+  int     lock_grants = 0;
+  int     lock_other = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.pop_reserve) begin
+      grant_count++;
+      grant_length.push_back(int'(dut.pop_length));
+      grant_cycle_q.push_back(cycle);
+    end
+
+    // A locked queue is granted in every cycle in which its bank is not
+    // written, and nothing else is granted while it waits
+    if (rst_n && dut.u_queue.lock_q) begin
+      if (dut.pop && !dut.pop_held) lock_other++;
+      if (dut.pop) lock_grants++;
+      else if (dut.write_busy_q[dut.u_queue.head_q[dut.u_queue.lock_queue_q].bank]) lock_stalls++;
+      else
+        fail($sformatf(
+             "cycle %0d: locked queue %0d not granted with its bank free",
+             cycle,
+             dut.u_queue.lock_queue_q
+             ));
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Test knobs and random numbers
   // --------------------------------------------------------------------------
   string       test_name;
@@ -325,6 +366,12 @@ module tb_in_port;
   int                         row_delay_max;
   row_return_t                row_pending        [       T] [     $];
   int                         column_flits       [       T];
+  int                         reserved_left      [       T] [NumVcs];
+  int                         reserved_pkt       [       T] [NumVcs];
+  int                         reserved_heads;
+  int                         packet_length      [int];
+  int                         seen_pkt;
+  bit                         seen_failing;
 
   item_t                      script_q           [       $];
   bit                         present_ok;
@@ -652,7 +699,10 @@ module tb_in_port;
       if (vc_state[vc].eligible) packet_columns[next_packet] = '1;
       packet_passed[next_packet] = '0;
     end
-    if (flit.tail) packet_closed[next_packet] = cycle;
+    if (flit.tail) begin
+      packet_closed[next_packet] = cycle;
+      packet_length[next_packet] = 1;
+    end
     next_packet++;
     case (route.kind)
       OutMalformed: events_expected[EvMalformed]++;
@@ -694,7 +744,10 @@ module tb_in_port;
       return;
     end
     vc_state[vc].count++;
-    if (flit.tail || vc_state[vc].count == MaxPacketFlits) packet_closed[vc_state[vc].pkt] = cycle;
+    if (flit.tail || vc_state[vc].count == MaxPacketFlits) begin
+      packet_closed[vc_state[vc].pkt] = cycle;
+      packet_length[vc_state[vc].pkt] = vc_state[vc].count;
+    end
     if (vc_state[vc].discard) begin
       // The rest of a packet cut by a double-bit error is committed and
       // dropped, up to its ninth flit.
@@ -991,6 +1044,68 @@ module tb_in_port;
     end
     row_to[int'(seen.out_port)]++;
     if (item.failing) fail_row[item.pkt] = cycle;
+    seen_pkt     = item.pkt;
+    seen_failing = item.failing;
+  endfunction
+
+  // Row credits of one flit. A head with the packet-credit mark holds room
+  // for its whole packet, whose other flits follow it alone on their VC and
+  // column and need no credit of their own. The room of a packet cut short
+  // by a double-bit error is free again once its poisoned tail has left.
+  function automatic void take_row_credit(iflit_t seen);
+    int column;
+    int vc;
+    int length;
+    int view[NumVcs];
+    column = int'(seen.out_port) % int'(T);
+    vc     = int'(seen.in_vc);
+    for (int v = 0; v < NumVcs; v++) view[v] = row_occ[column][v] + reserved_left[column][v];
+    if (reserved_left[column][vc] > 0) begin
+      if (seen.flit.head || seen.pkt_credit || seen_pkt != reserved_pkt[column][vc])
+        fail($sformatf(
+             "cycle %0d: packet %0d between the flits of reserved packet %0d on VC %0d column %0d",
+             cycle,
+             seen_pkt,
+             reserved_pkt[column][vc],
+             vc,
+             column
+             ));
+      reserved_left[column][vc]--;
+      if (seen.flit.tail && reserved_left[column][vc] > 0) begin
+        if (!seen_failing)
+          fail($sformatf(
+               "cycle %0d: reserved packet %0d ends %0d flits early",
+               cycle,
+               seen_pkt,
+               reserved_left[column][vc]
+               ));
+        reserved_left[column][vc] = 0;
+      end
+      if (!seen.flit.tail && reserved_left[column][vc] == 0)
+        fail($sformatf("cycle %0d: reserved packet %0d longer than its length", cycle, seen_pkt));
+    end else if (seen.pkt_credit) begin
+      if (!seen.flit.head) fail($sformatf("cycle %0d: packet-credit mark on a body flit", cycle));
+      if (!packet_length.exists(seen_pkt) || cycle - packet_closed[seen_pkt] < 6)
+        fail($sformatf("cycle %0d: packet %0d reserved before it was closed", cycle, seen_pkt));
+      length = packet_length[seen_pkt];
+      if (!packet_fits(view, int'(RowDepth), vc, length))
+        fail($sformatf(
+             "cycle %0d: packet %0d of %0d flits reserved on VC %0d column %0d without room",
+             cycle,
+             seen_pkt,
+             length,
+             vc,
+             column
+             ));
+      reserved_left[column][vc] = seen.flit.tail ? 0 : length - 1;
+      reserved_pkt[column][vc]  = seen_pkt;
+      if (seen.flit.tail && length > 1 && !seen_failing)
+        fail($sformatf("cycle %0d: reserved head of packet %0d ends alone", cycle, seen_pkt));
+      reserved_heads++;
+    end else if (!credit_ok(view, int'(RowDepth), vc)) begin
+      fail($sformatf(
+           "cycle %0d: row flit to column %0d on VC %0d without a row credit", cycle, column, vc));
+    end
   endfunction
 
   function automatic void take_row_flit(iflit_t seen);
@@ -999,21 +1114,14 @@ module tb_in_port;
     row_return_t ret;
     if (int'(seen.out_port) >= int'(P)) fail($sformatf("row flit to port %0d", seen.out_port));
     column = int'(seen.out_port) % int'(T);
-    if (!credit_ok(row_occ[column], int'(RowDepth), int'(seen.in_vc))) begin
-      fail($sformatf(
-           "cycle %0d: row flit to column %0d on VC %0d without a row credit",
-           cycle,
-           column,
-           seen.in_vc
-           ));
-    end
+    check_row_flit(seen);
+    take_row_credit(seen);
     row_occ[column][seen.in_vc]++;
     column_flits[column]++;
     delay   = rand_range(row_delay_min, row_delay_max);
     ret.due = cycle + longint'(delay);
     ret.vc  = seen.in_vc;
     row_pending[column].push_back(ret);
-    check_row_flit(seen);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -1074,8 +1182,13 @@ module tb_in_port;
       vc_state[v] = '{default: 0};
       expect_q[v].delete();
       random_pending[v].delete();
-      for (int c = 0; c < T; c++) row_occ[c][v] = 0;
+      for (int c = 0; c < T; c++) begin
+        row_occ[c][v]       = 0;
+        reserved_left[c][v] = 0;
+      end
     end
+    packet_length.delete();
+    reserved_heads = 0;
     for (int c = 0; c < T; c++) begin
       row_pending[c].delete();
       row_hold[c]     = 1'b0;
@@ -1479,6 +1592,7 @@ module tb_in_port;
         sweep_seen    = 1'b0;
         release_cycle = cycle;
       end
+      check_mirror_balance();
 
       // Sweep and ready
       if (in_ready === 1'bx) fail("in_ready unknown");
@@ -1744,6 +1858,7 @@ module tb_in_port;
     check_commit_sums();
     probe_row_credits();
     drain();
+    check_mirror_quiet("end");
     check_events();
     check_commit_sums();
     if (ecc_bank_q.size() > 0) fail("injected single-bit error never reported");
@@ -1761,6 +1876,7 @@ module tb_in_port;
     $display("flits in %0d, flits out %0d, sweep %0d cycles", flits_in, flits_out, sweep_cycles);
     $display("%0d flits tagged, %0d delivered", u_track.tracked_total, u_track.delivered_total);
     $display("%0d commits and %0d releases since the last reset", commits_total, releases_total);
+    $display("%0d heads reserved their packets since the last reset", reserved_heads);
     $display("PASS %s", test_name);
     $finish;
   endtask
@@ -3042,6 +3158,7 @@ module tb_in_port;
   endtask
 
   `include "dv/unit/in_port/tb_in_port_queues.svh"
+  `include "dv/unit/in_port/tb_in_port_credits.svh"
 
   // --------------------------------------------------------------------------
   // Main
@@ -3156,6 +3273,13 @@ module tb_in_port;
       "miss_beside":  test_miss_beside();
       "scan_stuck":   test_scan_stuck();
       "discard_cut":  test_discard_cut();
+      "pc_length":    test_pc_length();
+      "pc_dbe":       test_pc_dbe();
+      "pc_marks":     test_pc_marks();
+      "pc_miss":      test_pc_miss();
+      "pc_stream":    test_pc_stream();
+      "pc_beside":    test_pc_beside();
+      "pc_reset":     test_pc_reset();
       default:        fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -121,6 +121,16 @@ package tb_in_port_pkg;
     return occupancy[vc] == 0 || shared < depth - int'(NumVcs);
   endfunction
 
+  // Packet credits: every flit of a packet of the given length finds room
+  function automatic bit packet_fits(int occupancy[NumVcs], int depth, int vc, int length);
+    int shared;
+    shared = 0;
+    for (int v = 0; v < NumVcs; v++) begin
+      if (occupancy[v] > 1) shared += occupancy[v] - 1;
+    end
+    return shared + length - int'(occupancy[vc] == 0) <= depth - int'(NumVcs);
+  endfunction
+
   // --------------------------------------------------------------------------
   // Header rules
   // --------------------------------------------------------------------------
@@ -164,7 +174,8 @@ package tb_in_port_pkg;
     return result;
   endfunction
 
-  // Header rebuilt after a double-bit error, from a rewritten header
+  // Header rebuilt after a double-bit error, from a rewritten header. The
+  // congestion marks above the header are kept.
   function automatic data_t rebuild_head(data_t rewritten);
     hdr_t  header;
     data_t result;
@@ -172,6 +183,8 @@ package tb_in_port_pkg;
     header.reserved      = 1'b0;
     result               = '0;
     result[HdrWidth-1:0] = header;
+    result[HdrEctBit]    = rewritten[HdrEctBit];
+    result[HdrCeBit]     = rewritten[HdrCeBit];
     return result;
   endfunction
 

@@ -206,8 +206,8 @@ endfunction
 function automatic int row_room(int column, int vc);
   int occupancy[NumVcs];
   int room;
-  occupancy = row_occ[column];
-  room      = 0;
+  for (int v = 0; v < NumVcs; v++) occupancy[v] = row_occ[column][v] + reserved_left[column][v];
+  room = 0;
   while (credit_ok(
       occupancy, int'(RowDepth), vc
   )) begin
