@@ -43,10 +43,6 @@ module elh_in_link #(
     input  logic                [   NumVcs-1:0] vc_empty_i,
     input  logic                [NumQueues-1:0] drop_i,
     input  logic                [   NumVcs-1:0] row_ok_i         [        T],
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Read only under the first flit-by-flit rule
-    input  logic                [   NumVcs-1:0] idle_i           [        T],
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                [        T-1:0] column_wanted_i,
     input  logic                [ AgeWidth-1:0] follow_age_i     [NumQueues],
     output logic                                link_valid_o,
@@ -260,9 +256,8 @@ module elh_in_link #(
   logic         follow_free;
   logic [T-1:0] queue_free;
   logic [T-1:0] column_free;
-  logic [T-1:0] head_column_free;
   logic [T-1:0] min_take;
-  logic [T-1:0] cand_take        [2];
+  logic [T-1:0] cand_take   [2];
   logic [T-1:0] follow_take;
   logic         cut;
   logic [T-1:0] cut_take;
@@ -272,16 +267,11 @@ module elh_in_link #(
 
   always_comb begin
     for (int unsigned c = 0; c < T; c++) begin
-      queue_free[c]  = empty_i[{link_vc_q, ColW'(c)}] && !drop_i[{link_vc_q, ColW'(c)}];
-      column_free[c] = queue_free[c] && row_ok_i[c][link_vc_q] && !column_wanted_i[c];
-`ifdef ELH_FBF_RULE_A
-      head_column_free[c] = column_free[c] && idle_i[c][link_vc_q];
-`else
-      head_column_free[c] = column_free[c];
-`endif
-      min_take[c]     = head_column_free[c] && min_col == ColW'(c);
-      cand_take[0][c] = head_column_free[c] && cand_col[0] == ColW'(c);
-      cand_take[1][c] = head_column_free[c] && cand_col[1] == ColW'(c);
+      queue_free[c]   = empty_i[{link_vc_q, ColW'(c)}] && !drop_i[{link_vc_q, ColW'(c)}];
+      column_free[c]  = queue_free[c] && row_ok_i[c][link_vc_q] && !column_wanted_i[c];
+      min_take[c]     = column_free[c] && min_col == ColW'(c);
+      cand_take[0][c] = column_free[c] && cand_col[0] == ColW'(c);
+      cand_take[1][c] = column_free[c] && cand_col[1] == ColW'(c);
       follow_take[c]  = column_free[c] && open_col_q[link_vc_q] == ColW'(c);
     end
     if (!cut_ready) begin
@@ -296,9 +286,9 @@ module elh_in_link #(
   end
 
   // The decision itself picks one bit, not the column vector
-  assign min_free     = head_column_free[min_col];
-  assign cand_free[0] = head_column_free[cand_col[0]];
-  assign cand_free[1] = head_column_free[cand_col[1]];
+  assign min_free     = column_free[min_col];
+  assign cand_free[0] = column_free[cand_col[0]];
+  assign cand_free[1] = column_free[cand_col[1]];
   assign head_free    = divert ? cand_free[pick] : min_free;
   assign follow_free  = column_free[open_col_q[link_vc_q]];
 

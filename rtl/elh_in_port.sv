@@ -375,7 +375,6 @@ module elh_in_port #(
   // Queues and read scheduling
   // --------------------------------------------------------------------------
   logic   [   NumVcs-1:0] row_ok        [        T];
-  logic   [   NumVcs-1:0] row_idle      [        T];
   logic   [     LenW-1:0] row_fit       [        T] [NumVcs];
   logic                   pop_reserve;
   logic                   pop_held;
@@ -428,7 +427,6 @@ module elh_in_port #(
       .read_col_i     (read_col),
       .drop_i         (dropping),
       .row_ok_i       (row_ok),
-      .idle_i         (row_idle),
       .fit_i          (row_fit),
       .unlock_i       (unlock),
       .pop_o          (pop),
@@ -507,7 +505,6 @@ module elh_in_port #(
       .vc_empty_i       (vc_empty),
       .drop_i           (dropping),
       .row_ok_i         (row_ok),
-      .idle_i           (row_idle),
       .column_wanted_i  (column_wanted),
       .follow_age_i     (follow_age),
       .link_valid_o     (link_valid),
@@ -718,7 +715,6 @@ module elh_in_port #(
       .give_count_i (give_count),
       .row_crd_i    (row_crd_i),
       .ok_o         (row_ok),
-      .idle_o       (row_idle),
       .fit_o        (row_fit)
   );
 

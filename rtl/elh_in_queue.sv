@@ -34,10 +34,6 @@ module elh_in_queue #(
     input  logic              [     ColW-1:0] read_col_i,
     input  logic              [NumQueues-1:0] drop_i,
     input  logic              [   NumVcs-1:0] row_ok_i       [        T],
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Read only under the first flit-by-flit rule
-    input  logic              [   NumVcs-1:0] idle_i         [        T],
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic              [     LenW-1:0] fit_i          [        T][NumVcs],
     input  logic                              unlock_i,
     output logic                              pop_o,
@@ -466,11 +462,7 @@ module elh_in_queue #(
     logic credit_ok;
     logic locked;
 
-`ifdef ELH_FBF_RULE_A
-    assign head_ok = idle_i[C][V];
-`else
     assign head_ok = row_ok_i[C][V];
-`endif
     assign discard[q] = front_q[q].first ? front_q[q].bad : drop_i[q];
     assign want_age[q] = front_q[q].first ? front_q[q].age : follow_age_q[q];
     assign clash = front_q[q].first ? head_busy[head_q[q].bank] : write_busy_i[head_q[q].bank];

@@ -22,7 +22,6 @@ module elh_in_row_credit #(
     input  logic          [            LenW-1:0] give_count_i,
     input  elh_pkg::crd_t                        row_crd_i    [T],
     output logic          [ elh_pkg::NumVcs-1:0] ok_o         [T],
-    output logic          [ elh_pkg::NumVcs-1:0] idle_o       [T],
     output logic          [            LenW-1:0] fit_o        [T][elh_pkg::NumVcs]
 );
 
@@ -138,8 +137,7 @@ module elh_in_row_credit #(
       end
     end
 
-    assign idle_o[c] = idle_q;
-    assign fit_o[c]  = fit_q;
+    assign fit_o[c] = fit_q;
 
     // ------------------------------------------------------------------------
     // Assertions
