@@ -38,6 +38,13 @@ package elh_tb_pkg;
   localparam int IndexLsb = 216;
   localparam int SrcLsb = 208;
 
+  // Congestion marks of the header, and the counter of headers marked
+  localparam int EctBit = 33;
+  localparam int CeBit = 34;
+  localparam int MarkedCounter = 15;
+  localparam int MarkSets = 3;
+  localparam int MarkDrawRange = 1 << 24;
+
   // Route outcomes
   localparam int RouteOk = 0;
   localparam int RouteMiss = 1;
@@ -353,6 +360,13 @@ package elh_tb_pkg;
     int inter_group;
   } dest_t;
 
+  // Mark decision of one head grant, read at the test hooks
+  typedef struct {
+    bit     decision;
+    int     flits;
+    longint cycle;
+  } mark_grant_t;
+
   // --------------------------------------------------------------------------
   // Packet record
   // --------------------------------------------------------------------------
@@ -381,6 +395,11 @@ package elh_tb_pkg;
     bit diverted;
     int next_index;
     longint t_out;
+    bit marked;
+    bit ce_out;
+    bit mark_decision;
+    int mark_queue;
+    longint t_grant;
 
     function new(int id, int src, int in_vc);
       this.id = id;
@@ -491,6 +510,29 @@ package elh_tb_pkg;
     bit latency_check;
     longint last_egress_time;
 
+    // Congestion marking. A fraction below 0 keeps the payload bits as drawn:
+    // ect then is set on half the headers and ce on one in 16.
+    int gen_ect_permille;
+    int gen_ce_permille;
+    logic [31:0] mark_k[MarkSets];
+    logic [31:0] mark_slope[MarkSets];
+    logic [31:0] mark_k_old[MarkSets];
+    logic [31:0] mark_slope_old[MarkSets];
+    longint mark_change_first;
+    longint mark_change_last;
+    bit mark_ever_on[MarkSets];
+    bit mark_hooks;
+    mark_grant_t grants[P][$];
+    longint marked[P];
+    longint ect_heads[P];
+
+    // Marks against the ramp, over every ect header granted at an enabled port
+    bit ramp_on;
+    longint ramp_heads;
+    longint ramp_marks;
+    real ramp_mean;
+    real ramp_variance;
+
     function new(string test_name);
       this.test_name = test_name;
       next_id = 1;
@@ -507,6 +549,8 @@ package elh_tb_pkg;
       gen_len_min = 1;
       gen_len_max = MaxPacketFlits;
       gen_ordered_permille = -1;
+      gen_ect_permille = -1;
+      gen_ce_permille = -1;
       hot_pct = 67;
       nonmin_allowed = Cfg.en_nonminimal;
       order_all = 1'b1;
@@ -557,6 +601,7 @@ package elh_tb_pkg;
       miss_dests.delete();
       hot_dests.delete();
       own_dests.delete();
+      mark_reset();
       last_seq.delete();
       last_ordered_seq.delete();
       own_group = 0;
@@ -566,6 +611,154 @@ package elh_tb_pkg;
       versions.push_back(shadow.copy());
       swap_start.delete();
       swap_end.delete();
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Congestion marking
+    // ------------------------------------------------------------------------
+    function void mark_reset();
+      for (int r = 0; r < MarkSets; r++) begin
+        mark_k[r]         = '0;
+        mark_slope[r]     = '0;
+        mark_k_old[r]     = '0;
+        mark_slope_old[r] = '0;
+        mark_ever_on[r]   = 1'b0;
+      end
+      mark_change_first = -1;
+      mark_change_last  = -1;
+      for (int p = 0; p < P; p++) begin
+        grants[p].delete();
+        marked[p]    = 0;
+        ect_heads[p] = 0;
+      end
+    endfunction
+
+    // Register set of the port's role, -1 for a port that never marks
+    function int mark_set(int port);
+      case (role[port])
+        RoleEndpoint: return 0;
+        RoleLocal:    return 1;
+        RoleGlobal:   return 2;
+        default:      return -1;
+      endcase
+    endfunction
+
+    // A register access from cycle first to cycle last: decisions of those
+    // cycles and of the two after them may use the old or the new value
+    function void mark_begin(longint cycle);
+      mark_k_old = mark_k;
+      mark_slope_old = mark_slope;
+      mark_change_first = cycle;
+      mark_change_last = -1;
+    endfunction
+
+    function void mark_end(longint cycle);
+      mark_change_last = cycle;
+      for (int r = 0; r < MarkSets; r++) if (mark_k[r][31]) mark_ever_on[r] = 1'b1;
+    endfunction
+
+    function bit mark_either(longint cycle);
+      if (mark_change_first < 0 || cycle < mark_change_first) return 1'b0;
+      return mark_change_last < 0 || cycle < mark_change_last + 2;
+    endfunction
+
+    function bit mark_rule(logic [31:0] k, logic [31:0] slope, int queued, int draw);
+      int kmin;
+      int kmax;
+      if (!k[31]) return 1'b0;
+      kmin = int'(k[7:0]);
+      kmax = int'(k[15:8]);
+      if (queued >= kmax) return 1'b1;
+      if (queued <= kmin) return 1'b0;
+      return longint'(draw) < (longint'(queued) - longint'(kmin)) * longint'(slope[15:0]);
+    endfunction
+
+    function real mark_probability(logic [31:0] k, logic [31:0] slope, int queued);
+      int kmin;
+      int kmax;
+      if (!k[31]) return 0.0;
+      kmin = int'(k[7:0]);
+      kmax = int'(k[15:8]);
+      if (queued >= kmax) return 1.0;
+      if (queued <= kmin) return 0.0;
+      return real'(queued - kmin) * real'(slope[15:0]) / real'(MarkDrawRange);
+    endfunction
+
+    // Decision of port in cycle, from the queue of two cycles before and the
+    // draw of the cycle before, is legal under a setting that may apply
+    function bit mark_legal(int port, longint cycle, int queued, int draw, bit decision);
+      int r;
+      r = mark_set(port);
+      if (r < 0) return !decision;
+      if (decision == mark_rule(mark_k[r], mark_slope[r], queued, draw)) return 1'b1;
+      if (!mark_either(cycle)) return 1'b0;
+      if (decision == mark_rule(mark_k_old[r], mark_slope_old[r], queued, draw)) return 1'b1;
+      if (decision == mark_rule(mark_k_old[r], mark_slope[r], queued, draw)) return 1'b1;
+      return decision == mark_rule(mark_k[r], mark_slope_old[r], queued, draw);
+    endfunction
+
+    function logic [DataW-1:0] with_marks(logic [DataW-1:0] data);
+      logic [DataW-1:0] result = data;
+      if (gen_ect_permille >= 0) result[EctBit] = rand_range(0, 999) < gen_ect_permille;
+      if (gen_ce_permille >= 0) result[CeBit] = rand_range(0, 999) < gen_ce_permille;
+      else result[CeBit] = &data[CeBit+:4];
+      return result;
+    endfunction
+
+    // Marks of a delivered head. With the hooks, ce must follow the decision
+    // of the head's grant, and heads leave a port in grant order.
+    function void mark_head(elh_tb_packet pkt, int port, flit_t f);
+      bit ect_in;
+      bit ce_in;
+      bit expected;
+      int r;
+      real chance;
+      mark_grant_t grant;
+      ect_in = pkt.taken[0].data[EctBit];
+      ce_in = pkt.taken[0].data[CeBit];
+      pkt.ce_out = f.data[CeBit];
+      pkt.marked = pkt.ce_out && !ce_in;
+      if (pkt.marked) marked[port]++;
+      if (ect_in && !ce_in) ect_heads[port]++;
+      r = mark_set(port);
+      if (!mark_hooks) begin
+        if (pkt.marked && (r < 0 || !mark_ever_on[r]))
+          fail($sformatf(
+               "packet %0d marked on port %0d, whose role never had marking on", pkt.id, port));
+        return;
+      end
+      if (grants[port].size() == 0) begin
+        fail($sformatf(
+             "port %0d: head of packet %0d left without a grant at the hooks", port, pkt.id));
+        return;
+      end
+      grant = grants[port].pop_front();
+      pkt.t_grant = grant.cycle;
+      pkt.mark_decision = grant.decision;
+      pkt.mark_queue = grant.flits;
+      expected = ce_in || (ect_in && grant.decision);
+      if (pkt.ce_out != expected) begin
+        fail($sformatf(
+             "packet %0d on port %0d granted in cycle %0d with decision %0d (queue %0d): ect %0d and ce %0d in, ce %0d out, expected %0d",
+             pkt.id,
+             port,
+             grant.cycle,
+             grant.decision,
+             grant.flits,
+             ect_in,
+             ce_in,
+             pkt.ce_out,
+             expected
+             ));
+        return;
+      end
+      if (ramp_on && ect_in && !ce_in && r >= 0 && mark_k[r][31]) begin
+        chance = mark_probability(mark_k[r], mark_slope[r], grant.flits);
+        ramp_heads++;
+        if (pkt.marked) ramp_marks++;
+        ramp_mean += chance;
+        ramp_variance += chance * (1.0 - chance);
+      end
     endfunction
 
     // ------------------------------------------------------------------------
@@ -729,6 +922,9 @@ package elh_tb_pkg;
         expected = rebuild ? rebuilt(data, r.clear_nonmin) : rewrite(data, r.clear_nonmin);
         clear_nonmin = r.clear_nonmin;
       end
+
+      // ce is judged by mark_head; every other bit must match
+      expected[CeBit] = f.data[CeBit];
       if (f.data != expected) begin
         return $sformatf(
             "header %09h, expected %09h (payload equal %0d)",
@@ -753,6 +949,8 @@ package elh_tb_pkg;
       hdr.reserved = 1'b0;
       if (clear_nonmin) hdr.nonmin = 1'b0;
       result[HdrWidth-1:0] = hdr;
+      result[EctBit] = data[EctBit];
+      result[CeBit] = data[CeBit];
       return result;
     endfunction
 
@@ -809,7 +1007,10 @@ package elh_tb_pkg;
         f.tail = (i == len - 1);
         f.poison = 1'b0;
         f.data = rand_data();
-        if (i == 0) f.data[HdrWidth-1:0] = hdr_bits[HdrWidth-1:0];
+        if (i == 0) begin
+          f.data[HdrWidth-1:0] = hdr_bits[HdrWidth-1:0];
+          f.data = with_marks(f.data);
+        end
         f.data[IdLsb+:32]   = 32'(pkt.id);
         f.data[IndexLsb+:8] = 8'(i);
         f.data[SrcLsb+:8]   = 8'(src);
@@ -1189,6 +1390,19 @@ package elh_tb_pkg;
       end
       rebuild = pkt.ecc_kind == EccDouble && pkt.ecc_index == 0;
 
+      // Congestion marks: ce set only with ect, never cleared
+      if (f.data[CeBit] && !pkt.taken[0].data[CeBit] && !pkt.taken[0].data[EctBit]) begin
+        fail($sformatf(
+             "port %0d: packet %0d with ect clear left with ce set (%s)", port, pkt.id, flit_text(f)
+             ));
+        return;
+      end
+      if (!f.data[CeBit] && pkt.taken[0].data[CeBit]) begin
+        fail($sformatf(
+             "port %0d: packet %0d arrived with ce set and left with it clear", port, pkt.id));
+        return;
+      end
+
       // Class kept, level never lower
       if (vc / NumLevels != pkt.in_vc / NumLevels || vc % NumLevels < pkt.in_vc % NumLevels) begin
         fail($sformatf(
@@ -1239,6 +1453,7 @@ package elh_tb_pkg;
         fail($sformatf("port %0d: packet %0d head marks wrong (%s)", port, pkt.id, flit_text(f)));
         return;
       end
+      mark_head(pkt, port, f);
 
       // Order owed on (input port, input VC, output port)
       key = (pkt.src * NumVcs + pkt.in_vc) * P + port;

@@ -164,6 +164,7 @@ function automatic void model_counts(int port, ref longint counts[NumCounters],
   counts[CntDropNoCredit] = longint'(env.no_credit_drops[port]);
   counts[CntEccCorrected] = longint'(ecc_injected[port][EccSingle]);
   counts[CntEccUncorrected] = longint'(ecc_injected[port][EccDouble]);
+  counts[CntMarked] = longint'(env.marked[port]);
   foreach (env.pkts[id]) begin
     pkt = env.pkts[id];
     if (pkt.src != port || !pkt.head_taken || pkt.t_in < err_reset_time) continue;
@@ -392,8 +393,11 @@ task automatic test_err_regs();
   reg_read(ErrReservedOffset, data, 1'b1);
   reg_write(ErrReservedOffset, 32'h1, 1'b1);
   reg_read('h0FFC, data, 1'b1);
-  reg_read(CounterBase + 'h78, data, 1'b1);
-  reg_read(CounterBase + CounterPortStride * (P - 1) + 'h7C, data, 1'b1);
+  reg_read('h0BFC, data, 1'b1);
+  reg_read('h0C18, data, 1'b1);
+  reg_read(CounterBase + 'h78, data);
+  reg_read(CounterBase + CounterPortStride * (P - 1) + 'h7C, data);
+  reg_write(counter_addr(0, CntMarked), 32'h0, 1'b1);
   reg_write(counter_addr(0, CntFlitsIn), 32'h0, 1'b1);
   reg_write(counter_addr(P - 1, CntFlitsOut) + 4, 32'h0, 1'b1);
   if (P < 64) reg_read(counter_addr(P, CntPacketsIn), data, 1'b1);

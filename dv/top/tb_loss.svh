@@ -20,6 +20,7 @@ typedef enum int {
   LossRowSlow,
   LossInputCredit,
   LossInputBank,
+  LossInputLocked,
   LossInputRead,
   LossInputSlow,
   LossInputBehind,
@@ -44,6 +45,7 @@ function automatic string loss_name(loss_cause_e cause);
     LossRowSlow:         return "row_buffer_slow_flits";
     LossInputCredit:     return "input_row_credit";
     LossInputBank:       return "input_bank";
+    LossInputLocked:     return "input_locked";
     LossInputRead:       return "input_read_lost";
     LossInputSlow:       return "input_behind_slow";
     LossInputBehind:     return "input_behind";
@@ -73,6 +75,10 @@ longint      loss_slow_heads;
 longint      loss_slow_flits;
 longint      loss_tracking_errors;
 longint      loss_slow_queued;
+longint      loss_locked;
+longint      loss_row_heads_out;
+longint      loss_row_reserved;
+longint      loss_row_cut;
 real         loss_group_slot [3][LossCauses];
 int          loss_slow_waiting;
 
@@ -90,8 +96,22 @@ int          loss_appending  [P] [NumVcs];
 int          loss_append_queue[P] [NumVcs];
 loss_cause_e loss_cause_q    [P];
 
+// Lengths of the queued packets beside their routes, and the locked queue of
+// each input with the flits it still has to pop, or -1
+int          loss_length     [P] [NumVcs*T][$];
+bit          loss_listed     [P] [NumVcs];
+int          loss_pop_queue  [P];
+int          loss_pop_length [P];
+int          loss_pop_count  [P];
+int          loss_lock_queue [P];
+int          loss_lock_left  [P];
+
 // Flits of each row buffer by channel
 int          loss_row_count  [T] [T][T][T];
+
+// The packet of each input VC whose tail is not yet in its row buffer came
+// with the pkt_credit mark
+logic [NumVcs-1:0] loss_marked [T][T][T];
 
 task automatic loss_start();
   loss_on     = 1'b1;
@@ -111,6 +131,10 @@ task automatic loss_start();
   loss_slow_heads  = 0;
   loss_slow_flits  = 0;
   loss_slow_queued = 0;
+  loss_locked        = 0;
+  loss_row_heads_out = 0;
+  loss_row_reserved  = 0;
+  loss_row_cut       = 0;
   loss_slow        = env.hot_mode ? env.hot_port : -1;
   loss_tracking_errors = 0;
   foreach (loss_group_slot[g, k]) loss_group_slot[g][k] = 0.0;
@@ -160,6 +184,8 @@ logic [      T-1:0] tap_sub_credit [T][T];
 logic [      T-1:0] tap_sub_read   [T][T];
 int                tap_sub_read_chan[T][T][T];
 int                tap_row_total  [T][T][T];
+logic              tap_row_head   [T][T][T];
+logic              tap_row_mark   [T][T][T];
 loss_cause_e       tap_col_cause  [P];
 int                tap_col_lost   [P];
 int                tap_col_backlog[P];
@@ -226,6 +252,9 @@ for (genvar r = 0; r < T; r++) begin : g_loss_row
       end
 
       assign tap_row_total[r][c][i] = total;
+      assign tap_row_head[r][c][i] = u_dut.tile_valid[r][c][i] &&
+          u_dut.tile_flit[r][c][i].flit.head;
+      assign tap_row_mark[r][c][i] = tap_row_head[r][c][i] && u_dut.tile_flit[r][c][i].pkt_credit;
     end
 
     // List heads of the tile's row buffers by channel: any, eligible for a
@@ -251,7 +280,7 @@ for (genvar r = 0; r < T; r++) begin : g_loss_row
             if (u_dut.g_row[r].g_col[c].u_sub.head_valid[i][v*T+j]) begin
               chan[j] = 1'b1;
               if (u_dut.g_row[r].g_col[c].u_sub.head_meta[i][v*T+j].head &&
-                  u_dut.g_row[r].g_col[c].u_sub.head_open[i][v*T+j] &&
+                  u_dut.g_row[r].g_col[c].u_sub.head_open[i][v*T+j] && !loss_marked[r][c][i][v] &&
                   u_dut.g_row[r].g_col[c].u_sub.u_alloc.shared_vc[i][v])
                 open[j] = 1'b1;
               if (!u_dut.g_row[r].g_col[c].u_sub.u_alloc.crd_ok
@@ -336,6 +365,7 @@ end
 bit loss_for_wait[P];
 bit loss_for_bank[P];
 bit loss_for_want[P];
+bit loss_for_locked[P];
 bit loss_for_slow_row[P];
 bit loss_for_slow_behind[P];
 
@@ -354,6 +384,7 @@ function automatic void loss_heads();
     loss_for_wait[q]        = 1'b0;
     loss_for_bank[q]        = 1'b0;
     loss_for_want[q]        = 1'b0;
+    loss_for_locked[q]      = 1'b0;
     loss_for_slow_row[q]    = 1'b0;
     loss_for_slow_behind[q] = 1'b0;
   end
@@ -364,8 +395,17 @@ function automatic void loss_heads();
       if (!tap_head_live[p][v]) continue;
       port = loss_head_port(p, v);
       if (port < 0) continue;
+
+      // The flits of a locked packet take no row credit, and the other
+      // queues of a locked input wait for it
+      if (loss_lock_queue[p] == v) begin
+        if (tap_head_bank[p][v]) loss_for_bank[port] = 1'b1;
+        else loss_for_want[port] = 1'b1;
+        continue;
+      end
       if (tap_head_wait[p][v]) loss_for_wait[port] = 1'b1;
       else if (tap_head_bank[p][v]) loss_for_bank[port] = 1'b1;
+      else if (loss_lock_queue[p] >= 0) loss_for_locked[port] = 1'b1;
       else loss_for_want[port] = 1'b1;
       if (loss_slow < 0 || !tap_head_wait[p][v]) continue;
 
@@ -400,6 +440,7 @@ function automatic loss_cause_e loss_upstream(int port);
   if (loss_for_slow_row[port]) return LossRowSlow;
   if (loss_for_wait[port]) return LossInputCredit;
   if (loss_for_bank[port]) return LossInputBank;
+  if (loss_for_locked[port]) return LossInputLocked;
   if (loss_for_want[port]) return LossInputRead;
   if (loss_for_slow_behind[port]) return LossInputSlow;
   return LossInputBehind;
@@ -439,14 +480,22 @@ always @(negedge clk) begin
       loss_cause_q[p] = LossOther;
       foreach (loss_route[p][q]) begin
         loss_route[p][q].delete();
+        loss_length[p][q].delete();
         loss_current[p][q] = 0;
       end
       foreach (loss_appending[p][v]) begin
         loss_appending[p][v]    = 0;
         loss_append_queue[p][v] = 0;
+        loss_listed[p][v]       = 1'b0;
       end
+      loss_pop_queue[p]  = -1;
+      loss_pop_length[p] = 0;
+      loss_pop_count[p]  = 0;
+      loss_lock_queue[p] = -1;
+      loss_lock_left[p]  = 0;
     end
     foreach (loss_row_count[r, c, i, k]) loss_row_count[r][c][i][k] = 0;
+    foreach (loss_marked[r, c, i]) loss_marked[r][c][i] = '0;
   end else if (env != null && loss_on) begin
 
     // Lost output slots: ready tokens of the link model cut at their cap
@@ -483,6 +532,7 @@ always @(negedge clk) begin
         end
         loss_col_lost    += longint'(tap_col_lost[p]);
         loss_col_backlog += longint'(tap_col_backlog[p]);
+        if (loss_lock_queue[p] >= 0) loss_locked++;
         loss_out_credit  += longint'(tap_out_credit[p]);
         loss_out_full    += longint'(tap_out_full[p]);
       end
@@ -509,9 +559,17 @@ always @(negedge clk) begin
       if (tap_pop[p]) begin
         int queue;
         queue = int'(tap_pop_vc[p]) * T + tap_pop_col[p];
-        if (tap_pop_first[p] && loss_route[p][queue].size() > 0)
+        if (tap_pop_first[p] && loss_route[p][queue].size() > 0) begin
           loss_current[p][queue] = loss_route[p][queue].pop_front();
-        else if (tap_pop_first[p] && env.window_on) loss_tracking_errors++;
+          loss_pop_queue[p]      = queue;
+          loss_pop_length[p]     = loss_length[p][queue].pop_front();
+          loss_pop_count[p]      = 0;
+        end else if (tap_pop_first[p] && env.window_on) loss_tracking_errors++;
+        if (queue == loss_pop_queue[p]) loss_pop_count[p]++;
+        if (queue == loss_lock_queue[p]) begin
+          loss_lock_left[p]--;
+          if (loss_lock_left[p] <= 0) loss_lock_queue[p] = -1;
+        end
         port = loss_current[p][queue];
         if (tap_pop_read[p] && port % T != tap_pop_col[p] && env.window_on) loss_tracking_errors++;
         loss_queued[port]--;
@@ -526,8 +584,24 @@ always @(negedge clk) begin
         if (tap_append_head[p]) begin
           loss_appending[p][vc]    = tap_append_port[p];
           loss_append_queue[p][vc] = vc * T + (tap_append_bad[p] ? 0 : tap_append_port[p] % T);
-          if (tap_cut[p]) loss_current[p][loss_append_queue[p][vc]] = tap_append_port[p];
-          else loss_route[p][loss_append_queue[p][vc]].push_back(tap_append_port[p]);
+          loss_listed[p][vc]       = !tap_cut[p];
+          if (tap_cut[p] && env.window_on) loss_row_cut++;
+          if (tap_cut[p]) begin
+            loss_current[p][loss_append_queue[p][vc]] = tap_append_port[p];
+          end else begin
+            loss_route[p][loss_append_queue[p][vc]].push_back(tap_append_port[p]);
+            loss_length[p][loss_append_queue[p][vc]].push_back(0);
+          end
+        end
+
+        // Flits behind a head that cut through belong to no listed packet
+        if (loss_listed[p][vc]) begin
+          int queue;
+          int last;
+          queue = loss_append_queue[p][vc];
+          last  = loss_length[p][queue].size() - 1;
+          if (last >= 0) loss_length[p][queue][last] += 1;
+          else if (loss_pop_queue[p] == queue) loss_pop_length[p]++;
         end
         if (tap_cut[p]) loss_transit[loss_appending[p][vc]]++;
         else loss_queued[loss_appending[p][vc]]++;
@@ -542,6 +616,27 @@ always @(negedge clk) begin
             loss_held[port]++;
             loss_row_count[r][c][i][port/T]++;
           end
+
+          // Mark of the open packet of each input VC
+          if (u_dut.tile_valid[r][c][i]) begin
+            int vc;
+            vc = int'(u_dut.tile_flit[r][c][i].in_vc);
+            if (tap_row_head[r][c][i]) loss_marked[r][c][i][vc] = tap_row_mark[r][c][i];
+            if (u_dut.tile_flit[r][c][i].flit.tail) loss_marked[r][c][i][vc] = 1'b0;
+          end
+
+          // A marked head on the row bus was granted two cycles earlier, so
+          // the lock of its queue is taken up here with the pops since then
+          if (tap_row_mark[r][c][i]) begin
+            int source;
+            source = r * T + i;
+            if (env.window_on) loss_row_reserved++;
+            if (loss_pop_count[source] < loss_pop_length[source]) begin
+              loss_lock_queue[source] = loss_pop_queue[source];
+              loss_lock_left[source]  = loss_pop_length[source] - loss_pop_count[source];
+            end
+          end
+          if (tap_row_head[r][c][i] && env.window_on) loss_row_heads_out++;
           if (tap_sub_read[r][c][i]) loss_row_count[r][c][i][tap_sub_read_chan[r][c][i]]--;
           if (u_dut.sub_ch_valid[r][c][i]) loss_held[i*T+c]--;
         end
@@ -594,6 +689,12 @@ task automatic loss_report();
            100.0 * real'(loss_col_backlog) / (cycles * P * T));
   $display("MEASURE loss_out_credit_percent %0.2f", 100.0 * real'(loss_out_credit) / (cycles * P));
   $display("MEASURE loss_out_full_percent %0.2f", 100.0 * real'(loss_out_full) / (cycles * P));
+  $display("MEASURE loss_in_locked_percent %0.2f", 100.0 * real'(loss_locked) / (cycles * P));
+  $display("MEASURE loss_row_cut_heads_percent %0.2f",
+           loss_row_heads_out > 0 ? 100.0 * real'(loss_row_cut) / real'(loss_row_heads_out) : 0.0);
+  $display("MEASURE loss_row_reserved_heads_percent %0.2f",
+           loss_row_heads_out > 0 ? 100.0 * real'(loss_row_reserved) / real'(loss_row_heads_out) :
+                                    0.0);
   if (loss_slow >= 0) begin
     $display("MEASURE loss_in_slow_heads %0.3f", real'(loss_slow_heads) / (cycles * P));
     $display("MEASURE loss_in_slow_flits %0.3f", real'(loss_slow_queued) / (cycles * P));

@@ -643,15 +643,20 @@ task automatic test_row_pass();
              ));
 endtask
 
+`include "dv/top/tb_credits.svh"
+
 // ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
 task automatic run_queue_test(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "ordered_share": test_ordered_share();
-    "column_block":  test_column_block();
-    "row_pass":      test_row_pass();
-    default:         found = 1'b0;
+    "ordered_share":  test_ordered_share();
+    "column_block":   test_column_block();
+    "row_pass":       test_row_pass();
+    "reserved_pass":  test_reserved_pass();
+    "reserved_dbe":   test_reserved_dbe();
+    "reserved_reset": test_reserved_reset();
+    default:          found = 1'b0;
   endcase
 endtask

@@ -782,7 +782,8 @@ module tb_top;
     reg_expect(reg_addr(RegId), IdValue, "ID after a refused write");
     reg_read('h0FFC, data, 1'b1);
     reg_write(reg_addr(RegReservedErr) + 'h40, 32'h1, 1'b1);
-    reg_read(reg_addr(RegReservedCounter) + 'h20 * (P - 1) + 4 * 7, data, 1'b1);
+    // Offset +0x7C of a port's counter block is the high word of counter 15
+    reg_read(reg_addr(RegReservedCounter) + 'h20 * (P - 1) + 4 * 7, data, !Cfg.en_counters);
     reg_write(reg_addr(RegReservedCounter) + 4, 32'h1, 1'b1);
 
     // Adaptive and power registers
@@ -1918,6 +1919,7 @@ module tb_top;
   `include "dv/top/tb_adaptive.svh"
   `include "dv/top/tb_cover.svh"
   `include "dv/top/tb_queues.svh"
+  `include "dv/top/tb_marking.svh"
 
   // --------------------------------------------------------------------------
   // Included tests
@@ -1938,6 +1940,7 @@ module tb_top;
       run_error_test(included_name, found);
       if (!found) run_adaptive_test(included_name, found);
       if (!found) run_queue_test(included_name, found);
+      if (!found) run_marking_test(included_name, found);
       if (!found) run_power_test(included_name);
       ->included_done;
     end
@@ -1957,6 +1960,8 @@ module tb_top;
     watchdog_cycles = 400000;
     env = new(test_name);
     env.verbose = $test$plusargs("verbose");
+    void'($value$plusargs("ect_permille=%d", env.gen_ect_permille));
+    void'($value$plusargs("ce_permille=%d", env.gen_ce_permille));
 
     // Diagnostic only: order owed to ordered packets alone, as in the architecture
     env.order_all = !$test$plusargs("order_ordered_only");
@@ -2003,6 +2008,7 @@ module tb_top;
     endcase
     env.final_check();
     if (rst_n) check_commit_idle("end of test");
+    if (rst_n) check_marked_counters("end of test");
     env.pass();
     $finish;
   end
