@@ -813,3 +813,246 @@ The specification holds the fixes.
      - The count holds while any port of the queue's column is not awake.
        The pointer staying on a stuck queue is stated.
      - err scan tests; top watchdog_sleep
+
+Packet credits toward the row buffer
+====================================
+
+Under the hot-spot load of use case 2, row-buffer heads of packets whose tail
+was not yet written waited behind other packets of their input VC. A closed
+packet now takes the row credits of all its flits at its grant and streams
+from a locked queue, and its head is eligible in the subswitch as soon as it
+is written. The review of the architecture change found the cases in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 9 35 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - DR25
+     - A closed 3-flit packet takes 3 credits and its header fails SECDED.
+       The header leaves as the rebuilt one-flit packet, flit 2 is squashed
+       and flit 3 is discarded without a return, so the mirror keeps one
+       entry of the VC for ever. A 9-flit packet loses 7 and the VC's
+       reserved entry with them.
+     - Serious
+     - A packet under packet credits that is cut short gives back at once
+       the credits of every flit that will not reach the row buffer.
+     - in_port pc_dbe; top reserved_dbe; elh_tb_row_credit_check in every top test
+   * - DR27
+     - A route-miss or level-error packet is closed too and would take L
+       credits that never return.
+     - Minor
+     - Discarded packets take no credits and never lock a queue.
+     - in_port pc_miss
+
+The changed text of the specification was then reviewed from the
+requirements alone, and the review found the cases in the following table.
+The specification holds the fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 9 35 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - C1
+     - A grant of L credits meets the return of the last shared entry of
+       the same VC. Adding L to the shared count and taking nothing off for
+       the return leaves the count one above the sum of the VC's shared
+       entries, and after S such cycles every VC is held to its reserved
+       entry with an empty buffer.
+     - Serious
+     - The mirror makes one update per cycle from the take, the return and
+       the restore of each VC, and the shared count is asserted equal to the
+       sum of the shared entries.
+     - a_shared_sum of elh_credit_mirror; make formal (mirror_packet)
+   * - C2
+     - A head cuts through and its entry is freed and given to a one-flit
+       packet of another VC. The first packet's tail then writes its length
+       of 9 beside that entry, and the one-flit packet takes 9 credits.
+     - Serious
+     - The running length is kept in the open-packet record of the VC and
+       written beside the head's entry only while that head is queued. A
+       packet whose head has left is sent flit by flit.
+     - in_port pc_length, pc_marks
+   * - C3
+     - A head becomes the front of its queue before its tail closes the
+       packet and copies a stale length of 1. The packet later takes one
+       credit under packet credits and sends 8 flits without credits.
+     - Serious
+     - The front state holds a length-valid bit that only the close sets,
+       and a close of the front, or of a head that becomes the front in
+       that cycle, is bypassed into it.
+     - in_port pc_length, pc_marks; elh_tb_row_credit_check
+   * - C4
+     - The lock was said to end at the tail's grant in one place and at its
+       squash in another, so a squashed tail could be restored both per
+       flit and in the one-step return, and the mirror would fall below 0.
+     - Serious
+     - Every flit of a reserved packet carries its reserved bit into the
+       decode stage, restores follow that bit alone, and the lock has one
+       end.
+     - in_port pc_dbe; top reserved_dbe
+   * - C5
+     - Under the rule that sends a flit-by-flit head only while its VC holds
+       nothing in the row buffer, a head could still cut through into a row
+       buffer that holds flits of its VC, so the claim that every head there
+       is eligible was false.
+     - Serious
+     - The subswitch keeps the tail rule for every head without the
+       packet-credit mark. The other rule was measured and not kept, so
+       cut-through is unchanged.
+     - sub unmarked_wait, reserved_pass
+   * - C6
+     - The release bound of a column VC held by a reserved packet was given
+       without a figure.
+     - Minor
+     - The bound is stated in cycles.
+     - sub reserved_stream
+   * - C7
+     - A locked flit waits for its bank but has its credit, and was not
+       counted by the wake rule of a further bank, so one awake bank could
+       hold a whole port back.
+     - Minor
+     - A locked flit counts as a queue head with its row credit in the bank
+       wake rule.
+     - in_port pc_stream
+   * - C8
+     - The cycle from which a packet is closed was given two ways.
+     - Minor
+     - One definition is stated.
+     - None, text only.
+   * - C9
+     - The mirror equality left out restores still pending.
+     - Minor
+     - Pending restores are part of the equality.
+     - elh_tb_row_credit_check in every top test
+   * - C10
+     - On the formal preset only packets of up to 3 flits can be reserved,
+       and the comparison of the shared count with L needs more bits than S.
+     - Minor
+     - Widths cover S plus 9 on every preset, and the proofs state which
+       lengths they reserve.
+     - make formal
+   * - C11
+     - Whether the rebuilt header of a reserved packet keeps the packet-
+       credit mark was not stated.
+     - Minor
+     - It keeps the mark. The mark is internal.
+     - None, text only.
+
+Congestion marking
+==================
+
+Every output port marks the headers of ECN-capable packets from its own
+queue, on a RED ramp or a step set per port role. The review of the
+architecture change found the cases in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 9 35 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - DR26
+     - Under use case 2 a port in the hot port's column sends little,
+       because its packets wait in input queues behind flits for the hot
+       port, yet they count toward its committed count, so every header it
+       sends is marked while the hot port's senders are not slowed.
+     - Serious
+     - Marking uses the port's own queue, its column buffers and egress
+       FIFO.
+     - top mark_starved (a known issue, test plan section 3.3)
+   * - DR28
+     - A 2^16 probability scale cannot express a ramp with a maximum
+       probability of 1 % over the range of the queue.
+     - Minor
+     - A 16-bit slope over 2^24 and a 24-bit draw.
+     - output mark_ramp; top mark_ramp
+   * - DR29
+     - A 16-bit LFSR stepped once a cycle gives draws that share 15 bits,
+       and equal seeds mark every port in the same cycles.
+     - Minor
+     - The source advances 32 steps a cycle and every port starts from its
+       own seed.
+     - output draws; top mark_pairs
+
+The changed text of the specification was then reviewed from the
+requirements alone, and the review found the cases in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 9 35 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - M1
+     - Two ports of one tile row overload an endpoint port 2 to 1. All of
+       the excess waits in one column buffer and the input buffers, so the
+       queue measure stays at or below 20 flits and a ramp above that never
+       marks.
+     - Serious
+     - No change to the measure, because a count that includes flits in the
+       input buffers marks the victims of a hot spot (DR26). The limit is
+       stated in the specification and listed as a known weakness.
+     - None, listed.
+   * - M2
+     - The pins show neither the grant cycle of a head nor the draw, so the
+       rule could not be checked per header and a compare of R <= product
+       instead of R < product could not be told apart.
+     - Serious
+     - Test hooks for the grant and the draw, and heads leave in grant
+       order. The unit bench sets the product equal to a predicted draw.
+     - output mark_edge; the mark checker of every top test
+   * - M3
+     - Seeds that differ only by a short shift of one sequence make two
+       ports mark together far more often than independent draws would.
+     - Serious
+     - Port p starts p x 2^26 steps along one sequence, computed at
+       elaboration.
+     - output draws; top mark_pairs
+   * - M4
+     - The register map still reserved the new registers and counter 15.
+     - Minor
+     - The reserved ranges and the counter range were corrected.
+     - csr mark_regs, counter_marked; top regs, err_regs
+   * - M5
+     - Two sections still said that the header passes unchanged apart from
+       the routing fields.
+     - Minor
+     - ce is listed among the rewritten fields and the payload starts at
+       bit 35.
+     - None, text only.
+   * - M6
+     - The largest slope gives at most 0.39 % per flit above kmin, so a
+       steep ramp over a short range cannot be set.
+     - Minor
+     - The limit is stated.
+     - None, text only.
+   * - M7
+     - The timing of a role change and of a write under traffic was
+       incomplete, and the two registers of a role are not written
+       atomically.
+     - Minor
+     - The role and settings of cycle g - 2 apply, in core cycles, and
+       software clears enable before changing a role's settings.
+     - top mark_write
+   * - M8
+     - A queue that builds while a port wakes is marked once the port wakes.
+     - Minor
+     - Intended and stated, because it is a real queue.
+     - None, text only.

@@ -220,7 +220,7 @@ The formal preset uses the same layout with 64 data bits (``flit_small_t``).
 5.2 Header
 ----------
 
-The head flit carries the header in the low bits of its data. Bits 33 and up
+The head flit carries the header in the low bits of its data. Bits 35 and up
 are payload and are forwarded unchanged.
 
 .. table:: Table 6. Header fields
@@ -236,6 +236,10 @@ are payload and are forwarded unchanged.
    ordered       [21]      packet must take the minimal route
    nonmin        [22]      packet is on its way to an intermediate group
    inter_group   [32:23]   intermediate group, meaningful while nonmin is set
+   ect           [33]      set by the sending endpoint when it reacts to congestion
+                           marks (Section 7.6)
+   ce            [34]      congestion experienced, set by a router whose output queue
+                           is long. Never cleared by the router
    ============  ========  ==========================================================
 
 6. Virtual Channels and Credits
@@ -307,10 +311,12 @@ in cycle 3. The stages are listed below.
                             decision (Section 6.6). A flit that does not cut through is
                             appended to the queue of its VC and column (Section 6.5.1)
    read      4 or later     the read scheduler grants one queue head, which reads its word
-                            and, for a head flit, its route result
+                            and, for a head flit, its route result. A head granted under
+                            packet credits takes the row credits of its whole packet
    decode    read + 1 or    SECDED decode of a word read from a bank, header rewrite
              link + 1       (Section 8.5), squash of a flit that follows a failing flit
-                            of its packet that is not a tail
+                            of its packet that is not a tail, credits of a cut reserved
+                            packet given back
    row       decode + 1     the flit is driven on the row bus from a flop
    ========  =============  ================================================================
 
@@ -354,21 +360,92 @@ route of a packet therefore never passes to a packet of the same VC in
 another queue, also when the scheduler alternates between two queues of one
 VC.
 
+The port records the length L of every packet, the number of its flits that
+reach the link stage (1 to 9, so an over-long packet cut at its ninth flit
+has L = 9). The running length is kept per VC with the open packet. When the
+tail is in the link stage, L is written beside the entry of the packet's
+head, but only while that head is still queued, because the entry of a head
+that has been granted or has cut through may already hold another flit. A
+packet is closed from the cycle after its tail is in the link stage, for the
+open-packet rule of Section 6.5.2 as well as for its length.
+
+Every queue keeps, for its front and for the entry behind the front, a
+length and a length-valid bit (Table 6n). The valid bit of a place is set
+only by the close of the packet whose head is in that place, or when a head
+whose packet has already closed moves into it, so it never stems from a
+stale entry. The length of the entry behind the front is read beside the
+entry when the front moves, and the front takes it from there, so no RAM is
+searched. A close whose head is the front, or moves to the front in that
+cycle, is passed to the front state directly. A packet whose head left
+before its tail arrived has no length and is sent flit by flit.
+
+.. table:: Table 6n. Length state of the input port
+
+   ===========================  =================  ==================================
+   State                        Instances          Set by
+   ===========================  =================  ==================================
+   running length, head entry,  one per VC         every link-stage flit of the VC
+   head queued
+   length beside the entry      one per entry      the close, while the head is queued
+   front length and valid bit   one per queue      close, front move, append to an
+                                                   empty queue
+   next length and valid bit    one per queue      close, refill, append behind the
+                                                   front
+   ===========================  =================  ==================================
+
 6.5.2 Read scheduler
 ~~~~~~~~~~~~~~~~~~~~
 
 The read scheduler grants at most one queue head per cycle. A head is
-eligible when it is to be discarded, or when the row credit it needs is free
-and its bank is not written in that cycle (for a head flit, its route RAM is
-not written either). A head flit whose packet is still open, because its
-tail has not reached the link stage, is eligible only while every other
-queue of its VC is empty. A packet is closed from the cycle in which its
-tail is in the link stage, and the rule also holds for a head that is to be
-discarded. A packet can therefore pass older packets of its VC that wait for
-other columns only once all of its flits are in the buffer. The row credit
-of a flit in queue (v, c) is the credit of input VC v toward the row buffer
-of the subswitch in tile column c, under the rule of Section 6.2 with N = 16
-(10 on the formal preset). A discard reads nothing and takes no row credit.
+eligible when it is to be discarded, or when the row credits it needs are
+free and its bank is not written in that cycle (for a head flit, its route
+RAM is not written either). A head flit whose packet is still open is
+eligible only while every other queue of its VC is empty, and the rule also
+holds for a head that is to be discarded. A packet can therefore pass older
+packets of its VC that wait for other columns only once all of its flits are
+in the buffer. The row credits of a flit in queue (v, c) are the credits of
+input VC v toward the row buffer of the subswitch in tile column c, under the
+rule of Section 6.2 with N = 16 (10 on the formal preset). S = N - 8 is the
+shared part of that buffer. A discard reads nothing and takes no row credit.
+
+A head of queue (v, c) that is routable, closed and has a valid length is
+granted under packet credits when the mirror of column c lets VC v take all
+L entries:
+
+* occ[v] = 0 and shared_used + L - 1 <= S, or
+* occ[v] > 0 and shared_used + L <= S.
+
+The largest L that fits is registered for every VC and column from the
+mirror's next state, so the check of a queue compares its front length with
+a flop. The grant takes the L credits in one cycle. The head leaves on the
+row bus with the pkt_credit mark set, which every other flit leaves clear. A
+header rebuilt after a double-bit error keeps the mark of its packet.
+
+From the cycle after such a grant of a packet with L > 1, its queue is the
+locked queue of the port. Only the front of the locked queue is eligible,
+and each of its flits is granted in the first cycle in which its bank is not
+written, without a row credit. No other queue is granted meanwhile, not even
+a discard, so the packet reaches the row bus back to back except for the
+cycles in which the bank of its next flit is written. The lock ends with the
+grant of the packet's tail. When a flit of the packet that is not its tail
+shows a double-bit error in the decode stage in cycle d, the lock ends
+earlier, and no queue is locked from cycle d + 1 (Section 6.6.4).
+
+A head that is open, or closed but whose L credits are not free, is sent
+flit by flit. Each flit of such a packet takes one credit under the rule of
+Section 6.2, and its head waits in the subswitch under the rule of Section
+6.7. Sending such a head only while its VC holds nothing in that row buffer
+is also deadlock-free, but it gave a lower throughput under congestion and
+with 9-flit packets (Section 14), so it is not used.
+Discarded packets (route miss, level error) take no credits and never lock a
+queue.
+
+The mirror makes one update per cycle and column. For every VC v, occ[v]
+rises by the credits taken and falls by the credit returned by the row
+buffer, a pending restore and the credits given back after a double-bit
+error (Section 6.6.4), all in the same cycle. shared_used is kept equal to
+the sum over the VCs of max(occ[v] - 1, 0) after that update, so a grant
+that meets a return never leaks shared entries.
 
 The pick is made in two steps in one cycle. Within each VC, the T column
 queues with an eligible head are taken in round-robin order: each VC keeps a
@@ -428,7 +505,9 @@ the minimal port and the column of every offered candidate at once. The
 adaptive choice of cycle t then selects one of these results, and the row
 credit is taken only in the selected column. The column of a candidate that
 is not offered is never selected. The outcome is that of a check of the
-chosen column alone, but the lookups never wait for the choice.
+chosen column alone, but the lookups never wait for the choice. A flit that
+cuts through takes one credit and never reserves its packet, so a head that
+cuts through leaves without the pkt_credit mark.
 
 6.6.1 Entry and credits
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -535,6 +614,19 @@ condition 2 fails for q, so the rest of the packet is appended to q and
 discarded from it. A double-bit error on a tail squashes nothing, and the
 next packet of q is handled as if no error had occurred.
 
+Every flit of a packet granted under packet credits carries a reserved bit
+and the number of its packet's flits behind it into the decode stage. When
+such a flit at position k (1 for the head) shows a double-bit error in
+cycle d and is not the tail, exactly k of the L flits reach the row buffer.
+The credits of the other L - k flits are given back to the mirror in one
+step in cycle d + 1, beside any row return or pending restore of that cycle,
+so from cycle d + 2 the mirror again equals the row buffer's occupancy plus
+the flits and credits in flight and the restores still pending. A squashed
+flit with the reserved bit makes no restore of its own, and a discarded flit
+never does. From cycle d + 1 no queue is locked, and the rest of the packet
+is discarded by the discard state of q like any discard. A flit-by-flit packet
+is handled as before, with one restore for each squashed flit.
+
 A malformed header, a headless flit, a flit without a credit and the flits
 after the ninth of an over-long packet are dropped in the check stage and
 never reach the link stage. A head with a route miss or a level error never
@@ -558,6 +650,11 @@ through never takes a row credit that an older buffered head needs, and cut-
 through never delays a buffered head. A flit that loses is read later under
 the scheduler's own order.
 
+While the locked queue waits for its bank, nothing is granted, so a flit in
+the link stage may cut through under Table 6c. It never belongs to the locked
+queue, which is not empty, and never goes to the locked column, whose queue
+head is not discarded (condition 6).
+
 6.6.6 Banks and reset
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -568,14 +665,16 @@ flit. The bank power slice (Section 11.2) sees the allocation in cycle 1,
 the write in cycle 2 and the entry as stored until the free, and sees no
 read and no queued flit for it. A bank is therefore never shut down with the
 flit in flight, including in the cycles between the free of one flit and the
-allocation of the next.
+allocation of the next. A flit of the locked queue that waits for its bank
+counts as a queue head that has its row credit in the wake rule of Section
+11.2.
 
 A core reset during a train discards every flit in the input port, including
 flits between the link stage and the row bus, as Section 3.2 describes.
-After the reset every queue is empty, no queue is discarding, every open
-column is 0, every round-robin pointer is at column 0 and every row credit
-is free, so a flit taken after the table sweep meets conditions 1, 2 and 4
-until a queue has formed.
+After the reset every queue is empty, no queue is discarding or locked, no
+length is valid, every open column is 0, every round-robin pointer is at
+column 0 and every row credit is free, so a flit taken after the table sweep
+meets conditions 1, 2 and 4 until a queue has formed.
 
 6.7 Row buffers
 ---------------
@@ -596,18 +695,46 @@ flit). Among the output ports with an eligible head, the row buffer takes
 one in round-robin order, and within that output port it proposes the oldest
 eligible head over the VCs. Each row buffer keeps one round-robin pointer
 over the output ports, which moves past the proposed port with every
-proposal except the replacement of a proposal that lost. A head flit whose
-packet's tail has not yet been written to the row buffer is eligible only
-while no flit of another packet of its input VC is in the row buffer. In the
-second stage each column channel grants one of the proposals made to it, the
-oldest first with ties broken round-robin. A row buffer reads at most one
-flit per cycle. A proposal that loses the second stage is replaced in the
+proposal except the replacement of a proposal that lost. A head flit must
+also meet the rule of its input VC given below. In the second stage each
+column channel grants one of the proposals made to it, the oldest first
+with ties broken round-robin. A row buffer reads at most one flit per
+cycle. A proposal that loses the second stage is replaced in the
 next cycle by a proposal for another output port, when one has an eligible
 head, so the row buffer does not idle behind a busy channel. While a
 proposal waits in the second stage, the first stage already picks among the
 heads as they will be if that proposal is granted, so one list can move a
 flit every cycle while no other output port of the row buffer has an
 eligible head.
+
+A head flit with the pkt_credit mark was granted under packet credits
+(Section 6.5.2). The row credits of all its flits were taken at that grant,
+so every flit of the packet finds its entry. Such a head is eligible as soon
+as it is written, whatever else its input VC holds in the row buffer. A head
+without the mark keeps the tail rule: it is eligible once its tail has been
+written, or while no flit of another packet of its input VC is in the row
+buffer. The tail rule applies to every unmarked head, whichever flit-by-flit
+rule the input port uses. Body and tail flits are not affected. Table 6m
+lists the cases, each still subject to the column-buffer credit and the
+column channel VC.
+
+.. table:: Table 6m. Head eligibility by input VC
+
+   ========  ============  ==========================================  ========
+   Mark      Tail written  Flit of another packet of the input VC      Eligible
+   ========  ============  ==========================================  ========
+   set       any           any                                         yes
+   clear     yes           any                                         yes
+   clear     no            none in the row buffer                      yes
+   clear     no            at least one in the row buffer              no
+   ========  ============  ==========================================  ========
+
+The mark is not stored per entry. A head written without the mark and
+without its tail sets the open mark of its input VC, which is kept once per
+VC and cleared when the tail is written or the head is read. A marked head
+never sets it, so the first stage reads only the open mark and the row
+buffer holds no flop for pkt_credit. The column channel carries pkt_credit
+as 0.
 
 A list head that waits for a busy output port never holds up a complete
 packet for another output port of the column, because that packet heads a
@@ -617,7 +744,9 @@ stops the input port's queue (v, c) for every output of column c until the
 list drains. A packet passes flits of its VC that wait for another output
 port only when it fits beside them in the entries that its VC may take, so a
 9-flit packet passes nothing and a 4-flit packet passes at most 5 waiting
-flits, fewer when the shared part is in use by other VCs.
+flits, fewer when the shared part is in use by other VCs. A packet under
+packet credits passes them from the cycle after its head is written, and an
+unmarked packet only once its tail is written.
 
 Flits of one list leave in order. A column channel VC is held from the head
 that takes it to its tail, so a column buffer never receives two interleaved
@@ -628,41 +757,75 @@ twice.
 6.8 Deadlock freedom and sizes
 ------------------------------
 
-A queue of the input buffer waits only for the row credit of its own VC and
-column and for a cycle in which its bank is not written. A row-buffer list
-waits only for a column-buffer credit and the column channel VC of its own
-output VC, and an output arbiter only for the downstream credits of the
-flit's output VC.
+A queue of the input buffer waits only for the row credits of its own VC and
+column, for a cycle in which its bank is not written and, while another
+queue of the port is locked (Section 6.5.2), for the rest of the locked
+packet. A row-buffer list waits only for a column-buffer credit and the
+column channel VC of its own output VC, and an output arbiter only for the
+downstream credits of the flit's output VC.
 
 A packet holds a column channel VC from its head to its tail. It takes the
-VC either with all of its flits in the row buffer, or as the only packet of
-its input VC there. In the second case its head left the input buffer as the
-only packet of its VC there too (Section 6.5.2), and no later packet of that
-VC arrives before its tail, so its remaining flits wait only for credits of
-its own input VC, as in a buffer with one queue per VC. A held column VC
-therefore never waits for a packet of another output VC, and deadlock
-freedom rests on the VC levels alone (Section 8.4).
+VC in one of the three ways below, and in each of them its remaining flits
+wait for nothing that a packet of another output VC holds.
 
-The queue and list state kept in flops grows as listed below for the full
-preset. The flop counts of whole units come from ``make synth PRESET=full``.
+* With all of its flits in the row buffer. The remaining flits wait only
+  for column-buffer credits of the packet's own output VC.
+* As the only packet of its input VC in the row buffer. Its head left the
+  input buffer as the only packet of its VC there too (Section 6.5.2), and
+  no later packet of that VC arrives before its tail, so its remaining flits
+  wait only for credits of its own input VC, as in a buffer with one queue
+  per VC.
+* Under packet credits. The L entries of the packet were counted in the
+  mirror at the grant of its head, so every remaining flit has its entry in
+  the row buffer and needs no credit. The input port grants nothing but the
+  locked queue until the tail, so the remaining L - 1 flits are granted
+  within L - 1 cycles after the head plus one cycle for each cycle in which
+  the bank of the next flit is written. Bank writes come from the port's own
+  ingress, which never waits for the subswitch.
+
+On the column side every packet waits only for column-buffer credits of its
+own output VC. A held column VC therefore never waits for a packet of
+another output VC, and deadlock freedom rests on the VC levels alone
+(Section 8.4).
+
+The queue and list state kept in flops is listed below for the full
+preset, before and after packet credits. The flop counts of whole units come
+from ``make synth PRESET=full``, except the input port after packet credits,
+which is the count before them plus the rows added here. Every bit of the
+input port is present 64 times in the router. The route RAM word grows by the
+two congestion marks and stays within the 64-bit macro.
 
 .. table:: Table 6j. Queue state in flops, full preset
 
    ==================================  ==================  ====================
    State                               Before              After
    ==================================  ==================  ====================
-   input port, queue pointers, counts  8 queues,           64 queues,
-   and head fields                     about 350 bits      2,624 bits
-   input port, next pointer and front  none                1,472 bits
+   input port, queue pointers, counts  64 queues,          64 queues,
+   and head fields                     2,624 bits          2,624 bits
+   input port, next pointer and front  1,472 bits          1,472 bits
    of each queue head
-   input port, route of the packet     8 x 40 bits         64 x 19 bits
+   input port, route of the packet     64 x 19 bits        64 x 19 bits
    being read
-   input port, whole unit              18,633 flops        22,634 flops
-   row buffer, list pointers, valid    8 lists,            64 lists,
-   bits and open marks                 about 110 bits      616 bits
-   row buffer, head fields of every    none (read mux)     960 bits
+   input port, length beside each      none                384 x 4 bits
+   entry
+   input port, length and valid bit    none                64 x 10 bits
+   of front and next entry
+   input port, running length, head    none                8 x 14 bits
+   entry and head queued per VC
+   input port, lock, locked queue and  none                11 bits
+   flits left
+   input port, room and idle bit per   none                64 x 5 bits
+   VC and column
+   input port, reserved bit, flits     none                17 bits
+   behind and credits given back
+   input port, congestion marks in     none                6 bits
+   the link and decode stages
+   input port, whole unit              22,634 flops        25,276 flops
+   row buffer, list pointers, valid    64 lists,           64 lists,
+   bits and open marks                 616 bits            616 bits
+   row buffer, head fields of every    960 bits            960 bits
    list
-   subswitch, whole unit               40,720 flops        52,048 flops
+   subswitch, whole unit               52,048 flops        52,048 flops
    ==================================  ==================  ====================
 
 7. Congestion Status
@@ -949,6 +1112,103 @@ peak, the largest count of o from the sample cycle of the previous read of
 COMMIT[o], or from the core reset, up to and including its own sample cycle.
 The count of a sample cycle is therefore in the peaks of both reads.
 
+7.6 Congestion marking
+----------------------
+
+Every output port marks congestion in the headers it sends, so that
+endpoints can slow down before the buffers fill. A header carries two mark
+bits (Table 6). The sending endpoint sets ect when it reacts to marks, and an
+output port sets ce in a header whose ect is set while the queue of the port
+is long. The router never clears either bit and never sets ce in a header
+whose ect is clear.
+
+The queue measure Q(p, t) of output port p in cycle t is the number of flits
+held for p in its T column buffers plus the flits in its egress FIFO, at the
+start of cycle t. Flits in the input buffers, on the row buses, in the row
+buffers and on the column channels are not counted, and neither is the
+committed count of Section 7.5. Q is exact and at most T column buffers plus
+one egress FIFO (Table 1), which is 132 flits on the full preset, 68 on the
+mid and 22 on the formal preset, so it is held in 8 bits without saturation.
+
+The role of port p (PORT_CFG[p]) selects one of three sets of settings,
+MARK_K[r] and MARK_SLOPE[r] of Section 12.2. Set r serves role r + 1 (0
+endpoint, 1 local, 2 global), and a port whose role is unused never marks. A
+set holds the fields below. Every set resets to 0, so marking is off after
+a core reset.
+
+.. table:: Table 6k. Mark settings of one role
+
+   ======  =====  ============================================================
+   Field   Bits   Meaning
+   ======  =====  ============================================================
+   enable  1      marking on for the ports of the role
+   kmin    8      lower threshold in flits
+   kmax    8      upper threshold in flits
+   slope   16     mark probability per flit of Q above kmin, in units of 2^-24
+   ======  =====  ============================================================
+
+Each port registers one mark decision D(p, g) in every cycle. It applies to
+a head that the output arbiter of the port grants in cycle g, and it is
+formed from Q(p, g - 2), the role and settings of cycle g - 2 and the 24-bit
+draw R(p, g - 1):
+
+    D = enable and (Q >= kmax or (Q > kmin and R < (Q - kmin) x slope))
+
+The product is at most 255 x 65535 and fits in 24 bits. With kmin = kmax
+every header is marked at or above kmax and none below it, which is the step
+of DCTCP, and kmin = kmax = 0 marks every ect header while marking is on. A
+slope of 0, or kmin above kmax, also leaves the step at kmax alone. The
+largest probability per flit above kmin is 65535 / 2^24, about 0.39 %, so a
+ramp over 16 flits reaches at most 6.2 % below kmax.
+
+When the output arbiter of port p grants a head flit in cycle g whose ect is
+set and D(p, g) is set, ce is set in the flit that enters the egress FIFO. No
+other bit of the flit changes, no cycle is added, and no packet is delayed,
+dropped or reordered by marking. A header whose ce is already set keeps it.
+Heads leave a port in the order of their grants, so the n-th head granted to
+port p is the n-th head sent on ``out_flit[p]``.
+
+Counter 15 (marked, Table 10a) of port p counts the headers in which the
+port set ce, that is the heads granted with ect set, ce clear and D(p, g)
+set. The counter takes the event one cycle after the grant. A build without
+counters has no counter 15 but marks as every other build does.
+
+The draw R(p, t) is the low 24 bits of a 32-bit Galois LFSR of the polynomial
+x^32 + x^22 + x^2 + x + 1, which advances 32 steps in every cycle, so the
+draws of two cycles share no state bit unchanged. A core reset loads the LFSR
+of port p with the state reached after p x 2^26 steps from the state 1. The
+ports therefore run through one sequence at least 2^26 - 1 steps apart, and
+the draws of one port repeat those of another only after about 2^21 cycles.
+The LFSR never holds 0. The sequence is not part of the interface, and tests
+judge it by its statistics.
+
+A change reaches the decision with the latencies below. The first header
+grant that sees a change in cycle k is given in core cycles. An earlier grant
+sees the old value.
+
+.. table:: Table 6l. Mark latency
+
+   ==============================================================  ===========
+   Change in cycle k                                               First grant
+   ==============================================================  ===========
+   flit written into a column buffer of p (Q rises in k + 1)       k + 3
+   flit of p sent on the egress handshake (Q falls in k + 1)       k + 3
+   MARK_K, MARK_SLOPE or the PORT_CFG role of p holds a new value  k + 2
+   from cycle k
+   ==============================================================  ===========
+
+A grant moves a flit from a column buffer to the egress FIFO and leaves Q
+unchanged. Software must clear enable of a role in use before it changes
+MARK_K and MARK_SLOPE of that role, because the two writes are not atomic.
+
+Q counts only the queue of the port itself. An overload whose sources sit in
+one tile row reaches the port through one column buffer, so it raises Q to at
+most one column buffer plus the egress FIFO (20 flits on the full and mid
+presets) while the input buffers of the sources fill. Thresholds meant to
+catch such an overload must lie below 20. A queue that builds while the port
+sleeps or wakes is a real queue, and its headers are marked after the wake
+like any others.
+
 8. Routing
 ==========
 
@@ -1112,8 +1372,9 @@ The level allowed on arrival depends on the role of the ingress port.
 8.5 Header rewrite
 ------------------
 
-The router rewrites only the nonmin bit, the inter_group field and the VC of a
-head flit. A diverted packet leaves with nonmin set and inter_group set to its
+The router rewrites only the nonmin bit, the inter_group field, the ce bit
+and the VC of a head flit. The output port sets ce under the rule of Section
+7.6. A diverted packet leaves with nonmin set and inter_group set to its
 intermediate group. A packet on its minimal route keeps both fields, except
 that the router of the intermediate group clears nonmin (Section 8.2). Every
 other header and payload bit leaves as it arrived. The VC of every flit of a
@@ -1854,64 +2115,68 @@ a C header (``sw/elh_regs.h``).
 
 .. table:: Table 10. Register map
 
-   ================  ===========  ======  ======================================================
-   Offset            Name         Access  Fields (reset value 0 unless stated)
-   ================  ===========  ======  ======================================================
-   0x0000            ID           RO      0x454C4801
-   0x0004            CONFIG       RO      [6:0] ports, [11:8] tiles per side, [31:16] groups
-   0x0008            BUILD        RO      [0] non-minimal routing, [1] port sleep, [2] counters
-   0x0010            OWN          RW      [9:0] own group, [20:16] own router
-   0x0014            STATUS       RO      [0] sweep busy, [1] copy busy, [2] active copy
-   0x0018            SWAP         WO      bit 0 set: swap all copies. Reads return 0.
-   0x0020            TBL_INDEX    RW      [9:0] index, [13:12] table (0 group, 1 router,
+   =============== =============  ======  ======================================================
+   Offset          Name           Access  Fields (reset value 0 unless stated)
+   =============== =============  ======  ======================================================
+   0x0000          ID             RO      0x454C4801
+   0x0004          CONFIG         RO      [6:0] ports, [11:8] tiles per side, [31:16] groups
+   0x0008          BUILD          RO      [0] non-minimal routing, [1] port sleep, [2] counters
+   0x0010          OWN            RW      [9:0] own group, [20:16] own router
+   0x0014          STATUS         RO      [0] sweep busy, [1] copy busy, [2] active copy
+   0x0018          SWAP           WO      bit 0 set: swap all copies. Reads return 0.
+   0x0020          TBL_INDEX      RW      [9:0] index, [13:12] table (0 group, 1 router,
                                           2 endpoint), [16] read copy (0 shadow, 1 active),
                                           [29:24] read port
-   0x0024            TBL_DATA     RW      write: entry [7] valid, [5:0] port into the shadow
+   0x0024          TBL_DATA       RW      write: entry [7] valid, [5:0] port into the shadow
                                           copy of every port. Read: the entry selected by
                                           TBL_INDEX, other bits 0.
-   0x0030            ADAPT        RW      [3:0] hint weight, [15:8] divert threshold,
+   0x0030          ADAPT          RW      [3:0] hint weight, [15:8] divert threshold,
                                           [23:16] return threshold, [31:24] wake cost.
                                           Reset 0x06020102 (2, 1, 2 and 6).
-   0x0034            ADAPT_LIMIT  RW      [15:0] commit limit in flits (Section 8.9).
+   0x0034          ADAPT_LIMIT    RW      [15:0] commit limit in flits (Section 8.9).
                                           Reset P x R / 4: 256 full, 64 mid,
                                           10 formal.
-   0x0100 + 8p       PORT_CFG[p]  RW      [1:0] role (0 unused, 1 endpoint, 2 local,
+   0x0100 + 8p     PORT_CFG[p]    RW      [1:0] role (0 unused, 1 endpoint, 2 local,
                                           3 global), [24:16] cable credit allowance in flits
-   0x0104 + 8p       PORT_FAR[p]  RW      [9:0] group at the far end of the port
-   0x0300 + 4p       COMMIT[p]    RO      [15:0] committed count of output port p,
+   0x0104 + 8p     PORT_FAR[p]    RW      [9:0] group at the far end of the port
+   0x0300 + 4p     COMMIT[p]      RO      [15:0] committed count of output port p,
                                           [31:16] its largest value since the
                                           previous read of COMMIT[p] or the core
                                           reset (Section 7.5)
-   0x0800            PWR_IDLE     RW      [15:0] idle time in cycles. Reset 4000.
-   0x0804            PWR_WINDOW   RW      [15:0] consolidation window in cycles.
+   0x0800          PWR_IDLE       RW      [15:0] idle time in cycles. Reset 4000.
+   0x0804          PWR_WINDOW     RW      [15:0] consolidation window in cycles.
                                           Reset 1024.
-   0x0808            PWR_SHED     RW      [15:0] shed below, [31:16] restore above, both
+   0x0808          PWR_SHED       RW      [15:0] shed below, [31:16] restore above, both
                                           in flits sent on global ports per window.
                                           Reset 0x0A000600 (1536 and 2560).
-   0x080C            PWR_AWAKE    RW      [5:0] minimum number of awake global ports,
+   0x080C          PWR_AWAKE      RW      [5:0] minimum number of awake global ports,
                                           [15:8] bank wake margin in flits.
                                           Reset 0x00001808 (8 and 24).
-   0x0810            PWR_CLOCK    RW      [0] every row and column buffer clock forced on
+   0x0810          PWR_CLOCK      RW      [0] every row and column buffer clock forced on
                                           (Section 11.4)
-   0x0A00            IRQ_STATUS   RW1C    [4:0] cause bits (Table 9a). Writing 1 clears a bit.
-   0x0A04            IRQ_ENABLE   RW      [4:0] interrupt enable of each cause bit
-   0x0A08            WD_CFG       RW      [7:0] watchdog limit in ticks (0 off), [12:8] tick
+   0x0A00          IRQ_STATUS     RW1C    [4:0] cause bits (Table 9a). Writing 1 clears a bit.
+   0x0A04          IRQ_ENABLE     RW      [4:0] interrupt enable of each cause bit
+   0x0A08          WD_CFG         RW      [7:0] watchdog limit in ticks (0 off), [12:8] tick
                                           shift, a tick every 2^shift cycles.
                                           Reset 0x00000CFF (255 and 12).
-   0x0A10            ECC_CAPTURE  RO      [0] valid, [13:8] port, [17:16] bank, [30:24] word
+   0x0A10          ECC_CAPTURE    RO      [0] valid, [13:8] port, [17:16] bank, [30:24] word
                                           address in the bank
-   0x0A14            DBE_CAPTURE  RO      as ECC_CAPTURE, for double-bit errors
-   0x0A18            ROUTE_CAPT   RO      [0] valid, [1] level error, [13:8] port
-   0x0A1C            ROUTE_DEST   RO      [18:0] destination of the captured header, in the
+   0x0A14          DBE_CAPTURE    RO      as ECC_CAPTURE, for double-bit errors
+   0x0A18          ROUTE_CAPT     RO      [0] valid, [1] level error, [13:8] port
+   0x0A1C          ROUTE_DEST     RO      [18:0] destination of the captured header, in the
                                           header layout of Table 6 ([3:0] endpoint, [8:4]
                                           router, [18:9] group)
-   0x0A20            WD_CAPTURE   RO      [0] valid, [1] input queue, [13:8] port, [18:16] VC,
+   0x0A20          WD_CAPTURE     RO      [0] valid, [1] input queue, [13:8] port, [18:16] VC,
                                           [26:24] column
-   0x0A24 - 0x0FFF   reserved     none    later releases
-   0x1000 + 0x80p    CNT[p][k]    RO      64-bit counter k of port p (Table 10a), low word
-   + 8k                                   at +0, high word at +4, for k from 0 to 14.
-                                          Offset +0x78 and +0x7C are reserved.
-   ================  ===========  ======  ======================================================
+   0x0A24 - 0x0BFF reserved       none    later releases
+   0x0C00 + 8r     MARK_K[r]      RW      [7:0] kmin, [15:8] kmax in flits, [31] enable of the
+                                          marking set of role r + 1 (Section 7.6)
+   0x0C04 + 8r     MARK_SLOPE[r]  RW      [15:0] slope of set r, the mark probability per
+                                          flit of queue above kmin in units of 2^-24
+   0x0C18 - 0x0FFF reserved       none    later releases
+   0x1000 + 0x80p  CNT[p][k]      RO      64-bit counter k of port p (Table 10a), low word
+   + 8k                                   at +0, high word at +4, for k from 0 to 15
+   =============== =============  ======  ======================================================
 
 The table index of a group-table entry is (g - own_group - 1) mod groups, as
 in Table 7. STATUS bit 2 toggles on every swap.
@@ -1919,7 +2184,7 @@ in Table 7. STATUS bit 2 toggles on every swap.
 12.3 Counters
 -------------
 
-Every port has the fifteen counters of Table 10a. A counter is 64 bits wide,
+Every port has the sixteen counters of Table 10a. A counter is 64 bits wide,
 counts every event of its kind without loss, also when every port raises it
 in the same cycle, and wraps from all ones to zero. Counters are read only
 and a core reset clears them.
@@ -1954,6 +2219,7 @@ the low-word access. An access to a counter completes within 400 core cycles.
                             candidate
    13  sleep_entries        entries of the egress lane into the asleep state
    14  cycles_asleep        core cycles in which the egress lane is asleep
+   15  marked               headers in which this output port set ce (Section 7.6)
    ==  ===================  ====================================================================
 
 In a build without counters (``ELH_NO_COUNTERS``) BUILD bit 2 reads 0 and
@@ -1963,7 +2229,8 @@ sleep the sleep_entries and cycles_asleep counters stay 0.
 
 ADAPT and ADAPT_LIMIT set the cost comparison of the adaptive stage, PWR_IDLE,
 PWR_WINDOW, PWR_SHED and PWR_AWAKE set the power controller of Section 11, and
-PWR_CLOCK sets the clock-gate override of Section 11.4. Every value is
+PWR_CLOCK sets the clock-gate override of Section 11.4, and MARK_K and
+MARK_SLOPE set the congestion marking of Section 7.6. Every value is
 accepted and stored as written, and a written value reaches the core before
 its access completes. Two floors apply to the stored values where they are
 used: a window below 4 cycles acts as 4 (Section 11.3) and a bank margin below
@@ -1972,7 +2239,8 @@ software sees one map. In a build without non-minimal routing
 (``ELH_NO_NONMIN``) ADAPT and ADAPT_LIMIT are written and read back as usual
 but have no effect, and COMMIT still counts. In a build without port sleep
 (``ELH_NO_SLEEP``) the same holds for PWR_IDLE, PWR_WINDOW, PWR_SHED and
-PWR_AWAKE.
+PWR_AWAKE. MARK_K and MARK_SLOPE act in every build, also in a build without
+counters, where only counter 15 is missing.
 
 13. Concurrent Requests
 =======================
@@ -2001,6 +2269,10 @@ Where two requests meet on one resource, the outcome is as follows.
                                          before the ADAPT access starts uses the old value, and a head
                                          taken after the access completes uses the new one. In between
                                          either value may apply. The hold bits are kept.
+   MARK_K or MARK_SLOPE write and grant  a header granted two or more core cycles after the access
+                                         completes uses the new value, and a header granted before the
+                                         access starts uses the old one. In between either value may
+                                         apply (Table 6l).
    table read and lookup                 the lookup goes first. The read waits for an idle cycle.
    COMMIT read and count change          the read returns the count of its sample cycle, one cycle of the
                                          access, and a peak that covers every cycle from the sample
@@ -2091,13 +2363,13 @@ is never read, so a test that injects an error must keep the flit in the
 buffer, for example by holding back the row credits of its VC.
 
 
-Power state is read through the signals below, all declared in the scope of
-``elh_top`` and valid in every cycle. Each one shows the value that takes
-effect in the cycle it is read. The names stay the same in every build; in a
-build without port sleep the sleep state reads ``SleepAwake``, the shed bits
-0 and the bank bits 1.
+Power state and congestion marking are read through the signals below, all
+declared in the scope of ``elh_top`` and valid in every cycle. Each one shows
+the value that takes effect in the cycle it is read. The names stay the same
+in every build; in a build without port sleep the sleep state reads
+``SleepAwake``, the shed bits 0 and the bank bits 1.
 
-.. table:: Table 14. Power state signals in ``elh_top``
+.. table:: Table 14. Power and marking signals in ``elh_top``
 
    ==========================  ====================  ================================================
    Signal                      Type                  Meaning
@@ -2113,6 +2385,12 @@ build without port sleep the sleep state reads ``SleepAwake``, the shed bits
                                                      (Section 11.1)
    port_shed[p]                logic                 port p is a global port shed by consolidation
    class_awake[k]              logic                 offset class k is not shed (Section 11.3)
+   mark_queue[p]               logic [7:0]           queue measure Q(p, t) of output port p
+                                                     (Section 7.6)
+   mark_decision[p]            logic                 mark decision D(p, t), applied to a head
+                                                     granted to port p in this cycle
+   mark_grant[p]               logic                 a head flit is granted to port p in this cycle
+   mark_draw[p]                logic [23:0]          draw R(p, t) of port p
    ==========================  ====================  ================================================
 
 A clock enable shows the buffer's activity, and it is the enable input of

@@ -501,6 +501,24 @@ measurements on the full preset in ``make measure``.
    row_pass          the ports of one tile row send to a slow and a fast port of one tile
                      column, one of them keeping the slow port's column buffer full. The
                      fast port receives at least 80 % of its line rate
+   reserved_pass     a held port whose row-buffer list keeps flits of one input VC of a
+                     source, beside a packet of that source and VC for another port of the
+                     tile column. A 4-flit packet beside 5 held flits must put its head out
+                     within 19 cycles of its tail's ingress and its tail no slower than line
+                     rate after that. Beside 6 held flits it must still wait after 400 cycles,
+                     as must a 9-flit packet beside one held flit of its VC. A 9-flit packet
+                     beside one held flit of another VC passes within the same bound
+   reserved_dbe      double-bit errors on the header, a middle flit and the last flit of
+                     9-flit packets and on the header of a 2-flit packet, each sent under
+                     packet credits while its VC holds packets for a held port of another
+                     column. Each ends in its poisoned tail or rebuilt header while the held
+                     packets wait, and every other packet arrives once. Afterwards the
+                     4-flit cases of reserved_pass hold again and 30 packets of 9 flits on the
+                     same VC and column leave at line rate
+   reserved_reset    three core resets, each 4 to 10 cycles after the tail of a 9-flit packet
+                     is taken under line-rate traffic of 4 to 9 flits. Every COMMIT reads 0
+                     after each reset. Then every port must take at least 90 % of line rate
+                     and the router must accept at least 95 % of uniform 4-flit traffic
    nonmin_full       every VC that a diverted packet could take is filled exactly to its
                      credit limit while the minimal port drains at a quarter of line rate.
                      Eligible packets leave on the minimal port or wait. After the drains
@@ -557,6 +575,23 @@ otherwise exceed the time limit of a run. The tests nonmin_full,
 swap_nonmin, hint_move, group_ends and latency_paced run on the mid preset
 only.
 
+The reserved tests hold the slow port with its ready held low, after a
+second port of the source's tile row has filled the slow port's egress FIFO
+and its column buffer from that row. The held flits then stay in the
+source's row buffer. An input VC may take 9 of its 16 entries, so a 4-flit
+packet fits beside at most 5 held flits of its VC and a 9-flit packet beside
+none. The head bound of 19 cycles is the zero-load latency of 18 cycles
+counted from the cycle after the tail is taken, the first cycle in which the
+packet is closed. The tail may follow at line rate plus 2 cycles.
+
+A packet held on its row credits gets them back one at a time as the row
+buffer drains, and is then sent flit by flit. The targets of reserved_dbe are
+therefore kept open instead. Packets of their VC wait in the input buffer for
+a held port of another column, so the target neither cuts through nor is read
+before its tail is taken, and it is sent under packet credits once closed.
+The error on a last flit is placed 4 cycles after that flit is taken, between
+its write and the grant of a 9-flit packet's last flit.
+
 3.1 Reduced builds
 ------------------
 
@@ -570,10 +605,12 @@ and likewise for the others.
    Build                   List                Tests
    ======================  ==================  =============================================
    ``ELH_NO_NONMIN``       tests_no_nonmin     regs, pairs and random, with every packet on
-                                               exactly its minimal port (``+expect_minimal``)
-   ``ELH_NO_SLEEP``        tests_no_sleep      regs, pairs, random, no_sleep
+                                               exactly its minimal port (``+expect_minimal``),
+                                               and mark_step
+   ``ELH_NO_SLEEP``        tests_no_sleep      regs, pairs, random, no_sleep, mark_zero
    ``ELH_NO_COUNTERS``     tests_no_counters   no_counters (BUILD bit 2 reads 0 and every
-                                               counter access completes with PSLVERR)
+                                               counter access completes with PSLVERR),
+                                               mark_zero
                                                and random
    ======================  ==================  =============================================
 
@@ -628,8 +665,8 @@ never charged in the throughput tests, which have neither.
                              channel VC is free or its own, column credit is available)
    row_buffer_column_credit  a row-buffer list head bound for the port waits for column credit
    row_buffer_open_packet    a row-buffer list head bound for the port is the head flit of a
-                             packet whose tail is not yet in the row buffer, while another
-                             packet of its input VC is there
+                             packet without the pkt_credit mark whose tail is not yet in the
+                             row buffer, while another packet of its input VC is there
    row_buffer_vc_held        a row-buffer list head bound for the port waits for its channel
                              VC, held by another list
    row_buffer_behind         flits for the port are in row buffers, none at a list head
@@ -641,6 +678,8 @@ never charged in the throughput tests, which have neither.
    input_row_credit          an input VC head bound for the port waits for row credit
    input_bank                an input VC head bound for the port has row credit and lost its
                              bank to that cycle's write
+   input_locked              an input VC head bound for the port could be read, and its input
+                             serves the locked packet of another queue
    input_read_lost           an input VC head bound for the port could be read, and another VC
                              of its input was read
    input_behind_slow         flits for the port are queued in an input VC behind a stuck head
@@ -677,6 +716,11 @@ the congestion tests only.
                                      output granted nothing, in %
    loss_out_credit_percent           outputs whose pick waits for a downstream credit, in %
    loss_out_full_percent             outputs whose pick waits for the egress FIFO, in %
+   loss_in_locked_percent            inputs with a locked queue, in % of inputs
+   loss_row_cut_heads_percent        head flits that cut through the input buffer, in % of
+                                     the head flits on the row buses
+   loss_row_reserved_heads_percent   head flits on the row buses that carry the pkt_credit
+                                     mark, in % of the head flits there
    loss_in_slow_heads                stuck heads of the slow port per input
    loss_in_slow_flits                flits for the slow port per input buffer
    loss_row_slow_flits               flits for the slow port per row buffer of its tile column
@@ -694,6 +738,79 @@ each row buffer and for the input buffers together, and it checks the tile
 column of every flit read from an input buffer against its followed port.
 ``loss_tracking_errors`` counts the mismatches. It must read 0, or the
 breakdown does not hold.
+
+The testbench follows the locked queue of every input from the row bus. A
+head with the pkt_credit mark was granted two cycles before it is seen there,
+so the queue of the last head read from its input is taken as locked from
+that cycle, with the flits of its packet that have not yet been read. The
+flits of a locked queue need no row credit, so its head is charged to
+input_bank or input_read_lost, and the first two cycles of each lock are
+charged as if there were none.
+
+3.3 Congestion marking
+----------------------
+
+Every delivered head flit is checked against the marking rules of the
+specification. By default the stimulus sets ect on half of the headers and ce
+on one in 16, taken from payload bits that are drawn anyway, and a test can
+set either fraction. A header must leave with every bit but ce as the model
+expects, a ce that arrived set must stay set, and ce may be newly set only
+when ect is set. The scoreboard counts per output port the headers whose ce
+the router set. At the end of every test counter 15 (marked) of every port
+must equal that count, or in a build without counters every access to it
+must complete with PSLVERR.
+
+The testbench reads the hooks ``mark_queue``, ``mark_decision``,
+``mark_grant`` and ``mark_draw`` on the falling clock edge. In every cycle t
+it recomputes the decision of every port from ``mark_queue`` of t - 2,
+``mark_draw`` of t - 1 and the MARK_K and MARK_SLOPE values that the test
+wrote. From the start of a register access until two cycles after its end
+either value is accepted. The decision of each grant is paired with the next
+head that its port shows at the pins, and that head must leave with ce equal
+to its ce in, or to ect and the decision. ``mark_queue`` must stay at or below
+T x 16 + 4 flits (68 on the mid preset), must be at least 1 while
+``out_valid`` is high and must read 0 once the router has drained.
+
+The marking tests are listed below. A port drained at a quarter of line rate
+is called slow.
+
+.. table:: Table 3c. Congestion marking tests
+
+   ============  ===========================================================================
+   Test          Checks
+   ============  ===========================================================================
+   mark_off      MARK_K and MARK_SLOPE reset values and fields, accesses to 0x0BFC and
+                 0x0C18 refused. With marking off and every header ect, a slow endpoint
+                 port and a slow global port build queues of 24 flits or more and no
+                 header is marked
+   mark_zero     kmin = kmax = 0 on a random subset of the roles, neither empty nor all.
+                 Under line-rate traffic every ect header with ce clear that leaves a port
+                 of an enabled role is marked, and none on the other roles
+   mark_step     a slow endpoint port with kmin = kmax = 16 on endpoints. Once its queue
+                 reaches 32 flits it stays at 16 or more, and every ect header granted
+                 there is marked (at least 100). The other endpoint ports mark none and
+                 keep their queues below 16
+   mark_starved  two local ports of one tile column fed on one input VC, one of them slow,
+                 with kmin = kmax = 12 on local ports. The slow port marks. The other port,
+                 whose packets wait at least 72 cycles on average, keeps its queue below 12
+                 and marks none
+   mark_ramp     kmin of 0 to 4, kmax 68 and slope 32,768 to 65,535 on every role, one slow
+                 port of each role, 10,000 cycles. The marked ect headers lie within 4
+                 sigma of the sum of the ramp probabilities at the queue of each grant,
+                 and that sum is at least 50
+   mark_pairs    every port held with a fixed queue for 20,000 cycles, kmin 0, kmax 255
+                 and slope 65,535. For each port, each pair of ports and lags of 0 to 4
+                 cycles, the joint counts of decisions and of draws below 2^21 lie within
+                 5 sigma of independent draws, and no two ports decide alike in every
+                 cycle
+   mark_write    MARK_K of each role switched nine times between kmin = kmax = 0 and off
+                 under line-rate traffic. An ect header granted before an access follows
+                 the old value, and one granted two or more cycles after it the new value
+   mark_rebuild  double-bit errors on headers with (ect, ce) of (1, 0), (1, 1), (0, 1) and
+                 (0, 0) with marking on for endpoints, and (1, 0) with it off. The rebuilt
+                 header keeps ect and ce, and is marked exactly when ect is set and
+                 marking is on
+   ============  ===========================================================================
 
 4. Power Tests
 ==============
@@ -1874,9 +1991,10 @@ measures it.
 8.2 Cover points
 ----------------
 
-The cover properties sit in ``dv/top/tb_cover.svh``. Each is written at the
-top-level pins, read through the reference model where a packet's output
-port, table version or fault is needed. The first six cover the five corner
+The cover properties sit in ``dv/top/tb_cover.svh``, and those of congestion
+marking in ``dv/top/tb_marking.svh``. Each is written at the top-level pins,
+read through the reference model where a packet's output port, table version
+or fault is needed. The marking points read the test hooks. The first six cover the five corner
 cases of the requirements, the sleep race at two offsets, and each point names
 the test that aims at it.
 
@@ -1913,6 +2031,10 @@ the test that aims at it.
    c_core_reset       core reset while a header is taken and not yet delivered          core_reset
    c_apb_reset        APB reset while ``PSEL`` is high                                  apb_reset
    c_irq              ``irq`` rises                                                     err_regs
+   c_mark_below       a head is granted at a port whose role has marking on, with the   mark_ramp
+                      queue of two cycles before at or below kmin
+   c_mark_ramp        the same, with the queue above kmin and below kmax                mark_ramp
+   c_mark_above       the same, with the queue at or above kmax                         mark_step
    =================  ================================================================  ==============
 
 8.3 Results
