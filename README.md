@@ -8,9 +8,12 @@ SECDED and switched through 8 by 8 tiles, on their minimal route or, when the
 minimal port is congested, on one of two non-minimal candidates. Idle egress
 lanes sleep, and configuration goes through an APB4 port.
 
-This is release 1.0. Section 4 gives the figures measured on its RTL, and
-Section 5 lists its known issues, among them the missed throughput target
-under congestion (use case 2).
+This is release 1.0 with two later additions, packet credits toward the row
+buffers and congestion marking toward endpoints, which are not yet part of a
+release. Section 4 gives the figures measured on this RTL and says which
+figures still come from the release 1.0 RTL, and Section 5 lists the known
+issues, among them the missed throughput target under congestion (use case
+2).
 
 ## 1. Block diagram
 
@@ -71,6 +74,14 @@ The features below are in the RTL and covered by `make test`.
   two-stage age-aware allocator that retries on another channel after a loss,
   column channels, output arbitration and output VC allocation, with every
   credit loop under one credit rule.
+- Packet credits toward the row buffer: a packet whose tail is in the input
+  buffer takes the row credits of all its flits at the grant of its head and
+  is read back to back from its queue, and its head passes the other packets
+  of its input VC in the row buffer at once.
+- Congestion marking toward endpoints: every output port sets the ce bit of
+  ECN-capable headers from its own queue (column buffers and egress FIFO) on
+  a RED ramp or a step set per port role (MARK_K, MARK_SLOPE), with a
+  counter of marked headers per port.
 - APB4 registers for tables, adaptive and power settings behind a clock-domain
   bridge that survives a reset of either domain alone, with a C register
   header (`sw/elh_regs.h`).
@@ -78,8 +89,9 @@ The features below are in the RTL and covered by `make test`.
   captures of the first corrected and uncorrected ECC error, route drop and
   stuck VC or queue, and a watchdog on every output VC and input queue that
   pauses while a port it waits for sleeps or wakes.
-- Fifteen 64-bit counters per port (packets and flits in and out, drops by
-  cause, ECC errors, diverted packets, sleep entries and cycles asleep) in a
+- Sixteen 64-bit counters per port (packets and flits in and out, drops by
+  cause, ECC errors, diverted packets, sleep entries, cycles asleep and
+  marked headers) in a
   RAM behind a sweeper that counts every increment of every port, with a
   snapshot rule for the two words of a counter.
 - Reduced builds without non-minimal routing (`ELH_NO_NONMIN`), port sleep
@@ -143,8 +155,8 @@ full-preset target, applied to the mid preset. The figures are listed below.
 | Header through one input port, line rate, one bank      | at most 5 cycles (zero-load)                    | 5 cycles, queue at most 4 flits                                                                 | `make test` (in_port bank_return)         |
 | Throughput, 4-flit                                      | at least 95 % (full)                            | 98.52 % mean (98.17 to 98.69), every seed met                                                   | `make measure PRESET=mid` (throughput4)   |
 | Throughput, 9-flit                                      | at least 92 % (full)                            | 96.17 % mean (95.91 to 96.37), every seed met                                                   | `make measure PRESET=mid` (throughput9)   |
-| Throughput under congestion                             | at least 80 %                                   | 65.18 %, missed (bound 83.58 %)                                                                 | `make test` (top congestion)              |
-| Same, cold start with every port asleep                 | at least 80 %                                   | 67.22 %, missed                                                                                 | `make test` (top congestion +cold=1)      |
+| Throughput under congestion                             | at least 80 %                                   | 65.86 %, missed (bound 83.58 %)                                                                 | `make test` (top congestion)              |
+| Same, cold start with every port asleep                 | at least 80 %                                   | 66.02 %, missed                                                                                 | `make test` (top congestion +cold=1)      |
 | Ordered flow beside a backed-up column, same input VC   | test bound: 80 % of its share, in order         | met                                                                                             | `make test` (top ordered_share)           |
 | Other columns of an input VC behind a backed-up one     | test bound: 80 % of the rate beside it          | met                                                                                             | `make test` (top column_block)            |
 | Fast output passing a blocked row-buffer list           | test bound: 80 % of line rate                   | met                                                                                             | `make test` (top row_pass)                |
@@ -183,9 +195,9 @@ conditions of the 10 % load rows in its section 4.
 
 The figure of each throughput and congestion seed of `make measure PRESET=mid`
 (`dv/top/tests_measure_mid.txt`) is given below. The same run measured 14
-cycles of zero-load latency on both its latency tests. That run used this
-release's logic, before its assertions per list and VC were folded into one
-each, a change to simulation-only code.
+cycles of zero-load latency on both its latency tests. That run used the
+release 1.0 logic, before packet credits and marking, and the whole list was
+not run again on this RTL (Section 4.3 gives the seeds that were).
 
 | Test            | Seeds          | Accepted throughput in seed order |
 |-----------------|----------------|-----------------------------------|
@@ -194,10 +206,43 @@ each, a change to simulation-only code.
 | congestion      | 28, 37         | 65.66 and 65.86 %                 |
 | congestion cold | 38             | 66.50 %                           |
 
+### 4.3 Packet credits and congestion marking
+
+Packets sent under packet credits were measured on the mid preset with the
+seeds below, once with the flit-by-flit rule kept and once with a rule that
+sends a flit-by-flit head only while its VC holds nothing in that row buffer.
+The congestion rows are those of `make test` and the throughput rows those of
+`make measure PRESET=mid`. The rule of before gave the higher figures and is
+kept. Without packet credits the same seeds gave 65.18 %, 67.22 %, 96.32 %
+and 98.17 %.
+
+| Test                   | Seed | Rule kept | Other rule |
+|------------------------|-----:|----------:|-----------:|
+| congestion             |   30 |   65.86 % |    65.69 % |
+| congestion, cold start |   36 |   66.02 % |    65.73 % |
+| throughput9            |   23 |   96.44 % |    96.03 % |
+| throughput4            |   22 |   98.17 % |    98.13 % |
+
+With the rule kept, 29.97 % of the heads on the row buses of congestion seed
+30 carry the packet-credit mark (17.52 % on seed 36), and row-buffer heads of
+open packets still take 9.88 points of the offered output slots (10.60
+before). Most heads leave flit by flit because the credits of their whole
+packet are not free.
+
+The marking tests of `make test` give the figures below.
+
+| Figure                                               | Bound                          | Measured                               | Run                          |
+|------------------------------------------------------|--------------------------------|----------------------------------------|------------------------------|
+| Marked ect headers on a RED ramp                     | within 4 sigma of the expected | 685 against 666.9 (sigma 23.3), 6,437 headers | `make test` (top mark_ramp)  |
+| Mark decision against its rule, every port and cycle | exact                          | met in every top-level test            | `make test` (top, all)       |
+| Joint low draws of two ports, lags 0 to 4            | within 6 sigma of independence | met, 64 ports                          | `make test` (output draws)   |
+| Port starved behind a hot port of its column         | no header marked               | 293 marked, queue peak 36 (Section 5)  | `make test` (top mark_starved) |
+
 ### 4.2 Full preset
 
 The full preset has 64 ports in 8 by 8 tiles. Every test of
-`dv/top/tests_full.txt` was run by `make measure` on the RTL of this release,
+`dv/top/tests_full.txt` was run by `make measure` on the release 1.0 RTL,
+before packet credits and marking, and none was run again on this RTL,
 with two simulation threads each and three tests side by side. A test at line
 rate runs at about 60 cycles a second, and the 200,000-cycle low-load test
 took 80 minutes. Cold congestion seed 39 was added to the list after that
@@ -230,8 +275,11 @@ Each line names a missing part, a missed target or a known weakness, with its
 reason. Failing tests are also listed in `dv/known_issues.txt`.
 
 - On the full preset ecc_traffic seed 88 fails (`make measure`), because the held packet of round 4 is delivered 6,400 cycles after its output is released, against the test's wait of 4,000. The test moves one remote group to another port of the same role in every round. On the full preset one group's traffic is an eighth of a port's line rate, so after a few rounds ports 13 and 27 are offered about 25 % and port 17 about 12 % more than they can send. Their packets then fill the row-buffer entries of their input VCs in their tile columns, and packets of the same input VC toward other ports of those columns wait behind them (the row-buffer item below). The ten fillers and the held packet of input port 60 for port 57 waited behind packets for port 17. A copy of the test with a wait of 60,000 cycles passed on this RTL: every packet arrived exactly once, the errors were corrected, poisoned and counted, and the longest wait of any packet was 16,008 cycles, to port 13. No queue stalled. On the mid preset one group is 3 % of a port's line rate and the test passes (`make test`, top ecc_traffic seed 82).
-- Use case 2 misses its 80 % after two attempts. The full preset (`make measure`) accepts 48.24 and 48.07 % of offered warm and 45.80 and 47.36 % from a cold start (bound 86.46 %), and the mid preset 65.18 % and 67.22 % from a cold start (`make test`, top congestion seeds 30 and 36; bound 83.58 %) and 65.66, 65.86 and 66.50 % on the seeds of `make measure PRESET=mid`. Most of the loss goes to row-buffer heads of packets whose tail is not yet in the row buffer while another packet of their input VC is there (10.6 points of the offered output slots on mid-preset seed 30, 19.0 to 29.1 on the full preset), and the rest mainly to the column transit (8.6 and 9.6 to 10.7 points), held output VCs at the column (4.3) and row-buffer allocation (3.8), as the test plan, section 3.2, breaks it down. Proposing first the heads of a VC that holds such a packet was measured and not kept (66.57 % and 66.00 % on mid-preset seeds 30 and 36).
+- Use case 2 misses its 80 % after two attempts. The full preset (`make measure`) accepts 48.24 and 48.07 % of offered warm and 45.80 and 47.36 % from a cold start (bound 86.46 %), and the mid preset 65.18 % and 67.22 % from a cold start (`make test`, top congestion seeds 30 and 36; bound 83.58 %) and 65.66, 65.86 and 66.50 % on the seeds of `make measure PRESET=mid`. Most of the loss goes to row-buffer heads of packets whose tail is not yet in the row buffer while another packet of their input VC is there (10.6 points of the offered output slots on mid-preset seed 30, 19.0 to 29.1 on the full preset), and the rest mainly to the column transit (8.6 and 9.6 to 10.7 points), held output VCs at the column (4.3) and row-buffer allocation (3.8), as the test plan, section 3.2, breaks it down. Proposing first the heads of a VC that holds such a packet was measured and not kept (66.57 % and 66.00 % on mid-preset seeds 30 and 36). Packet credits toward the row buffers (Section 4.3) are the first attempt of a third round and gave 65.86 % and 66.02 % on mid-preset seeds 30 and 36, because most heads find the credits of their whole packet taken by flits for the slow port of their column and leave flit by flit. The full preset was not measured with packet credits.
 - A packet passes older packets of its input VC in the input buffer or a row buffer only once all of its flits are in that buffer, to keep deadlock freedom (specification, sections 6.5.2, 6.7 and 6.8). In a row buffer the lists of one input VC share the VC's 9 entries, so a 9-flit packet passes no waiting flit of its VC, and no cap limits the flits of one output port in a row buffer.
+- The marking test mark_starved fails (`make test`, top mark_starved seed 104). Port 12, whose packets wait in input queues behind packets for the slow port 4 of its tile column, reaches a queue measure of 36 flits (the nine entries of one VC in each of its four column buffers) and 293 of its headers are marked with a step at 12 flits, where the test expects none. Whether these are bursts of its released packets, which the rule marks by design, or a fault of the queue measure was not established.
+- Marking sees only the flits held in an output port's own column buffers and egress FIFO. An overload whose sources all sit in one tile row raises that measure to at most one column buffer and the FIFO (20 flits on the full and mid presets), so thresholds meant to catch it must lie below 20 (specification, Section 7.6).
+- No mutant rows were drawn on the lines of packet credits and marking yet, and `make synth PRESET=full` was run on `elh_out_port` and `elh_csr` only among the changed units (Section 6.3). The units changed since release 1.0 were not laid out again, and the netlist test benches under `syn/` were brought to the new port lists without being run.
 - Subswitch matching seed 1 reaches 200 % of one flit per cycle against the bench bound of 204 % (`make test`, sub matching), because the row buffer takes its output ports in round-robin order and proposes a contended port more often. Seeds 1 to 8 give 200 to 243 %, the same mean as before.
 - The scan pointer of an input port stays on a stuck queue until it moves, so a second stuck queue of the same port is reported only after the first moves (specification, section 9.2).
 - `.ci/run` takes 23 min 23 s on 8 cores and 2 h 48 min of CPU time (Section 6.5). It was not run on two cores, where its CPU time alone gives at least 84 minutes against the 90 minutes that CI aims at, so a two-core machine may miss that aim, and a CPU about twice as slow would pass the 120 minutes after which CI stops a run. The top-level tests of the mid preset and the builds of its three reduced tops are the largest part.
@@ -298,8 +346,9 @@ synthesizes each distinct unit of the full preset out of context and times it
 at the slow corner in OpenSTA (`UNIT=<unit>` for one unit, `PRESET=mid` for
 the mid preset), writing its results to `build/synth/full/`.
 
-Every row below was measured on the RTL of this release with
-`make synth UNIT=<unit> PRESET=full`, one unit at a time. A unit's cells
+Every row below was measured with `make synth UNIT=<unit> PRESET=full`, one
+unit at a time. The rows of `elh_out_port` and `elh_csr` come from this RTL
+with marking, and every other row and the total from the release 1.0 RTL. A unit's cells
 include its macros. The totals count every instance in the full top and leave
 out the top's own counter increments and reset synchronizers.
 
@@ -308,9 +357,9 @@ out the top's own counter increments and reset synchronizers.
 | `elh_in_port`  | 158,455 |     26 |    29,374.1 |         +531.9 |            0 |        64 |  10,141,120 |
 | `elh_sub`      | 413,454 |      0 |    52,256.5 |         +542.8 |            0 |        64 |  26,461,056 |
 | `elh_col`      | 253,341 |      0 |    34,798.4 |         +611.6 |            0 |        64 |  16,213,824 |
-| `elh_out_port` |   5,866 |      0 |       859.2 |        +1108.8 |            0 |        64 |     375,424 |
+| `elh_out_port` |   6,478 |      0 |       973.7 |         +810.6 |            0 |        64 |     414,592 |
 | `elh_row`      |  69,992 |      0 |    12,071.0 |        +1720.9 |            0 |         8 |     559,936 |
-| `elh_csr`      |  76,966 |      8 |    13,369.5 |        +1003.8 |            0 |         1 |      76,966 |
+| `elh_csr`      |  81,750 |      8 |    13,981.4 |        +1003.8 |            0 |         1 |      81,750 |
 | `elh_pwr`      |  51,996 |      0 |     6,771.6 |         +841.0 |            0 |         1 |      51,996 |
 | `elh_err`      |  41,475 |      0 |     6,005.6 |        +1572.0 |            0 |         1 |      41,475 |
 | `elh_status`   |  90,904 |      0 |    11,579.2 |         +792.3 |            0 |         1 |      90,904 |
