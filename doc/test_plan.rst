@@ -1201,95 +1201,99 @@ The proofs and their properties are listed below.
 
 .. table:: Table 8. Formal proofs
 
-   ============  ==========================  ===================================================
-   Proof         Design                      Properties
-   ============  ==========================  ===================================================
-   mirror_row    elh_credit_mirror, 10       Every VC count stays between 0 and the depth, the
-                 entries, 8 VCs              total equals the sum of the counts, the shared
-                                             count equals the sum of max(occ[v] - 1, 0) and
-                                             stays within N - 8, and ``ok_o`` is exactly the
-                                             credit rule of the specification
-   mirror_link   elh_credit_mirror, 24       as mirror_row
-                 entries, 4 VCs
-   link          two elh_credit_mirror,      A credit loop: the sender mirror, a two-stage cable
-                 elh_in_credit, 10 entries,  each way, the input buffer mirror and the credit
-                 8 VCs                       return. No arriving flit is dropped for lack of a
-                                             credit, no credit returns to an empty count, and
-                                             per VC the sender count equals the flits in the
-                                             cable, in the buffer, owed and on their way back
-   vc_buf        elh_vc_buf, 10 entries,     One flit, chosen by the solver, is read exactly once,
-                 8 VCs with two lists per    behind exactly the flits written before it on its
-                 VC (vc_buf_full) and one    VC, with its own data. No other read returns it,
-                 (vc_buf_col), 4 entries,    also after its read. The lists, the free ring and
-                 2 VCs (vc_buf), and 5       the counts stay consistent
-                 entries, 4 VCs
-                 (vc_buf_vcs)
-   pwr           elh_pwr with the            The sleep request of port 0 rises only when the
-                 elh_out_port of port 0      egress FIFO is empty, no output VC is held, and no
-                                             packet or column flit is counted for the port in
-                                             the cycle before, and only after the acknowledge
-                                             has been low for a cycle. From the request until the
-                                             acknowledge has fallen the FIFO stays empty, nothing
-                                             is granted and ``out_valid`` is low (rules 1, 5 and
-                                             6 of the sleep handshake)
-   route         elh_route with              Every routable minimal result and every offered
-                 elh_route_cand              candidate keeps the class of its header and leaves
-                                             at the arrival level or above
-   chain_in      elh_in_port of port 0,      One flit accepted on the link, chosen by the
-                 banks of 3 entries, route   solver, is held exactly once in the ingress, write
-                 model, bounded depth 15,    and link stages, in its queue and in the read stage
-                 and the reduced model
-                 bounded depth 22 (deep)
-                                             until it is on the row bus, and leaves once,
-                                             unchanged but for the header bits that the read
-                                             stage rewrites, behind every earlier flit of its
-                                             input VC and tile column queue. Otherwise it is
-                                             dropped at ingress, never for lack of a credit.
-                                             Every row bus flit meets the credit rule of a
-                                             mirror that takes at the bus and carries a port
-                                             below the port count, every link credit returned
-                                             is owed and every freed entry is held
-   chain_row     elh_row of tile row 0,      Every flit reaches the tile of its output port
-                 two credit mirrors per      exactly once, two cycles after it entered,
-                 input and tile              unchanged, with the early flag a cycle ahead. Per
-                                             input, tile and VC the mirror at the input end
-                                             equals the mirror at the tile end plus the flits
-                                             and credits on the bus, so every arrival meets the
-                                             row buffer credit rule and every credit returned
-                                             to the input is for a flit that was sent
-   chain_sub     elh_sub of tile (0, 0),     One flit, chosen by the solver, is held exactly
-                 row buffers as per-VC       once from its row buffer write until it is on its
-                 FIFOs                       channel, and leaves once, unchanged, after every
-                                             earlier flit of its input and input VC. Every
-                                             read is of a valid head, every write meets the
-                                             credit rule, row credits return only for held
-                                             entries and every grant has a column credit
-   chain_col     elh_col of port 0, column   One flit, chosen by the solver, is held exactly
-                 buffers as per-VC FIFOs,    once from the channel register of its sender until
-                 two senders                 its grant, and is granted once, unchanged, after
-                                             every earlier flit of its channel and output VC.
-                                             The credit loop of each channel closes, every read
-                                             is of a valid head, every write meets the credit
-                                             rule, credits return only for read flits and every
-                                             grant has room and a downstream credit
-   chain_egress  elh_out_port of port 0,     One granted flit, chosen by the solver, is held
-                 far buffer of 10 entries    exactly once in the egress FIFO and leaves on the
-                                             link once, unchanged, behind every flit granted
-                                             before it. The far count covers every flit in the
-                                             FIFO, every flit goes onto the link under the
-                                             credit rule of the link side, and the output VC
-                                             state is the one that chain_col models
-   path          elh_sub of tile (0, 0) and  A stream is one input, input VC and output VC
-                 elh_col of port 0           toward port 0. One flit of one stream, both
-                                             chosen by the solver, leaves the column exactly
-                                             once, with all its fields, after every earlier
-                                             flit of its stream and before every later one.
-                                             In every cycle each flit of the stream between
-                                             the row buffer input and the column output is
-                                             held exactly once, in a channel stage or in its
-                                             row or column buffer list as found by the list's
-                                             own pointers, and the tagged flit exactly once
-   ============  ==========================  ===================================================
+   =============  ==========================  ===================================================
+   Proof          Design                      Properties
+   =============  ==========================  ===================================================
+   mirror_row     elh_credit_mirror, 10       Every VC count stays between 0 and the depth, the
+                  entries, 8 VCs              total equals the sum of the counts, the shared
+                                              count equals the sum of max(occ[v] - 1, 0) and
+                                              stays within N - 8, and ``ok_o`` is exactly the
+                                              credit rule of the specification
+   mirror_link    elh_credit_mirror, 24       as mirror_row
+                  entries, 4 VCs
+   mirror_packet  elh_credit_mirror, 10       as mirror_row, with a take of up to nine credits of
+                  entries, 8 VCs, takes of    one VC, a return and a give-back of several
+                  up to 9                     credits of one VC in the same cycle. At this depth
+                                              only packets of up to three flits can be reserved
+   link           two elh_credit_mirror,      A credit loop: the sender mirror, a two-stage cable
+                  elh_in_credit, 10 entries,  each way, the input buffer mirror and the credit
+                  8 VCs                       return. No arriving flit is dropped for lack of a
+                                              credit, no credit returns to an empty count, and
+                                              per VC the sender count equals the flits in the
+                                              cable, in the buffer, owed and on their way back
+   vc_buf         elh_vc_buf, 10 entries,     One flit, chosen by the solver, is read exactly once,
+                  8 VCs with two lists per    behind exactly the flits written before it on its
+                  VC (vc_buf_full) and one    VC, with its own data. No other read returns it,
+                  (vc_buf_col), 4 entries,    also after its read. The lists, the free ring and
+                  2 VCs (vc_buf), and 5       the counts stay consistent
+                  entries, 4 VCs
+                  (vc_buf_vcs)
+   pwr            elh_pwr with the            The sleep request of port 0 rises only when the
+                  elh_out_port of port 0      egress FIFO is empty, no output VC is held, and no
+                                              packet or column flit is counted for the port in
+                                              the cycle before, and only after the acknowledge
+                                              has been low for a cycle. From the request until the
+                                              acknowledge has fallen the FIFO stays empty, nothing
+                                              is granted and ``out_valid`` is low (rules 1, 5 and
+                                              6 of the sleep handshake)
+   route          elh_route with              Every routable minimal result and every offered
+                  elh_route_cand              candidate keeps the class of its header and leaves
+                                              at the arrival level or above
+   chain_in       elh_in_port of port 0,      One flit accepted on the link, chosen by the
+                  banks of 3 entries, route   solver, is held exactly once in the ingress, write
+                  model, bounded depth 15,    and link stages, in its queue and in the read stage
+                  and the reduced model
+                  bounded depth 22 (deep)
+                                              until it is on the row bus, and leaves once,
+                                              unchanged but for the header bits that the read
+                                              stage rewrites, behind every earlier flit of its
+                                              input VC and tile column queue. Otherwise it is
+                                              dropped at ingress, never for lack of a credit.
+                                              Every row bus flit meets the credit rule of a
+                                              mirror that takes at the bus and carries a port
+                                              below the port count, every link credit returned
+                                              is owed and every freed entry is held
+   chain_row      elh_row of tile row 0,      Every flit reaches the tile of its output port
+                  two credit mirrors per      exactly once, two cycles after it entered,
+                  input and tile              unchanged, with the early flag a cycle ahead. Per
+                                              input, tile and VC the mirror at the input end
+                                              equals the mirror at the tile end plus the flits
+                                              and credits on the bus, so every arrival meets the
+                                              row buffer credit rule and every credit returned
+                                              to the input is for a flit that was sent
+   chain_sub      elh_sub of tile (0, 0),     One flit, chosen by the solver, is held exactly
+                  row buffers as per-VC       once from its row buffer write until it is on its
+                  FIFOs                       channel, and leaves once, unchanged, after every
+                                              earlier flit of its input and input VC. Every
+                                              read is of a valid head, every write meets the
+                                              credit rule, row credits return only for held
+                                              entries and every grant has a column credit
+   chain_col      elh_col of port 0, column   One flit, chosen by the solver, is held exactly
+                  buffers as per-VC FIFOs,    once from the channel register of its sender until
+                  two senders                 its grant, and is granted once, unchanged, after
+                                              every earlier flit of its channel and output VC.
+                                              The credit loop of each channel closes, every read
+                                              is of a valid head, every write meets the credit
+                                              rule, credits return only for read flits and every
+                                              grant has room and a downstream credit
+   chain_egress   elh_out_port of port 0,     One granted flit, chosen by the solver, is held
+                  far buffer of 10 entries    exactly once in the egress FIFO and leaves on the
+                                              link once, unchanged, behind every flit granted
+                                              before it. The far count covers every flit in the
+                                              FIFO, every flit goes onto the link under the
+                                              credit rule of the link side, and the output VC
+                                              state is the one that chain_col models
+   path           elh_sub of tile (0, 0) and  A stream is one input, input VC and output VC
+                  elh_col of port 0           toward port 0. One flit of one stream, both
+                                              chosen by the solver, leaves the column exactly
+                                              once, with all its fields, after every earlier
+                                              flit of its stream and before every later one.
+                                              In every cycle each flit of the stream between
+                                              the row buffer input and the column output is
+                                              held exactly once, in a channel stage or in its
+                                              row or column buffer list as found by the list's
+                                              own pointers, and the tagged flit exactly once
+   =============  ==========================  ===================================================
 
 Every proof has a cover of a delivery, so that it cannot pass because its
 assumptions block all traffic. The delivery covers are listed below with the
