@@ -279,7 +279,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - A packet passes older packets of its input VC in the input buffer or a row buffer only once all of its flits are in that buffer, to keep deadlock freedom (specification, sections 6.5.2, 6.7 and 6.8). In a row buffer the lists of one input VC share the VC's 9 entries, so a 9-flit packet passes no waiting flit of its VC, and no cap limits the flits of one output port in a row buffer.
 - The marking test mark_starved fails (`make test`, top mark_starved seed 104). Port 12, whose packets wait in input queues behind packets for the slow port 4 of its tile column, reaches a queue measure of 36 flits (the nine entries of one VC in each of its four column buffers) and 293 of its headers are marked with a step at 12 flits, where the test expects none. Whether these are bursts of its released packets, which the rule marks by design, or a fault of the queue measure was not established.
 - Marking sees only the flits held in an output port's own column buffers and egress FIFO. An overload whose sources all sit in one tile row raises that measure to at most one column buffer and the FIFO (20 flits on the full and mid presets), so thresholds meant to catch it must lie below 20 (specification, Section 7.6).
-- No mutant rows were drawn on the lines of packet credits and marking yet, and `make synth PRESET=full` was run on `elh_out_port` and `elh_csr` only among the changed units (Section 6.3). The units changed since release 1.0 were not laid out again, and the netlist test benches under `syn/` were brought to the new port lists without being run.
+- No mutant rows were drawn on the lines of packet credits and marking yet, and `make synth PRESET=full` was run on `elh_sub`, `elh_out_port` and `elh_csr` only among the changed units (Section 6.3). The units changed since release 1.0 were not laid out again, and the netlist test benches under `syn/` were brought to the new port lists without being run.
 - Subswitch matching seed 1 reaches 200 % of one flit per cycle against the bench bound of 204 % (`make test`, sub matching), because the row buffer takes its output ports in round-robin order and proposes a contended port more often. Seeds 1 to 8 give 200 to 243 %, the same mean as before.
 - The scan pointer of an input port stays on a stuck queue until it moves, so a second stuck queue of the same port is reported only after the first moves (specification, section 9.2).
 - `.ci/run` takes 23 min 23 s on 8 cores and 2 h 48 min of CPU time (Section 6.5). It was not run on two cores, where its CPU time alone gives at least 84 minutes against the 90 minutes that CI aims at, so a two-core machine may miss that aim, and a CPU about twice as slow would pass the 120 minutes after which CI stops a run. The top-level tests of the mid preset and the builds of its three reduced tops are the largest part.
@@ -347,15 +347,16 @@ at the slow corner in OpenSTA (`UNIT=<unit>` for one unit, `PRESET=mid` for
 the mid preset), writing its results to `build/synth/full/`.
 
 Every row below was measured with `make synth UNIT=<unit> PRESET=full`, one
-unit at a time. The rows of `elh_out_port` and `elh_csr` come from this RTL
-with marking, and every other row and the total from the release 1.0 RTL. A unit's cells
+unit at a time. The rows of `elh_sub`, `elh_out_port` and `elh_csr` come from
+this RTL, and every other row, the worst paths and the total from the
+release 1.0 RTL. A unit's cells
 include its macros. The totals count every instance in the full top and leave
 out the top's own counter increments and reset synchronizers.
 
 | Unit           |   Cells | Macros |  Area (um2) | Setup WNS (ps) | Failing ends | Instances | Total cells |
 |----------------|--------:|-------:|------------:|---------------:|-------------:|----------:|------------:|
 | `elh_in_port`  | 158,455 |     26 |    29,374.1 |         +531.9 |            0 |        64 |  10,141,120 |
-| `elh_sub`      | 413,454 |      0 |    52,256.5 |         +542.8 |            0 |        64 |  26,461,056 |
+| `elh_sub`      | 414,321 |      0 |    52,602.5 |         +645.6 |            0 |        64 |  26,516,544 |
 | `elh_col`      | 253,341 |      0 |    34,798.4 |         +611.6 |            0 |        64 |  16,213,824 |
 | `elh_out_port` |   6,478 |      0 |       973.7 |         +810.6 |            0 |        64 |     414,592 |
 | `elh_row`      |  69,992 |      0 |    12,071.0 |        +1720.9 |            0 |         8 |     559,936 |
