@@ -236,7 +236,9 @@ module elh_in_queue #(
     // Length of the front and of the entry behind it, known once closed
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        front_len_q[q]   <= '0;
         front_known_q[q] <= 1'b0;
+        next_len_q[q]    <= '0;
         next_known_q[q]  <= 1'b0;
       end else begin
         if (append && renew) begin
