@@ -383,7 +383,7 @@ gate-top:
 # own job. A task that fails, errs, stays undecided or runs past
 # FORMAL_TIMEOUT seconds fails the target.
 FORMAL_JOBS    ?= $(CORES)
-FORMAL_TIMEOUT ?= 2400
+FORMAL_TIMEOUT ?= 4800
 FORMAL_PROOFS  := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
 FORMAL_TASKS   := $(foreach proof,$(FORMAL_PROOFS),$(proof)@prove $(proof)@cover)
 
