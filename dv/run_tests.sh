@@ -254,7 +254,7 @@ run_test() {
   shift 3
   local status verdicts count
   local -a coverage_args=()
-  rm -f "${log%.log}.dat"
+  rm -f "${log%.log}.dat" "${result%.result}.verdict"
   ((coverage)) && coverage_args=(+verilator+coverage+file+"${log%.log}.dat")
   timeout --foreground -k 10 "$timeout_seconds" "$sim" +verilator+seed+"$seed" +verilator+rand+reset+2 \
     "${coverage_args[@]}" "$@" >"$log" 2>&1 </dev/null
@@ -269,6 +269,7 @@ run_test() {
     echo "FAIL $count verdict lines" >"$result"
   elif [[ $verdicts == FAIL* ]]; then
     echo "FAIL ${verdicts#FAIL }" >"$result"
+    : >"${result%.result}.verdict"
   elif ((status != 0)); then
     echo "FAIL exit status $status after PASS" >"$result"
   else
@@ -369,7 +370,7 @@ for model in "${models[@]}"; do
         printf '%-6s %s\n' PASS "$key"
       fi
       passed=$((passed + 1))
-    elif [[ -n ${known_reason[$key]:-} ]]; then
+    elif [[ -n ${known_reason[$key]:-} && -f $out/run/$index.verdict ]]; then
       printf '%-6s %s: %s\n' KNOWN "$key" "${result#FAIL }"
       known=$((known + 1))
     else
