@@ -973,7 +973,7 @@ architecture change found the cases in the following table.
      - Serious
      - Marking uses the port's own queue, its column buffers and egress
        FIFO.
-     - top mark_starved (a known issue, test plan section 3.3)
+     - top mark_starved (test plan section 3.3)
    * - DR28
      - A 2^16 probability scale cannot express a ramp with a maximum
        probability of 1 % over the range of the queue.

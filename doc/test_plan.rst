@@ -790,10 +790,17 @@ is called slow.
                  reaches 32 flits it stays at 16 or more, and every ect header granted
                  there is marked (at least 100). The other endpoint ports mark none and
                  keep their queues below 16
-   mark_starved  two local ports of one tile column fed on one input VC, one of them slow,
-                 with kmin = kmax = 12 on local ports. The slow port marks. The other port,
-                 whose packets wait at least 72 cycles on average, keeps its queue below 12
-                 and marks none
+   mark_starved  two local ports of one tile column, one of them slow, with kmin = kmax =
+                 14 on local ports. One tile row offers the other port 25 % of its line
+                 rate on VC 0, queued behind 24 flits for the slow port at each source,
+                 and a second row keeps the slow port busy. The slow port marks. The
+                 other port's committed count reaches the step, its packets wait at least
+                 72 cycles on average, its queue stays at or below 13 (the nine entries of
+                 one VC in one column buffer plus the egress FIFO) and it marks none. The
+                 queue of both ports falls only by their own egress and rises by at most T
+                 a cycle. An earlier stimulus offered the starved port 4.5 times its line
+                 rate in its first 900 cycles, so its queue of 36 flits was its own
+                 backlog and was marked as the rule requires
    mark_ramp     kmin of 0 to 4, kmax 68 and slope 32,768 to 65,535 on every role, one slow
                  port of each role, 10,000 cycles. The marked ect headers lie within 4
                  sigma of the sum of the ramp probabilities at the queue of each grant,

@@ -456,20 +456,59 @@ task automatic test_mark_step();
   end
 endtask
 
-// A port starved behind a hot port of its tile column keeps a short queue
+// A port starved behind a hot port of its tile column keeps a short queue.
+// One tile row feeds it on one VC, so its queue is at most the entries that
+// the VC may take in one column buffer plus the egress FIFO.
+localparam int StarvedHeld = int'(Cfg.col_buf_depth) - NumVcs + 1 + int'(Cfg.egress_fifo_depth);
+
+bit     starved_checking;
+int     starved_ports       [2];
+int     starved_queue_before[2];
+bit     starved_sent_before [2];
+longint starved_queue_errors[2];
+
+// Queue steps against the egress of the same port
+always @(negedge clk) begin
+  int queued;
+  for (int k = 0; k < 2; k++) begin
+    queued = mark_queue_of(starved_ports[k]);
+    if (starved_checking) begin
+      if (queued < starved_queue_before[k] - int'(starved_sent_before[k]) ||
+          queued > starved_queue_before[k] + T)
+        starved_queue_errors[k]++;
+    end
+    starved_queue_before[k] = queued;
+    starved_sent_before[k]  = out_valid[starved_ports[k]] && out_ready[starved_ports[k]];
+  end
+end
+
 task automatic test_mark_starved();
-  localparam int Step = 12;
+  localparam int Step = StarvedHeld + 1;
+  localparam int LoadPercent = 25;
+  localparam int Backlog = 24;
+  localparam int Cycles = 6000;
   int hot_port;
   int starved;
-  int hot[$];
+  int feed_row;
+  int hot_row;
+  int row_sources[T];
   int targets[$];
   int skip[$];
   int sources[$];
+  int feeders;
+  int source;
+  int next_length[P];
+  longint credit[P];
+  longint offered;
   int delivered;
   int hot_marked;
   int starved_marked;
   int hot_peak;
   int starved_peak;
+  int commit_count;
+  int commit_peak;
+  longint first;
+  longint last;
   longint waited;
   longint stop_cycle;
   real mean_wait;
@@ -493,7 +532,6 @@ task automatic test_mark_starved();
     end
   end
   if (starved < 0) env.fail("role plan has no tile column with two local ports");
-  hot.push_back(hot_port);
   targets.push_back(hot_port);
   targets.push_back(starved);
   skip = targets;
@@ -502,23 +540,56 @@ task automatic test_mark_starved();
   mark_program(1, 1'b1, Step, Step, 0);
   mark_slow(hot_port);
 
-  // One input VC carries both flows
+  // Feeding row and a second row for the hot port
+  row_sources = '{default: 0};
+  foreach (sources[i]) row_sources[sources[i]/T]++;
+  feed_row = 0;
+  for (int r = 1; r < T; r++) if (row_sources[r] > row_sources[feed_row]) feed_row = r;
+  hot_row = -1;
+  for (int r = 1; r < T && hot_row < 0; r++)
+    if (row_sources[(feed_row+r)%T] > 0) hot_row = (feed_row + r) % T;
+  if (hot_row < 0) env.fail("role plan has sources in one tile row only");
+  feeders = row_sources[feed_row];
+
+  // The feeding row offers the starved port a fixed share of its line rate,
+  // queued on VC 0 behind hot packets that keep Backlog flits at each of
+  // its ports. The second row keeps the hot port's other column buffer full.
+  next_length = '{default: 0};
+  credit = '{default: 0};
+  offered = 0;
   hot_peak = 0;
   starved_peak = 0;
-  for (int c = 0; c < 6000; c++) begin
+  starved_ports = '{hot_port, starved};
+  starved_checking = 1'b1;
+  for (int c = 0; c < Cycles; c++) begin
     foreach (sources[i]) begin
-      if (env.queued_flits(sources[i]) >= 2 * MaxPacketFlits) continue;
-      void'(env.packet_to(sources[i], targets[$urandom%2], env.rand_range(1, 4), 0, 0));
+      source = sources[i];
+      if (source / T == feed_row) begin
+        if (next_length[source] == 0) next_length[source] = env.rand_range(1, 4);
+        credit[source] += longint'(LoadPercent * ReadyNum);
+        if (credit[source] >= longint'(next_length[source] * 100 * ReadyDen * feeders)) begin
+          credit[source] -= longint'(next_length[source] * 100 * ReadyDen * feeders);
+          void'(env.packet_to(source, starved, next_length[source], 0, 0));
+          offered += longint'(next_length[source]);
+          next_length[source] = 0;
+        end
+        if (env.queued_flits(source) + env.up_occ[source][0] < Backlog)
+          void'(env.packet_to(source, hot_port, env.rand_range(1, 4), 0, 0));
+      end else if (source / T == hot_row && env.queued_flits(source) < 2 * MaxPacketFlits) begin
+        void'(env.packet_to(source, hot_port, env.rand_range(1, 4), 0, 0));
+      end
     end
     if (mark_queue_of(hot_port) > hot_peak) hot_peak = mark_queue_of(hot_port);
     if (mark_queue_of(starved) > starved_peak) starved_peak = mark_queue_of(starved);
     @(posedge clk);
   end
   stop_cycle = mark_now();
+  commit_read(starved, commit_count, commit_peak, first, last);
 
   // The backlog floods both ports once the slow one drains at full rate, so
   // only grants up to the end of the traffic are judged
   mark_drain(60000);
+  starved_checking = 1'b0;
   delivered = 0;
   waited = 0;
   hot_marked = 0;
@@ -534,12 +605,33 @@ task automatic test_mark_starved();
   end
   mean_wait = delivered > 0 ? real'(waited) / real'(delivered) : 0.0;
   $display(
-      "mark_starved: hot port %0d marked %0d, queue peak %0d; port %0d marked %0d, queue peak %0d, %0d packets waited %0.1f cycles on average",
-      hot_port, hot_marked, hot_peak, starved, starved_marked, starved_peak, delivered, mean_wait);
+      "mark_starved: hot port %0d marked %0d, queue peak %0d; port %0d offered %0.1f%% of line rate, committed peak %0d, marked %0d, queue peak %0d (%0d in the whole test), %0d packets waited %0.1f cycles on average",
+      hot_port, hot_marked, hot_peak, starved,
+      100.0 * real'(offered) * real'(ReadyDen) / (real'(ReadyNum) * real'(Cycles)), commit_peak,
+      starved_marked, starved_peak, mark_queue_max[starved], delivered, mean_wait);
   if (hot_marked == 0) env.fail($sformatf("hot port %0d marked nothing", hot_port));
   if (delivered < 50) env.fail($sformatf("only %0d packets left port %0d", delivered, starved));
   if (mean_wait < real'(4 * LatencyLimit))
     env.fail($sformatf("packets for port %0d waited only %0.1f cycles", starved, mean_wait));
+  if (commit_peak < Step)
+    env.fail(
+        $sformatf(
+        "port %0d committed count peaked at %0d, below the step of %0d", starved, commit_peak, Step
+        ));
+  if (mark_queue_max[starved] > StarvedHeld)
+    env.fail($sformatf(
+             "starved port %0d: queue reached %0d, above the %0d flits of one row",
+             starved,
+             mark_queue_max[starved],
+             StarvedHeld
+             ));
+  for (int k = 0; k < 2; k++)
+    if (starved_queue_errors[k] != 0)
+      env.fail($sformatf(
+               "port %0d: %0d queue steps not matched by its egress and column writes",
+               starved_ports[k],
+               starved_queue_errors[k]
+               ));
   if (starved_peak >= Step || starved_marked != 0)
     env.fail($sformatf(
              "starved port %0d: queue peaked at %0d, %0d headers marked",

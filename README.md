@@ -236,7 +236,7 @@ The marking tests of `make test` give the figures below.
 | Marked ect headers on a RED ramp                     | within 4 sigma of the expected | 685 against 666.9 (sigma 23.3), 6,437 headers | `make test` (top mark_ramp)  |
 | Mark decision against its rule, every port and cycle | exact                          | met in every top-level test            | `make test` (top, all)       |
 | Joint low draws of two ports, lags 0 to 4            | within 6 sigma of independence | met, 64 ports                          | `make test` (output draws)   |
-| Port starved behind a hot port of its column         | no header marked               | 293 marked, queue peak 36 (Section 5)  | `make test` (top mark_starved) |
+| Port starved behind a hot port of its column         | no header marked, queue at most 13 | none marked, queue peak 9, committed peak 333 | `make test` (top mark_starved) |
 
 ### 4.2 Full preset
 
@@ -278,7 +278,6 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - Use case 2 misses its 80 % after two attempts. The full preset (`make measure`) accepts 48.24 and 48.07 % of offered warm and 45.80 and 47.36 % from a cold start (bound 86.46 %), and the mid preset 65.18 % and 67.22 % from a cold start (`make test`, top congestion seeds 30 and 36; bound 83.58 %) and 65.66, 65.86 and 66.50 % on the seeds of `make measure PRESET=mid`. Most of the loss goes to row-buffer heads of packets whose tail is not yet in the row buffer while another packet of their input VC is there (10.6 points of the offered output slots on mid-preset seed 30, 19.0 to 29.1 on the full preset), and the rest mainly to the column transit (8.6 and 9.6 to 10.7 points), held output VCs at the column (4.3) and row-buffer allocation (3.8), as the test plan, section 3.2, breaks it down. Proposing first the heads of a VC that holds such a packet was measured and not kept (66.57 % and 66.00 % on mid-preset seeds 30 and 36). Packet credits toward the row buffers (Section 4.3) are the first attempt of a third round and gave 65.86 % and 66.02 % on mid-preset seeds 30 and 36, because most heads find the credits of their whole packet taken by flits for the slow port of their column and leave flit by flit. The full preset was not measured with packet credits.
 - A packet passes older packets of its input VC in the input buffer or a row buffer only once all of its flits are in that buffer, to keep deadlock freedom (specification, sections 6.5.2, 6.7 and 6.8). In a row buffer the lists of one input VC share the VC's 9 entries, so a 9-flit packet passes no waiting flit of its VC, and no cap limits the flits of one output port in a row buffer.
 - `elh_in_port` misses 333 MHz at the full preset with packet credits (`make synth UNIT=elh_in_port PRESET=full`: 187,747 cells, 26 macros, 32,989.8 um2, WNS -906.6 ps on 256 endpoints). The failing path runs from `cost_i` through the adaptive choice and the cut-through take into the per-VC update of the row-credit mirror and the registered room of each VC and column (`u_row_credit.fit_o`, `shared_used_q`). It must be pipelined in the RTL before this unit is laid out or released. That run also showed the packet lengths of the queue fronts fed by the reset net as data (-26.5 ns before placement), which is fixed and was not synthesized again.
-- The marking test mark_starved fails (`make test`, top mark_starved seed 104). Port 12, whose packets wait in input queues behind packets for the slow port 4 of its tile column, reaches a queue measure of 36 flits (the nine entries of one VC in each of its four column buffers) and 293 of its headers are marked with a step at 12 flits, where the test expects none. Whether these are bursts of its released packets, which the rule marks by design, or a fault of the queue measure was not established.
 - Marking sees only the flits held in an output port's own column buffers and egress FIFO. An overload whose sources all sit in one tile row raises that measure to at most one column buffer and the FIFO (20 flits on the full and mid presets), so thresholds meant to catch it must lie below 20 (specification, Section 7.6).
 - No mutant rows were drawn on the lines of packet credits and marking yet, and `make synth PRESET=full` was run on `elh_sub`, `elh_out_port` and `elh_csr` only among the changed units (Section 6.3). The units changed since release 1.0 were not laid out again, and the netlist test benches under `syn/` were brought to the new port lists without being run.
 - Subswitch matching seed 1 reaches 200 % of one flit per cycle against the bench bound of 204 % (`make test`, sub matching), because the row buffer takes its output ports in round-robin order and proposes a contended port more often. Seeds 1 to 8 give 200 to 243 %, the same mean as before.
