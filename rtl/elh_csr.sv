@@ -294,7 +294,7 @@ module elh_csr #(
   assign commit_sel   = SelW'(commit_index);
 
   assign mark_range = cap_addr_q >= AddrMarkBase && cap_addr_q < AddrMarkEnd;
-  assign mark_role  = RoleSelW'((cap_addr_q - AddrMarkBase) >> 3);
+  assign mark_role  = cap_addr_q[3+:RoleSelW];
   assign mark_slope = cap_addr_q[2];
 
   always_comb begin

@@ -101,7 +101,6 @@ module elh_mark #(
   // --------------------------------------------------------------------------
   logic                      active_q;
   logic                      full_q;
-  logic                      above_q;
   logic [MarkQueueWidth-1:0] excess_q;
   logic [MarkSlopeWidth-1:0] slope_q;
 
@@ -109,14 +108,12 @@ module elh_mark #(
     if (!rst_n) begin
       active_q <= 1'b0;
       full_q   <= 1'b0;
-      above_q  <= 1'b0;
       excess_q <= '0;
       slope_q  <= '0;
     end else begin
       active_q <= cfg_i.enable;
       full_q   <= queue_i >= cfg_i.kmax;
-      above_q  <= queue_i > cfg_i.kmin;
-      excess_q <= queue_i - cfg_i.kmin;
+      excess_q <= queue_i > cfg_i.kmin ? queue_i - cfg_i.kmin : '0;
       slope_q  <= cfg_i.slope;
     end
   end
@@ -142,7 +139,7 @@ module elh_mark #(
     if (!rst_n) begin
       mark_q <= 1'b0;
     end else begin
-      mark_q <= active_q && (full_q || (above_q && draw_below));
+      mark_q <= active_q && (full_q || draw_below);
     end
   end
 
