@@ -226,6 +226,7 @@ TESTS = [
     ("elh_pwr", "", "dv/unit/pwr", "+test=random +seed=1"),
     ("elh_col|elh_out_port", "sleep|link_asleep", "dv/unit/output", "+test=sleep +seed=8"),
     ("elh_col|elh_out_port", "", "dv/unit/output", "+test=random +seed=1"),
+    ("elh_mark", "", "dv/unit/output", "+test=mark_ramp +seed=13"),
     ("elh_sub|elh_row", "", "dv/unit/sub", "+test=random +seed=1"),
     ("elh_in_", "commit|release|packet_port|routable|discard_dbe|dbe_discard", "dv/unit/in_port",
      "+test=release_dbe +seed=31"),
