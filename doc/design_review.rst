@@ -1056,3 +1056,78 @@ requirements alone, and the review found the cases in the following table.
      - Minor
      - Intended and stated, because it is a real queue.
      - None, text only.
+
+Column room in the limit rule
+=============================
+
+A second change aimed at use case 2 let the limit rule of the adaptive stage
+read the input port's own row-credit room toward each tile column: a column
+was tight for a head when the registered room of its VC there fell below a
+room limit R, a tight candidate was withdrawn, and a tight minimal port with
+hold_clear clear counted as at its limit. A prototype with R = 8 was measured
+on the mid preset while the review below ran. It gave 66.46 % on congestion
+seed 30 and 65.71 % on seed 36 from a cold start, against 65.86 % and 66.02 %
+without it, with the open-packet row-buffer loss up from 9.88 to 10.84 and
+from 11.64 to 12.44 points. The loss breakdown showed that the row credits
+of a VC are held mostly by diverted flits for saturated candidates (1.49
+flits for the slow port per row buffer of its column), not by flits for the
+slow port, so a term aimed at the slow port's column cannot reach them. The
+change was not kept, and no row below is built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 9 35 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - U1
+     - The slow port is full and both candidates are below their limit but
+       tight. No candidate counts as below its limit, so the head goes to
+       the full slow port, which the present limit rule prevents.
+     - Serious
+     - Not built. The full-bit trigger must stay as it is.
+     - None, not built
+   * - U2
+     - A reserved 9-flit packet of VC 4 makes VC 0 tight toward a column
+       whose port is idle but has a neighbour hint of 1, so hold_clear is
+       clear, and a VC 0 head is diverted to a sleeping candidate.
+     - Serious
+     - Not built. The trigger would need the port's own backlog and a
+       flit of the head's VC in the column.
+     - None, not built
+   * - U3
+     - The limit rule sends a packet whatever the candidate costs, so a
+       minimal port with a queue term of 2 loses packets to a candidate
+       with a cost of 54, and two ports trade their flows.
+     - Serious
+     - Not built. A candidate would also need to pass the hold rule's
+       compare.
+     - None, not built
+   * - U4
+     - One tight cycle sets the hold bit of the minimal port, and the hold
+       rule then diverts every eligible head of both classes while the
+       port's queue term stays at 3.
+     - Serious
+     - Not built. A diversion by the room term must leave the hold bit.
+     - None, not built
+   * - U5
+     - R was not given per preset, and on the formal preset the room is at
+       most 3, so every column would always be tight.
+     - Serious
+     - Not built. R would be given per preset.
+     - None, not built
+   * - U6
+     - Table 6g, Section 8.7 and Section 8.9 still described the old rule.
+     - Minor
+     - Not built.
+     - None, not built
+   * - U7
+     - The cost left out the selects of the two candidates' tight bits
+       (about 16,700 cells in the router).
+     - Minor
+     - Not built. Comparing every room first and selecting one bit per
+       column would cost about 150 cells per port instead of 240.
+     - None, not built
