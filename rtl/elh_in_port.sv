@@ -686,7 +686,9 @@ module elh_in_port #(
   // Row buffer credits
   // --------------------------------------------------------------------------
   // A reserved head takes the credits of its whole packet, and the flits
-  // behind it take none.
+  // behind it take none. The VC and count of a take are formed without the
+  // discard, because a discard takes nothing and a reserved head is never
+  // discarded.
   logic [   T-1:0] pop_take;
   logic [LenW-1:0] take_count;
 
@@ -696,7 +698,7 @@ module elh_in_port #(
     end
   end
 
-  assign take_count = pop_read && pop_reserve ? pop_length : LenW'(1);
+  assign take_count = pop_reserve ? pop_length : LenW'(1);
 
   elh_in_row_credit #(
       .Cfg(Cfg)
@@ -704,7 +706,7 @@ module elh_in_port #(
       .clk          (clk),
       .rst_n        (rst_n),
       .take_i       (pop_take | cut_take),
-      .take_vc_i    (pop_read ? pop_vc : link_vc),
+      .take_vc_i    (pop ? pop_vc : link_vc),
       .take_count_i (take_count),
       .restore_i    (squash_restore),
       .restore_col_i(squash_col),

@@ -372,8 +372,10 @@ module elh_in_queue #(
   assign link_len = append_front_i.first ? LenW'(1) : run_len_q[append_vc_i] + 1'b1;
   assign close = append_i && append_front_i.last && !append_front_i.first &&
       head_queued_q[append_vc_i];
+  // A flit that is not a head joins the open column of its VC, which comes
+  // from flops, so the close does not wait for the adaptive choice of heads.
   assign close_len = link_len;
-  assign close_queue = {append_vc_i, append_col_i};
+  assign close_queue = {append_vc_i, open_col_i[append_vc_i]};
   assign close_place = count_q[close_queue] - CountW'(open_count_q[append_vc_i]);
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_close
@@ -514,6 +516,7 @@ module elh_in_queue #(
   logic [NumVcs-1:0] pick_refill;
   logic [NumVcs-1:0] pick_reserve;
   logic [LenW-1:0] pick_len[NumVcs];
+  logic [NumVcs-1:0] pick_discard;
 
   for (genvar v = 0; v < NumVcs; v++) begin : g_pick
     assign pick_head[v] = head_q[{VcWidth'(v), col_pick[v]}];
@@ -522,6 +525,7 @@ module elh_in_queue #(
     assign pick_refill[v] = refill_after[{VcWidth'(v), col_pick[v]}];
     assign pick_reserve[v] = reserve[{VcWidth'(v), col_pick[v]}];
     assign pick_len[v] = front_len_q[{VcWidth'(v), col_pick[v]}];
+    assign pick_discard[v] = discard[{VcWidth'(v), col_pick[v]}];
   end
 
   // --------------------------------------------------------------------------
@@ -581,7 +585,7 @@ module elh_in_queue #(
   assign pop_last_o    = pop_front.last;
   assign pop_miss_o    = pop_front.miss;
   assign pop_age_o     = pick_age[pop_vc];
-  assign pop_discard_o = discard[{pop_vc, pop_col}];
+  assign pop_discard_o = pick_discard[pop_vc];
   assign pop_reserve_o = pop_reserve;
   assign pop_held_o    = pop_reserve || pop_held;
   assign pop_length_o  = pick_len[pop_vc];

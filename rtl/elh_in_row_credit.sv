@@ -30,6 +30,11 @@ module elh_in_row_credit #(
   localparam int unsigned Depth = Cfg.row_buf_depth;
   localparam int unsigned CountW = $clog2(Depth + 1);
 
+  // Room as a packet length, at most the longest packet
+  function automatic logic [LenW-1:0] packet_fit(logic [CountW+2:0] room);
+    return room > (CountW + 3)'(MaxPacketFlits) ? LenW'(MaxPacketFlits) : LenW'(room);
+  endfunction
+
   // --------------------------------------------------------------------------
   // One mirror per tile column
   // --------------------------------------------------------------------------
@@ -99,26 +104,71 @@ module elh_in_row_credit #(
     // ------------------------------------------------------------------------
     // The largest packet that each VC may reserve is registered from the
     // mirror's next state, so the scheduler compares a length against flops.
-    logic [CountW-1:0] occupancy_next[NumVcs];
-    logic [CountW+2:0] shared_next;
-    logic [CountW+2:0] room_next;
-    logic [  LenW-1:0] fit_q         [NumVcs];
+    // The take is decided late, so the room after the frees is formed first,
+    // from the mirror's registered counts. Every credit returned leaves the
+    // shared part except the last one of a VC that empties. A take of L
+    // credits then lowers the room of its own VC by L, and that of the others
+    // by L - 1 when it lands in the reserved entry of an idle VC, else by L.
+    logic [CountW+2:0] shared_now;
+    logic [CountW-1:0] out_amount   [NumVcs];
+    logic [CountW+2:0] out_total;
+    logic [NumVcs-1:0] freed_idle;
+    logic [CountW+2:0] emptied;
+    logic [CountW+2:0] freed_shared;
+    logic [CountW+2:0] limit        [NumVcs];
+    logic [CountW+2:0] limit_above  [NumVcs];
+    logic              take_idle;
+    logic [  LenW-1:0] fit_kept     [NumVcs];
+    logic [  LenW-1:0] fit_own      [NumVcs];
+    logic [  LenW-1:0] fit_other    [NumVcs];
+    logic [  LenW-1:0] fit_next     [NumVcs];
+    logic [NumVcs-1:0] idle_next;
+    logic [  LenW-1:0] fit_q        [NumVcs];
     logic [NumVcs-1:0] idle_q;
 
     always_comb begin
-      shared_next = '0;
+      shared_now = '0;
       for (int unsigned v = 0; v < NumVcs; v++) begin
-        occupancy_next[v] = occupancy[v]
-            + (take_i[c] && take_vc_i == VcWidth'(v) ? CountW'(take_count_i) : '0)
-            - CountW'(row_crd_i[c].valid ? row_crd_i[c].vc == VcWidth'(v) :
-                                           restore && restore_vc == VcWidth'(v))
-            - (give_i && give_col_i == ColW'(c) && give_vc_i == VcWidth'(v) ?
-               CountW'(give_count_i) : '0);
-        if (occupancy_next[v] > CountW'(1)) begin
-          shared_next = shared_next + (CountW + 3)'(occupancy_next[v] - 1'b1);
+        if (occupancy[v] > CountW'(1)) begin
+          shared_now = shared_now + (CountW + 3)'(occupancy[v] - 1'b1);
         end
       end
-      room_next = (CountW + 3)'(Depth - NumVcs) - shared_next;
+    end
+
+    always_comb begin
+      out_total = (CountW + 3)'(row_crd_i[c].valid || restore) +
+          (give_i && give_col_i == ColW'(c) ? (CountW + 3)'(give_count_i) : '0);
+      emptied = '0;
+      for (int unsigned v = 0; v < NumVcs; v++) begin
+        out_amount[v] = CountW'(row_crd_i[c].valid ? row_crd_i[c].vc == VcWidth'(v) :
+                                                     restore && restore_vc == VcWidth'(v))
+            + (give_i && give_col_i == ColW'(c) && give_vc_i == VcWidth'(v) ?
+               CountW'(give_count_i) : '0);
+        freed_idle[v] = occupancy[v] == out_amount[v];
+        emptied = emptied + (CountW + 3)'(freed_idle[v] && occupancy[v] != '0);
+      end
+      freed_shared = shared_now + emptied - out_total;
+      for (int unsigned v = 0; v < NumVcs; v++) begin
+        limit[v] = (CountW + 3)'(Depth - NumVcs) - freed_shared + (CountW + 3)'(freed_idle[v]);
+        limit_above[v] = limit[v] + 1'b1;
+      end
+    end
+
+    // The results of every VC are formed side by side, so the take, its VC
+    // and the idle flag of that VC only select among them.
+    assign take_idle = freed_idle[take_vc_i];
+
+    always_comb begin
+      for (int unsigned v = 0; v < NumVcs; v++) begin
+        fit_kept[v]  = packet_fit(limit[v]);
+        fit_own[v]   = packet_fit(limit[v] - (CountW + 3)'(take_count_i));
+        fit_other[v] = packet_fit(limit_above[v] - (CountW + 3)'(take_count_i));
+        fit_next[v]  = fit_kept[v];
+        if (take_i[c]) begin
+          fit_next[v] = take_idle && take_vc_i != VcWidth'(v) ? fit_other[v] : fit_own[v];
+        end
+        idle_next[v] = freed_idle[v] && !(take_i[c] && take_vc_i == VcWidth'(v));
+      end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -128,12 +178,8 @@ module elh_in_row_credit #(
           fit_q[v] <= LenW'(Depth - NumVcs + 1 < MaxPacketFlits ? Depth - NumVcs + 1 : MaxPacketFlits);
         end
       end else begin
-        for (int unsigned v = 0; v < NumVcs; v++) begin
-          logic [CountW+2:0] fit;
-          fit = room_next + (CountW + 3)'(occupancy_next[v] == '0);
-          idle_q[v] <= occupancy_next[v] == '0;
-          fit_q[v]  <= fit > (CountW + 3)'(MaxPacketFlits) ? LenW'(MaxPacketFlits) : LenW'(fit);
-        end
+        idle_q <= idle_next;
+        fit_q  <= fit_next;
       end
     end
 

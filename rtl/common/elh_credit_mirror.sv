@@ -41,6 +41,8 @@ module elh_credit_mirror #(
   logic [  CntW-1:0] shared_used_next;
   logic [  CntW-1:0] occupancy_next   [NumVcs];
   logic [  CntW-1:0] total_next;
+  logic              shared_room_next;
+  logic [NumVcs-1:0] idle_next;
 
   if (MaxTake == 1) begin : g_single
     // One credit in, one out, as every loop but the row credits has it
@@ -75,6 +77,12 @@ module elh_credit_mirror #(
       end
     end
 
+    assign shared_room_next = shared_used_next < CntW'(SharedDepth);
+
+    for (genvar v = 0; v < NumVcs; v++) begin : g_idle
+      assign idle_next[v] = occupancy_next[v] == '0;
+    end
+
     always_comb begin
       total_next = total_q;
       if (take_i && !free_i) begin
@@ -85,28 +93,64 @@ module elh_credit_mirror #(
     end
   end else begin : g_multi
     // Several credits of one VC in, one credit of any VC and several of one
-    // VC out, all in one cycle
-    localparam int unsigned DeltaW = CntW + 2;
+    // VC out, all in one cycle. The take is decided late, so the state after
+    // the frees is formed first and the take only adds its own count: L to
+    // its VC, and L - 1 or L to the shared count as its VC is idle after the
+    // frees or not.
+    logic [  CntW-1:0] out_amount        [NumVcs];
+    logic [  CntW-1:0] out_total;
+    logic [  CntW-1:0] freed             [NumVcs];
+    logic [NumVcs-1:0] freed_idle;
+    logic [  CntW-1:0] emptied;
+    logic [  CntW-1:0] freed_total;
+    logic [  CntW-1:0] freed_shared;
+    logic [  CntW-1:0] freed_room;
+    logic [  CntW-1:0] limit             [NumVcs];
+    logic [  CntW-1:0] shared_taken;
+    logic [  CntW-1:0] shared_taken_idle;
+    logic [NumVcs-1:0] room_left;
+    logic [NumVcs-1:0] take_here;
+    logic              take_idle;
 
-    logic [  CntW-1:0] take_amount[NumVcs];
-    logic [  CntW-1:0] out_amount [NumVcs];
-    logic [  CntW-1:0] above_now  [NumVcs];
-    logic [  CntW-1:0] above_next [NumVcs];
-    logic [DeltaW-1:0] change     [NumVcs];
-
+    // State after the frees. Every credit returned leaves the shared part
+    // except the last one of a VC that empties.
     always_comb begin
-      shared_used_next = shared_used_q;
-      total_next       = total_q;
+      out_total = CntW'(free_i) + (give_i ? CntW'(give_count_i) : '0);
+      emptied   = '0;
       for (int unsigned v = 0; v < NumVcs; v++) begin
-        take_amount[v] = take_i && take_vc_i == elh_pkg::VcWidth'(v) ? CntW'(take_count_i) : '0;
         out_amount[v] = CntW'(free_i && free_vc_i == elh_pkg::VcWidth'(v)) +
             (give_i && give_vc_i == elh_pkg::VcWidth'(v) ? CntW'(give_count_i) : '0);
-        occupancy_next[v] = occupancy_q[v] + take_amount[v] - out_amount[v];
-        above_now[v] = idle_q[v] ? '0 : occupancy_q[v] - 1'b1;
-        above_next[v] = occupancy_next[v] == '0 ? '0 : occupancy_next[v] - 1'b1;
-        change[v] = DeltaW'(above_next[v]) - DeltaW'(above_now[v]);
-        shared_used_next = shared_used_next + CntW'(change[v]);
-        total_next = total_next + take_amount[v] - out_amount[v];
+        freed[v] = occupancy_q[v] - out_amount[v];
+        freed_idle[v] = occupancy_q[v] == out_amount[v];
+        emptied = emptied + CntW'(freed_idle[v] && !idle_q[v]);
+      end
+      freed_total  = total_q - out_total;
+      freed_shared = shared_used_q + emptied - out_total;
+      freed_room   = CntW'(SharedDepth) - freed_shared;
+      for (int unsigned v = 0; v < NumVcs; v++) begin
+        limit[v] = freed_room + CntW'(freed_idle[v]);
+      end
+    end
+
+    // Take, its results formed beside each other and selected last
+    assign take_idle = freed_idle[take_vc_i];
+    assign shared_taken = freed_shared + CntW'(take_count_i);
+    assign shared_taken_idle = shared_taken - 1'b1;
+
+    always_comb begin
+      for (int unsigned v = 0; v < NumVcs; v++) begin
+        take_here[v] = take_i && take_vc_i == elh_pkg::VcWidth'(v);
+        occupancy_next[v] = take_here[v] ? freed[v] + CntW'(take_count_i) : freed[v];
+        idle_next[v] = freed_idle[v] && !take_here[v];
+        room_left[v] = CntW'(take_count_i) < limit[v];
+      end
+      shared_used_next = freed_shared;
+      total_next       = freed_total;
+      shared_room_next = freed_room != '0;
+      if (take_i) begin
+        shared_used_next = take_idle ? shared_taken_idle : shared_taken;
+        total_next       = freed_total + CntW'(take_count_i);
+        shared_room_next = room_left[take_vc_i];
       end
     end
   end
@@ -123,11 +167,11 @@ module elh_credit_mirror #(
     end else begin
       for (int unsigned v = 0; v < NumVcs; v++) begin
         occupancy_q[v] <= occupancy_next[v];
-        idle_q[v]      <= occupancy_next[v] == '0;
+        idle_q[v]      <= idle_next[v];
       end
       total_q       <= total_next;
       shared_used_q <= shared_used_next;
-      shared_room_q <= shared_used_next < CntW'(SharedDepth);
+      shared_room_q <= shared_room_next;
     end
   end
 
