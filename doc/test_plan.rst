@@ -2094,14 +2094,16 @@ listed below.
    plusargs    the test and seed, as listed in that bench's ``tests.txt``
    ==========  ================================================================
 
-The table holds 71 rows, 38 of them in control logic, and every test it
+The table holds 76 rows, 41 of them in control logic, and every test it
 names is a test of Table 1b. Rows were drawn by ``dv/mutants/draw.py``: the
 30 of the first draw and the rows drawn later for each changed unit (up to
 m087), less sixteen whose lines are gone (m024, m025, m035, m036, m043,
 m045, m046, m051, m052, m053, m055, m056, m059, m075, m077 and m078). Rows
 m075 to m087 were drawn on the lines changed by packet credits and marking
 (seed 101 with ``--units 'elh_(mark|out_port|csr|cnt|top)'`` and seed 102
-with ``--units 'elh_(sub|sub_alloc|in_link|in_read)'``, both with
+with ``--units 'elh_(sub|sub_alloc|in_link|in_read)'``, and after the
+row-credit logic was reworked for timing, seed 103 with ``--units
+'elh_(in_queue|in_row_credit|credit_mirror|in_port)$'``, each with
 ``--changed`` at release 1.0), and their bench and test were then set by
 hand to the most direct test. m075 and m077 survived as equivalent mutants:
 the marking base address is a multiple of 1,024, so subtracting it left the
@@ -2109,7 +2111,8 @@ role bits unchanged, and at a queue equal to kmin the excess is 0, so the
 flag that kept the excess from wrapping was redundant. Both lines held
 logic that does nothing, so it was removed (the role is read from address
 bits 4:3, and the excess saturates at 0), and the rows left the table with
-m078, whose line went with the flag. A surviving mutant is waived in
+m078, whose line went with the flag. The room compare of m005 moved into a
+new assignment of the credit mirror, where m089 now sits. A surviving mutant is waived in
 ``dv/mutants/waivers.txt`` with its reason, at most two. The continuous
 integration run of release 1.0 killed 59 mutants, and the two survivors
 (m013 and m015) are the waived ones. ``make eqy`` proves m013 equivalent to

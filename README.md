@@ -277,15 +277,14 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - On the full preset ecc_traffic seed 88 fails (`make measure`), because the held packet of round 4 is delivered 6,400 cycles after its output is released, against the test's wait of 4,000. The test moves one remote group to another port of the same role in every round. On the full preset one group's traffic is an eighth of a port's line rate, so after a few rounds ports 13 and 27 are offered about 25 % and port 17 about 12 % more than they can send. Their packets then fill the row-buffer entries of their input VCs in their tile columns, and packets of the same input VC toward other ports of those columns wait behind them (the row-buffer item below). The ten fillers and the held packet of input port 60 for port 57 waited behind packets for port 17. A copy of the test with a wait of 60,000 cycles passed on this RTL: every packet arrived exactly once, the errors were corrected, poisoned and counted, and the longest wait of any packet was 16,008 cycles, to port 13. No queue stalled. On the mid preset one group is 3 % of a port's line rate and the test passes (`make test`, top ecc_traffic seed 82).
 - Use case 2 misses its 80 % after two attempts. The full preset (`make measure`) accepts 48.24 and 48.07 % of offered warm and 45.80 and 47.36 % from a cold start (bound 86.46 %), and the mid preset 65.18 % and 67.22 % from a cold start (`make test`, top congestion seeds 30 and 36; bound 83.58 %) and 65.66, 65.86 and 66.50 % on the seeds of `make measure PRESET=mid`. Most of the loss goes to row-buffer heads of packets whose tail is not yet in the row buffer while another packet of their input VC is there (10.6 points of the offered output slots on mid-preset seed 30, 19.0 to 29.1 on the full preset), and the rest mainly to the column transit (8.6 and 9.6 to 10.7 points), held output VCs at the column (4.3) and row-buffer allocation (3.8), as the test plan, section 3.2, breaks it down. Proposing first the heads of a VC that holds such a packet was measured and not kept (66.57 % and 66.00 % on mid-preset seeds 30 and 36). Packet credits toward the row buffers (Section 4.3) are the first attempt of a third round and gave 65.86 % and 66.02 % on mid-preset seeds 30 and 36, because most heads find the credits of their whole packet taken and leave flit by flit. The second attempt of that round, a limit rule that also reads the input port's own row room toward each column, was measured on a prototype and not kept (66.46 % and 65.71 %, open-packet loss 10.84 and 12.44 points), because the row credits of a VC are held mostly by diverted flits for saturated candidates, not by flits for the slow port (1.49 per row buffer of its column on seed 30). A share of a VC's row credits per output port would aim at that and was not designed. The full preset was not measured with packet credits.
 - A packet passes older packets of its input VC in the input buffer or a row buffer only once all of its flits are in that buffer, to keep deadlock freedom (specification, sections 6.5.2, 6.7 and 6.8). In a row buffer the lists of one input VC share the VC's 9 entries, so a 9-flit packet passes no waiting flit of its VC, and no cap limits the flits of one output port in a row buffer.
-- `elh_in_port` misses 333 MHz at the full preset with packet credits (`make synth UNIT=elh_in_port PRESET=full`: 187,747 cells, 26 macros, 32,989.8 um2, WNS -906.6 ps on 256 endpoints). The failing path runs from `cost_i` through the adaptive choice and the cut-through take into the per-VC update of the row-credit mirror and the registered room of each VC and column (`u_row_credit.fit_o`, `shared_used_q`). It must be pipelined in the RTL before this unit is laid out or released. That run also showed the packet lengths of the queue fronts fed by the reset net as data (-26.5 ns before placement), which is fixed and was not synthesized again.
 - Marking sees only the flits held in an output port's own column buffers and egress FIFO. An overload whose sources all sit in one tile row raises that measure to at most one column buffer and the FIFO (20 flits on the full and mid presets), so thresholds meant to catch it must lie below 20 (specification, Section 7.6).
-- No mutant rows were drawn on the lines of packet credits and marking yet, and `make synth PRESET=full` was run on `elh_sub`, `elh_out_port` and `elh_csr` only among the changed units (Section 6.3). The units changed since release 1.0 were not laid out again, and the netlist test benches under `syn/` were brought to the new port lists without being run.
+- `make synth PRESET=full` was run on `elh_in_port`, `elh_sub`, `elh_out_port` and `elh_csr` only among the units changed since release 1.0 (Section 6.3). Of the changed units only `elh_sub` and `elh_out_port` were laid out again (Section 6.4), and the netlist test benches under `syn/` of the other changed units were brought to the new port lists without being run.
 - Subswitch matching seed 1 reaches 200 % of one flit per cycle against the bench bound of 204 % (`make test`, sub matching), because the row buffer takes its output ports in round-robin order and proposes a contended port more often. Seeds 1 to 8 give 200 to 243 %, the same mean as before.
 - The scan pointer of an input port stays on a stuck queue until it moves, so a second stuck queue of the same port is reported only after the first moves (specification, section 9.2).
 - `.ci/run` took 54 min 31 s on 8 cores and 396 min of CPU time on this RTL, in a fresh clone with an empty `HOME`, beside full-preset syntheses of `elh_sub` and `elh_in_port` for its first half. Its 269 tests passed (5 known issues), 59 mutants were killed and 2 waived, coverage passed (2,605 of 2,637 lines, 751 of 764 branches, 22 of 22 cover points), and 33 of 34 formal tasks passed. The bounded path proof ran past its limit of 40 minutes, where release 1.0 needed about 8 minutes, so the limit of each formal task (`FORMAL_TIMEOUT`) is now 80 minutes, and this limit was not yet tried in a full run. Alone on a quiet machine the path proof passed at depth 10 in 14 min 13 s (`dv/formal/run.sh`). The run was over the 30 minutes that CI aims at on 8 cores, and it was not run on two cores, where its CPU time alone far exceeds 90 minutes. Release 1.0 took 23 min 23 s and 2 h 48 min of CPU time (Section 6.5).
 - In cost_saturated one packet to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329 (`make test`, top cost_saturated), because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake. The choice under test passes, and every probe diverts onto a sleeping port.
 - The hold rule is checked per packet only in the adaptive unit bench. At the top level the scoreboard checks that every route is legal, not which legal candidate was taken.
-- The hold slack at BC of the laid-out units ends within a few picoseconds (+2.9 ps in `elh_csr` and +6.7 ps in `elh_in_port` with a 15 ps margin, +3.3 ps in `elh_sub`), because the repair on global-route parasitics aims at a margin of 10 to 20 ps and detailed routing takes up to 13 ps of it (Section 6.4). `elh_in_port`, `elh_sub`, `elh_col` and `elh_row` are laid out only at the formal preset, so none of them has a mid-preset layout.
+- The hold slack at BC of the laid-out units ends within a few picoseconds (+2.9 ps in `elh_csr` and +6.7 ps in `elh_in_port` with a 15 ps margin, +4.7 ps in `elh_sub`), because the repair on global-route parasitics aims at a margin of 10 to 20 ps and detailed routing takes up to 13 ps of it (Section 6.4). `elh_in_port`, `elh_sub`, `elh_col` and `elh_row` are laid out only at the formal preset, so none of them has a mid-preset layout.
 - The commit limit bounds the sum of the flits committed to a port, not the share of one input, so one input can still fill its own row credit toward the port's column with flits for a slow port below the limit, and with two interleaved VCs per input the bound at a burst start exceeds the row buffers of one column (specification, section 8.9). Flits queued behind another port's head count for their own port, so an idle port can show a count (specification, section 7.5).
 - The congestion test sets its ordered share from the port count (1.0 % of packets on the mid preset, 0.3 % on the full preset), because ordered hot packets must take the slow port and above its drain rate no route choice can hold the target (specification, section 8.9).
 - The shed count of consolidation is not recomputed when PORT_CFG, PORT_FAR or OWN change, so a change of the wiring can leave fewer global ports unshed than the minimum until a busy window restores a class (specification, section 11.3). A boot that writes the port roles while shedding is allowed can do this.
@@ -347,15 +346,17 @@ at the slow corner in OpenSTA (`UNIT=<unit>` for one unit, `PRESET=mid` for
 the mid preset), writing its results to `build/synth/full/`.
 
 Every row below was measured with `make synth UNIT=<unit> PRESET=full`, one
-unit at a time. The rows of `elh_sub`, `elh_out_port` and `elh_csr` come from
-this RTL, and every other row, the worst paths and the total from the
-release 1.0 RTL. A unit's cells
-include its macros. The totals count every instance in the full top and leave
-out the top's own counter increments and reset synchronizers.
+unit at a time. The rows of `elh_in_port`, `elh_sub`, `elh_out_port` and
+`elh_csr` come from this RTL (`elh_out_port` and `elh_csr` from the RTL just
+before two redundant terms of the marking logic were removed), and every
+other row and worst path from the release 1.0 RTL. The total sums the rows.
+A unit's cells include its macros. The totals count every instance in the
+full top and leave out the top's own counter increments and reset
+synchronizers.
 
 | Unit           |   Cells | Macros |  Area (um2) | Setup WNS (ps) | Failing ends | Instances | Total cells |
 |----------------|--------:|-------:|------------:|---------------:|-------------:|----------:|------------:|
-| `elh_in_port`  | 158,455 |     26 |    29,374.1 |         +531.9 |            0 |        64 |  10,141,120 |
+| `elh_in_port`  | 195,759 |     26 |    33,727.0 |         +256.7 |            0 |        64 |  12,528,576 |
 | `elh_sub`      | 414,321 |      0 |    52,602.5 |         +645.6 |            0 |        64 |  26,516,544 |
 | `elh_col`      | 253,341 |      0 |    34,798.4 |         +611.6 |            0 |        64 |  16,213,824 |
 | `elh_out_port` |   6,478 |      0 |       973.7 |         +810.6 |            0 |        64 |     414,592 |
@@ -364,14 +365,14 @@ out the top's own counter increments and reset synchronizers.
 | `elh_pwr`      |  51,996 |      0 |     6,771.6 |         +841.0 |            0 |         1 |      51,996 |
 | `elh_err`      |  41,475 |      0 |     6,005.6 |        +1572.0 |            0 |         1 |      41,475 |
 | `elh_status`   |  90,904 |      0 |    11,579.2 |         +792.3 |            0 |         1 |      90,904 |
-| Total          |         |  1,672 | 7,640,738.7 |                |              |           |  54,012,701 |
+| Total          |         |  1,672 | 7,949,408.2 |                |              |           |  56,499,597 |
 
 Every unit meets 333 MHz. The worst setup path of each unit, read from its
 `build/synth/full/<unit>.timing.rpt`, is listed below.
 
 | Unit           | Worst setup path                                                                   |
 |----------------|------------------------------------------------------------------------------------|
-| `elh_in_port`  | `cost_i` through the adaptive choice into the idle flags of the link-credit mirror |
+| `elh_in_port`  | `row_crd_i` through the freed counts into the registered room of the row credits |
 | `elh_sub`      | Proposal registers through the second allocation stage into the row-buffer heads   |
 | `elh_col`      | Registered VC pick through the next column-buffer entries back into the pick       |
 | `elh_out_port` | `out_ready_i` straight through to `sent_tail_o`                                    |
@@ -442,22 +443,25 @@ Detailed routing takes a few picoseconds off the fast corner, up to 13 ps in
 `elh_in_port` one of 15 ps. The worst hold paths are short flop-to-flop and
 input-to-flop paths at BC, where the 50 ps clock uncertainty also applies.
 
-The figures below were measured by `make pnr UNIT=<unit>` on the RTL of this
-release, on a shared 8-core machine with 24 GB, with `NUM_CORES=2` except for
-`elh_in_port`, `elh_sub` and `elh_col` (`NUM_CORES=3`). Run time is the sum of
-the flow's stage times, and peak memory is that of the largest stage. The
-`elh_in_port` and `elh_col` runs stopped after global routing and went on
-through `make pnr` from there, to keep their detailed routings apart, and the
-`elh_sub` run resumed at detailed routing from the global route of an earlier
-run of the same RTL and settings.
+The figures below were measured by `make pnr UNIT=<unit>`. The rows of
+`elh_sub` and `elh_out_port` come from this release's RTL, with packet
+credits and marking but before two redundant terms of the marking logic
+were removed, laid out with `NUM_CORES=2` beside simulations and syntheses
+on a shared 8-core machine, which stretched their run times. Every other row
+comes from the release 1.0 RTL, run on a shared 8-core machine with 24 GB,
+with `NUM_CORES=2` except for `elh_in_port` and `elh_col` (`NUM_CORES=3`).
+Run time is the sum of the flow's stage times, and peak memory is that of
+the largest stage. The `elh_in_port` and `elh_col` runs of release 1.0
+stopped after global routing and went on through `make pnr` from there, to
+keep their detailed routings apart.
 
 | Unit           | Preset |  Cells | Area (um2) | Setup WC and BC (ps) | Hold WC and BC (ps)  | Reset test    | Run time | Peak memory |
 |----------------|--------|-------:|-----------:|----------------------|----------------------|---------------|---------:|------------:|
 | `elh_in_port`  | formal | 45,998 |    6,052.4 | +233.9 and +1283.7   | +53.4 and +6.7       | PASS, PASS    |   86 min |     13.6 GB |
-| `elh_sub`      | formal | 25,743 |    3,278.4 | +221.6 and +1072.2   | +36.1 and +3.3       | PASS, PASS    |   48 min |      8.8 GB |
+| `elh_sub`      | formal | 26,013 |    3,310.7 | +249.4 and +1018.1   | +52.3 and +4.7       | PASS, PASS    |  132 min |      8.1 GB |
 | `elh_col`      | formal | 27,680 |    3,381.7 | +270.6 and +993.9    | +43.7 and +8.1       | PASS, PASS    |   50 min |      8.3 GB |
 | `elh_row`      | formal |  3,051 |      421.7 | +1637.3 and +1848.4  | +43.7 and +5.7       | PASS, PASS    |    7 min |      2.4 GB |
-| `elh_out_port` | mid    |  7,239 |      985.7 | +1053.0 and +1104.1  | +42.2 and +5.7       | PASS, PASS    |   14 min |      2.8 GB |
+| `elh_out_port` | mid    |  8,444 |    1,138.0 | +704.5 and +941.1    | +40.2 and +5.3       | PASS, PASS    |   31 min |      3.7 GB |
 | `elh_csr`      | mid    | 34,627 |    5,760.8 | +889.8 and +1033.9   | +34.8 and +2.9       | PASS, PASS    |   70 min |     10.0 GB |
 | `elh_pwr`      | mid    | 10,699 |    1,343.7 | +1061.4 and +1582.6  | +39.6 and +3.8       | PASS, PASS    |   18 min |      3.9 GB |
 | `elh_err`      | mid    | 14,315 |    1,832.0 | +1413.9 and +1739.9  | +38.6 and +3.1       | PASS, PASS    |   28 min |      4.6 GB |
