@@ -281,7 +281,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - `make synth PRESET=full` was run on `elh_in_port`, `elh_sub`, `elh_out_port` and `elh_csr` only among the units changed since release 1.0 (Section 6.3). Of the changed units only `elh_sub` and `elh_out_port` were laid out again (Section 6.4), and the netlist test benches under `syn/` of the other changed units were brought to the new port lists without being run.
 - Subswitch matching seed 1 reaches 200 % of one flit per cycle against the bench bound of 204 % (`make test`, sub matching), because the row buffer takes its output ports in round-robin order and proposes a contended port more often. Seeds 1 to 8 give 200 to 243 %, the same mean as before.
 - The scan pointer of an input port stays on a stuck queue until it moves, so a second stuck queue of the same port is reported only after the first moves (specification, section 9.2).
-- `.ci/run` took 54 min 31 s on 8 cores and 396 min of CPU time on this RTL, in a fresh clone with an empty `HOME`, beside full-preset syntheses of `elh_sub` and `elh_in_port` for its first half. Its 269 tests passed (5 known issues), 59 mutants were killed and 2 waived, coverage passed (2,605 of 2,637 lines, 751 of 764 branches, 22 of 22 cover points), and 33 of 34 formal tasks passed. The bounded path proof ran past its limit of 40 minutes, where release 1.0 needed about 8 minutes, so the limit of each formal task (`FORMAL_TIMEOUT`) is now 80 minutes, and this limit was not yet tried in a full run. Alone on a quiet machine the path proof passed at depth 10 in 14 min 13 s (`dv/formal/run.sh`). The run was over the 30 minutes that CI aims at on 8 cores, and it was not run on two cores, where its CPU time alone far exceeds 90 minutes. Release 1.0 took 23 min 23 s and 2 h 48 min of CPU time (Section 6.5).
+- `.ci/run` on this RTL in a fresh clone with an empty `HOME` on 8 cores, with nothing else running, had not ended after 58 minutes, when its figures were read: 270 tests passed, 0 failed, 4 known issues; coverage passed; 31 of 34 formal tasks had passed and the bounded path proof was still running, beside the mutants. Its end, the mutant verdicts and its total time were not recorded. The landing before took 63 min 43 s in CI, and `FORMAL_TIMEOUT` is 80 minutes a task, so the run is far over the 30 minutes that CI aims at on 8 cores, and it was not run on two cores, where its CPU time alone far exceeds 90 minutes. Release 1.0 took 23 min 23 s and 2 h 48 min of CPU time (Section 6.5). An earlier attempt of the same run beside a layout and several syntheses failed, because the build of the main top-level model was killed for lack of memory.
 - In cost_saturated one packet to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329 (`make test`, top cost_saturated), because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake. The choice under test passes, and every probe diverts onto a sleeping port.
 - The hold rule is checked per packet only in the adaptive unit bench. At the top level the scoreboard checks that every route is legal, not which legal candidate was taken.
 - The hold slack at BC of the laid-out units ends within a few picoseconds (+2.9 ps in `elh_csr` and +6.7 ps in `elh_in_port` with a 15 ps margin, +4.7 ps in `elh_sub`), because the repair on global-route parasitics aims at a margin of 10 to 20 ps and detailed routing takes up to 13 ps of it (Section 6.4). `elh_in_port`, `elh_sub`, `elh_col` and `elh_row` are laid out only at the formal preset, so none of them has a mid-preset layout.
