@@ -279,7 +279,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - A packet passes older packets of its input VC in the input buffer or a row buffer only once all of its flits are in that buffer, to keep deadlock freedom (specification, sections 6.5.2, 6.7 and 6.8). In a row buffer the lists of one input VC share the VC's 9 entries, so a 9-flit packet passes no waiting flit of its VC, and no cap limits the flits of one output port in a row buffer.
 - Marking sees only the flits held in an output port's own column buffers and egress FIFO. An overload whose sources all sit in one tile row raises that measure to at most one column buffer and the FIFO (20 flits on the full and mid presets), so thresholds meant to catch it must lie below 20 (specification, Section 7.6).
 - `make synth PRESET=full` was run on `elh_in_port`, `elh_sub`, `elh_out_port` and `elh_csr` only among the units changed since release 1.0 (Section 6.3). Of the changed units only `elh_sub` and `elh_out_port` were laid out again (Section 6.4), and the netlist test benches under `syn/` of the other changed units were brought to the new port lists without being run.
-- Subswitch matching seed 1 reaches 200 % of one flit per cycle against the bench bound of 204 % (`make test`, sub matching), because the row buffer takes its output ports in round-robin order and proposes a contended port more often. Seeds 1 to 8 give 200 to 243 %, the same mean as before.
+- Subswitch matching seed 1 reaches 199 % of one flit per cycle in the last CI run (200 % in the one before; the cause of the change was not looked into) against the bench bound of 204 % (`make test`, sub matching), because the row buffer takes its output ports in round-robin order and proposes a contended port more often. Seeds 1 to 8 give 200 to 243 %, the same mean as before.
 - The scan pointer of an input port stays on a stuck queue until it moves, so a second stuck queue of the same port is reported only after the first moves (specification, section 9.2).
 - `.ci/run` on this RTL in a fresh clone with an empty `HOME` on 8 cores, with nothing else running, had not ended after 58 minutes, when its figures were read: 270 tests passed, 0 failed, 4 known issues; coverage passed; 31 of 34 formal tasks had passed and the bounded path proof was still running, beside the mutants. Its end, the mutant verdicts and its total time were not recorded. The landing before took 63 min 43 s in CI, and `FORMAL_TIMEOUT` is 80 minutes a task, so the run is far over the 30 minutes that CI aims at on 8 cores, and it was not run on two cores, where its CPU time alone far exceeds 90 minutes. Release 1.0 took 23 min 23 s and 2 h 48 min of CPU time (Section 6.5). An earlier attempt of the same run beside a layout and several syntheses failed, because the build of the main top-level model was killed for lack of memory.
 - In cost_saturated one packet to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329 (`make test`, top cost_saturated), because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake. The choice under test passes, and every probe diverts onto a sleeping port.
