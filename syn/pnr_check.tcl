@@ -84,6 +84,23 @@ if {$violations eq ""} {
 # ----------------------------------------------------------------------------
 # Timing at both corners
 # ----------------------------------------------------------------------------
+# Every endpoint must be timed: a flop on a clock the SDC does not create, or
+# an output on no clock, has no check and so no slack to fail on.
+set unconstrained 0
+foreach error [sta::check_timing_cmd 0 0 0 1 1 0 0] {
+  set objects [lrange $error 1 end]
+  incr unconstrained [llength $objects]
+  foreach object [lrange $objects 0 9] {
+    puts "PNR unconstrained $object"
+  }
+}
+puts "PNR unconstrained endpoints and unclocked register pins $unconstrained"
+if {$unconstrained > 0} {
+  fail "$unconstrained unconstrained endpoints or unclocked register pins"
+}
+
+# The worst path of each corner, then the worst of each clock, which covers
+# the paths it captures, including the bounded crossings into it.
 foreach corner $::env(CORNERS) {
   foreach {delay check} {max setup min hold} {
     set paths [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1 \
@@ -96,6 +113,20 @@ foreach corner $::env(CORNERS) {
     puts [format "PNR %s %s worst slack %.1f ps" $corner $check $slack]
     if {$slack < 0} {
       fail "negative $check slack at corner $corner"
+    }
+    foreach clock [all_clocks] {
+      set name [get_name $clock]
+      set paths [find_timing_paths -path_delay $delay -corner $corner -to $clock \
+        -group_path_count 1 -sort_by_slack]
+      if {[llength $paths] == 0} {
+        fail "no constrained $check path to clock $name at corner $corner"
+        continue
+      }
+      set slack [sta::time_sta_ui [[lindex $paths 0] slack]]
+      puts [format "PNR %s %s clock %s worst slack %.1f ps" $corner $check $name $slack]
+      if {$slack < 0} {
+        fail "negative $check slack to clock $name at corner $corner"
+      }
     }
   }
 }

@@ -4,7 +4,8 @@
 
 # Called by make synth with ELH_UNIT, ELH_NETLIST, ELH_SDC, ELH_LIBS, ELH_STAT
 # and ELH_REPORT in the environment. Prints one summary line, starting with
-# SYNTH, and the failing paths, and exits 1 if any path fails.
+# SYNTH, and the failing paths, and exits 1 if any path fails or any timing
+# endpoint is left unconstrained.
 
 foreach name {ELH_UNIT ELH_NETLIST ELH_SDC ELH_LIBS ELH_STAT ELH_REPORT} {
   if {![info exists ::env($name)] || $::env($name) eq ""} {
@@ -68,6 +69,16 @@ set failing [find_timing_paths -path_delay max -slack_max 0 -group_path_count 10
 puts [format "SYNTH %-14s cells %7d  macros %3d  area %10.1f um2  setup WNS %8.1f ps  failing %d" \
   $unit $cells $macros $area $worst [llength $failing]]
 
+# An endpoint without a check, such as a flop on a clock the SDC does not
+# create, would otherwise pass unseen. Asynchronous pins are not endpoints
+# here, since recovery and removal are off.
+set unconstrained {}
+foreach error [sta::check_timing_cmd 0 0 0 1 1 0 0] {
+  foreach object [lrange $error 1 end] {
+    lappend unconstrained $object
+  }
+}
+
 foreach path_end $failing {
   set start [get_full_name [[[$path_end path] start_path] pin]]
   set end [get_full_name [$path_end pin]]
@@ -75,7 +86,11 @@ foreach path_end $failing {
   puts [format "FAILPATH %s %s -> %s slack %.1f ps" $unit $start $end $slack]
 }
 
-if {[llength $failing] > 0} {
+foreach pin $unconstrained {
+  puts "FAILPATH $unit unconstrained $pin"
+}
+
+if {[llength $failing] > 0 || [llength $unconstrained] > 0} {
   exit 1
 }
 exit 0
