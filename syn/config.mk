@@ -92,9 +92,11 @@ export TNS_END_PERCENT    = 100
 # The column unit's detailed routing takes up to 13 ps off its fast corner
 # after that repair, so it keeps a 20 ps margin. The register block's took
 # 9.4 ps of a 10 ps margin and the input port's 10.5 ps, so both keep 15 ps.
+# The status network's took 12.3 ps of 10 ps, so it keeps 20 ps.
 ELH_GRT_HOLD_MARGIN_elh_col     = 20
 ELH_GRT_HOLD_MARGIN_elh_csr     = 15
 ELH_GRT_HOLD_MARGIN_elh_in_port = 15
+ELH_GRT_HOLD_MARGIN_elh_status  = 20
 export ELH_GRT_HOLD_MARGIN  = $(or $(ELH_GRT_HOLD_MARGIN_$(UNIT)),10)
 export PRE_GLOBAL_ROUTE_TCL = $(ELH_SYN_DIR)/grt_hold.tcl
 export PRE_CTS_TCL          = $(ELH_SYN_DIR)/buffer_limit.tcl
