@@ -12,6 +12,8 @@ module elh_apb_bridge #(
 ) (
     input  logic                 pclk,
     input  logic                 presetn,
+    // core reset as the core receives it, asynchronous to pclk
+    input  logic                 core_rst_ni,
     input  apb_req_t             apb_req_i,
     output apb_rsp_t             apb_rsp_o,
     // request toward the core, held while req_o is high
@@ -20,6 +22,8 @@ module elh_apb_bridge #(
     output logic     [DataW-1:0] wdata_o,
     output logic     [StrbW-1:0] strb_o,
     output logic                 write_o,
+    // core-lost flag toward the core, which takes no request while it is set
+    output logic                 lost_o,
     // levels from the core, synchronized here
     input  logic                 core_ack_i,
     input  logic                 core_busy_i,
@@ -31,12 +35,15 @@ module elh_apb_bridge #(
 
   localparam int unsigned SettleW = $clog2(SettleCycles + 1);
 
+  // The codes are chosen for the decisions that read respond_q, which a core
+  // reset clears at any point of a pclk cycle (see Handshake state).
   typedef enum logic [2:0] {
-    StSettle,
-    StIdle,
-    StRequest,
-    StRespond,
-    StDrain
+    StSettle  = 3'b000,
+    StIdle    = 3'b001,
+    StRequest = 3'b011,
+    StRespond = 3'b100,
+    StDrain   = 3'b110,
+    StAbandon = 3'b111
   } state_e;
 
   // --------------------------------------------------------------------------
@@ -57,6 +64,19 @@ module elh_apb_bridge #(
   );
 
   // --------------------------------------------------------------------------
+  // Core reset into pclk
+  // --------------------------------------------------------------------------
+  // core_up falls as soon as the core reset is asserted and rises two pclk
+  // edges after its release (Section 3.4).
+  logic core_up;
+
+  elh_rst_sync u_rst_sync_core (
+      .clk   (pclk),
+      .rst_n (core_rst_ni),
+      .rst_no(core_up)
+  );
+
+  // --------------------------------------------------------------------------
   // Handshake state
   // --------------------------------------------------------------------------
   // After reset, and after an access abandoned because the core went into
@@ -64,17 +84,52 @@ module elh_apb_bridge #(
   // ago. The settle count covers the synchronizer delay both ways, so a new
   // request never meets the acknowledge of an old one. SettleCycles pclk
   // periods must exceed three clk periods plus three pclk periods.
+  //
+  // Asynchronous inputs of the decisions. Every input of the state machine
+  // is a pclk flop or an APB input except respond_q, whose clear (core_up
+  // low) falls at any point of a pclk cycle and holds for at least the two
+  // pclk edges that lost_sync takes to follow. lost_q and core_up, which
+  // also change at any point of a cycle, reach no decision: lost_q is read
+  // through lost_sync only, and core_up drives only the asynchronous set of
+  // lost_q and clear of respond_q. respond_q is read in two places:
+  //  * PREADY in StRespond. The master samples one bit: it sees the core's
+  //    response (PSLVERR and PRDATA are registers that do not depend on
+  //    respond_q) or PREADY low, in which case the access completes later
+  //    in StAbandon with PSLVERR.
+  //  * The StRespond decision, which goes to StDrain with respond_q and
+  //    otherwise stays in StRespond, or with lost_sync goes to StAbandon.
+  //    lost_sync is a synchronized flop, so in one cycle the choice is
+  //    StDrain (110) against StRespond (100), bit 1 alone, or StDrain (110)
+  //    against StAbandon (111), bit 0 alone. Whichever way that bit resolves,
+  //    the state is one of the two. StDrain after an access whose PREADY the
+  //    master saw low meets the same access in StIdle, with alive_sync low
+  //    or lost_sync high, so it completes with PSLVERR in StAbandon or waits
+  //    there; StAbandon after an access that the master completed answers
+  //    only the next access phase, which falls in the core reset and would
+  //    be refused as well. The registers written in StRespond, respond_q
+  //    and abandoned_q, are written without reading respond_q.
+  // The attribute keeps this encoding, as Yosys would recode the state
+  // one-hot and give the choice to two flops.
+  (* fsm_encoding = "none" *)
   state_e               state_q;
   logic   [SettleW-1:0] settle_q;
   logic                 abandoned_q;
   logic                 req_q;
   logic   [  DataW-1:0] rdata_q;
   logic                 err_q;
+  logic                 respond_q;
+  logic                 lost_q;
+  logic                 lost_sync;
+  logic                 respond_rst_n;
+  logic                 respond_step;
   logic                 handshake_idle;
   logic                 access_phase;
 
   assign handshake_idle = !ack_sync && !busy_sync;
   assign access_phase   = apb_req_i.psel && apb_req_i.penable;
+
+  // the acknowledge taken, unless the core was lost first
+  assign respond_step   = state_q == StRequest && !lost_sync && alive_sync && ack_sync;
 
   always_ff @(posedge pclk or negedge presetn) begin
     if (!presetn) begin
@@ -94,36 +149,45 @@ module elh_apb_bridge #(
           end
         end
 
+        // A core in reset is answered at once. Once the flag has cleared,
+        // an access waits with PREADY low until the core is alive again,
+        // which takes a few core cycles after the flag is seen low there.
         StIdle: begin
-          if (apb_req_i.psel && alive_sync) begin
+          if (apb_req_i.psel && !alive_sync && lost_sync) begin
+            state_q     <= StAbandon;
+            abandoned_q <= 1'b0;
+          end else if (apb_req_i.psel && alive_sync && !lost_sync) begin
             state_q <= StRequest;
             req_q   <= 1'b1;
-          end else if (apb_req_i.psel) begin
-            state_q     <= StRespond;
-            abandoned_q <= 1'b0;
-            rdata_q     <= '0;
-            err_q       <= 1'b1;
           end
         end
 
-        // an acknowledge wins over a core reset seen in the same cycle
+        // a core reset wins over an acknowledge seen in the same cycle
         StRequest: begin
-          if (ack_sync) begin
-            state_q     <= StRespond;
-            abandoned_q <= 1'b0;
-            req_q       <= 1'b0;
-            rdata_q     <= core_err_i ? '0 : core_rdata_i;
-            err_q       <= core_err_i;
-          end else if (!alive_sync) begin
-            state_q     <= StRespond;
+          if (lost_sync || !alive_sync) begin
+            state_q     <= StAbandon;
             abandoned_q <= 1'b1;
             req_q       <= 1'b0;
-            rdata_q     <= '0;
-            err_q       <= 1'b1;
+          end else if (ack_sync) begin
+            state_q <= StRespond;
+            req_q   <= 1'b0;
+            rdata_q <= core_err_i ? '0 : core_rdata_i;
+            err_q   <= core_err_i;
           end
         end
 
         StRespond: begin
+          if (access_phase && respond_q) begin
+            state_q <= StDrain;
+          end else if (lost_sync) begin
+            state_q <= StAbandon;
+          end
+          if (lost_sync) begin
+            abandoned_q <= 1'b1;
+          end
+        end
+
+        StAbandon: begin
           if (access_phase) begin
             state_q  <= abandoned_q ? StSettle : StDrain;
             settle_q <= '0;
@@ -142,15 +206,64 @@ module elh_apb_bridge #(
   end
 
   // --------------------------------------------------------------------------
+  // Core lost
+  // --------------------------------------------------------------------------
+  // Set while the core is in reset, the set winning, and cleared in every
+  // cycle in which the bridge is idle once core_up is high. The APB reset
+  // leaves it alone, as the state of the core does not change. It changes at
+  // any point of a pclk cycle, so it is read only through lost_sync.
+  //
+  // lost_sync resets to 1: after an APB reset the bridge does not know
+  // whether the core was reset meanwhile, and 1 only makes an access wait in
+  // StIdle, never start on a flag not yet seen. The settle time after the APB
+  // reset refills the synchronizer from lost_q long before StIdle.
+  always_ff @(posedge pclk or negedge core_up) begin
+    if (!core_up) begin
+      lost_q <= 1'b1;
+    end else if (state_q == StIdle) begin
+      lost_q <= 1'b0;
+    end
+  end
+
+  assign lost_o = lost_q;
+
+  elh_sync #(
+      .Width     (1),
+      .ResetValue(1'b1)
+  ) u_sync_lost (
+      .clk  (pclk),
+      .rst_n(presetn),
+      .d_i  (lost_q),
+      .q_o  (lost_sync)
+  );
+
+  // --------------------------------------------------------------------------
+  // Ready for the response
+  // --------------------------------------------------------------------------
+  // Set with the step to StRespond and cleared when the access completes or
+  // leaves StRespond otherwise. The core reset clears it at once, so PREADY
+  // never rises on a response taken across a core reset. Both clear inputs
+  // are released on pclk, core_up by its reset synchronizer and presetn by
+  // the one in the top level.
+  assign respond_rst_n = core_up && presetn;
+
+  always_ff @(posedge pclk or negedge respond_rst_n) begin
+    if (!respond_rst_n) begin
+      respond_q <= 1'b0;
+    end else if (state_q == StRequest) begin
+      respond_q <= respond_step;
+    end else if (state_q != StRespond || access_phase || lost_sync) begin
+      respond_q <= 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Payload
   // --------------------------------------------------------------------------
-  always_ff @(posedge pclk or negedge presetn) begin
-    if (!presetn) begin
-      addr_o  <= '0;
-      wdata_o <= '0;
-      strb_o  <= '0;
-      write_o <= 1'b0;
-    end else if (state_q == StIdle && apb_req_i.psel) begin
+  // Data, loaded only at the start of an access and cleared by neither reset,
+  // so an APB reset never changes a word the core may be capturing.
+  always_ff @(posedge pclk) begin
+    if (state_q == StIdle && apb_req_i.psel) begin
       addr_o  <= apb_req_i.paddr;
       wdata_o <= apb_req_i.pwdata;
       strb_o  <= apb_req_i.pstrb;
@@ -163,11 +276,17 @@ module elh_apb_bridge #(
   // --------------------------------------------------------------------------
   // Response
   // --------------------------------------------------------------------------
+  // Only PREADY reads respond_q. PSLVERR and PRDATA come from pclk registers
+  // and the state, so the master samples one whole outcome.
+  logic own_error;
+
+  assign own_error = state_q == StAbandon;
+
   always_comb begin
     apb_rsp_o         = '0;
-    apb_rsp_o.pready  = state_q == StRespond && access_phase;
-    apb_rsp_o.pslverr = state_q == StRespond && access_phase && err_q;
-    apb_rsp_o.prdata  = rdata_q;
+    apb_rsp_o.pready  = access_phase && ((state_q == StRespond && respond_q) || own_error);
+    apb_rsp_o.pslverr = access_phase && ((state_q == StRespond && err_q) || own_error);
+    apb_rsp_o.prdata  = own_error ? '0 : rdata_q;
   end
 
   // --------------------------------------------------------------------------
@@ -207,6 +326,20 @@ module elh_apb_bridge #(
       && $stable(
       {apb_req_i.paddr, apb_req_i.pwrite}
   ));
+  a_own_error :
+  assert property (@(posedge pclk) disable iff (!presetn)
+    apb_rsp_o.pready && state_q == StAbandon |-> apb_rsp_o.pslverr && apb_rsp_o.prdata == '0);
+  a_req_core_seen :
+  assert property (@(posedge pclk) disable iff (!presetn) $rose(
+      req_q
+  ) |-> $past(
+      alive_sync && !lost_sync
+  ));
+  a_respond_taken :
+  assert property (@(posedge pclk) disable iff (!presetn) respond_q |-> state_q == StRespond);
+  a_abandon_settles :
+  assert property (@(posedge pclk) disable iff (!presetn)
+    apb_rsp_o.pready && state_q == StAbandon && abandoned_q |=> state_q == StSettle);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -119,6 +119,7 @@ module elh_csr #(
   logic [DataW-1:0] bridge_wdata;
   logic [StrbW-1:0] bridge_strb;
   logic             bridge_write;
+  logic             bridge_lost;
   logic             ack_q;
   logic             busy_q;
   logic             alive_q;
@@ -131,6 +132,7 @@ module elh_csr #(
   ) u_bridge (
       .pclk        (pclk),
       .presetn     (presetn),
+      .core_rst_ni (rst_n),
       .apb_req_i   (apb_req_i),
       .apb_rsp_o   (apb_rsp_o),
       .req_o       (bridge_req),
@@ -138,6 +140,7 @@ module elh_csr #(
       .wdata_o     (bridge_wdata),
       .strb_o      (bridge_strb),
       .write_o     (bridge_write),
+      .lost_o      (bridge_lost),
       .core_ack_i  (ack_q),
       .core_busy_i (busy_q),
       .core_alive_i(alive_q),
@@ -146,6 +149,7 @@ module elh_csr #(
   );
 
   logic req_sync;
+  logic lost_sync;
 
   elh_sync #(
       .Width     (1),
@@ -155,6 +159,17 @@ module elh_csr #(
       .rst_n(rst_n),
       .d_i  (bridge_req),
       .q_o  (req_sync)
+  );
+
+  // Reset to 1, so the core waits for the flag as sampled after the release.
+  elh_sync #(
+      .Width     (1),
+      .ResetValue(1'b1)
+  ) u_sync_lost (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (bridge_lost),
+      .q_o  (lost_sync)
   );
 
   // --------------------------------------------------------------------------
@@ -175,15 +190,30 @@ module elh_csr #(
   // so an access that starts as the sweep ends is not refused on a stale
   // synchronized level. Ready stays low for the first cycle after reset,
   // before the ports report their sweep.
+  //
+  // alive_q rises only once the core may take a request: refill_q marks the
+  // cycles from the second after the reset release on, in which the
+  // synchronizers show levels sampled after the release, and alive_q then
+  // waits for a cycle with req_sync low and the bridge's core-lost flag
+  // cleared. The flag is cleared only while the bridge is idle and out of
+  // the core reset, so a request raised on a view of the core from before
+  // the reset is never captured, even when the reset and the refill end
+  // within the bridge's synchronizer delay (Section 3.4).
+  logic [1:0] refill_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweep_busy_q <= 1'b1;
+      refill_q     <= '0;
       alive_q      <= 1'b0;
       ready_q      <= 1'b0;
     end else begin
       sweep_busy_q <= any_sweep_busy;
-      alive_q      <= 1'b1;
-      ready_q      <= alive_q && !sweep_busy_q && !any_sweep_busy;
+      refill_q     <= {refill_q[0], 1'b1};
+      if (refill_q[1] && !req_sync && !lost_sync) begin
+        alive_q <= 1'b1;
+      end
+      ready_q <= alive_q && !sweep_busy_q && !any_sweep_busy;
     end
   end
 
@@ -191,10 +221,14 @@ module elh_csr #(
   // Captured access
   // --------------------------------------------------------------------------
   state_e             state_q;
+  logic               take_req;
   logic   [AddrW-1:0] cap_addr_q;
   logic   [DataW-1:0] cap_wdata_q;
   logic   [StrbW-1:0] cap_strb_q;
   logic               cap_write_q;
+
+  // A request is taken only while the core is alive.
+  assign take_req = state_q == StIdle && req_sync && alive_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -202,7 +236,7 @@ module elh_csr #(
       cap_wdata_q <= '0;
       cap_strb_q  <= '0;
       cap_write_q <= 1'b0;
-    end else if (state_q == StIdle && req_sync) begin
+    end else if (take_req) begin
       cap_addr_q  <= bridge_addr;
       cap_wdata_q <= bridge_wdata;
       cap_strb_q  <= bridge_strb;
@@ -441,20 +475,16 @@ module elh_csr #(
       state_q <= StIdle;
       busy_q  <= 1'b0;
       ack_q   <= 1'b0;
-      rdata_q <= '0;
-      err_q   <= 1'b0;
     end else begin
       unique case (state_q)
         StIdle: begin
-          if (req_sync) begin
+          if (take_req) begin
             state_q <= StDecode;
             busy_q  <= 1'b1;
           end
         end
 
         StDecode: begin
-          rdata_q <= dec_err ? '0 : dec_rdata;
-          err_q   <= dec_err;
           unique case (dec_op)
             OpTableUpdate: state_q <= StWaitCopy;
             OpTableRead:   state_q <= StWaitRead;
@@ -472,14 +502,12 @@ module elh_csr #(
         StWaitRead: begin
           if (table_read_done) begin
             state_q <= StAck;
-            rdata_q <= table_read_data;
           end
         end
 
         StWaitCount: begin
           if (count_done) begin
             state_q <= StAck;
-            rdata_q <= count_snapshot[DataW-1:0];
           end
         end
 
@@ -495,6 +523,32 @@ module elh_csr #(
         default: state_q <= StIdle;
       endcase
     end
+  end
+
+  // Response. Data, loaded only before the acknowledge rises and cleared by
+  // neither reset: the bridge may still sample it on a synchronized
+  // acknowledge for two pclk edges after a core reset cleared ack_q. Each
+  // load is made on a step into StAck, and ack_q rises at the earliest one
+  // cycle later, from StAck, so the response is stable for at least one
+  // core cycle before the acknowledge (a_response_before_ack).
+  always_ff @(posedge clk) begin
+    unique case (state_q)
+      StDecode: begin
+        rdata_q <= dec_err ? '0 : dec_rdata;
+        err_q   <= dec_err;
+      end
+      StWaitRead: begin
+        if (table_read_done) begin
+          rdata_q <= table_read_data;
+        end
+      end
+      StWaitCount: begin
+        if (count_done) begin
+          rdata_q <= count_snapshot[DataW-1:0];
+        end
+      end
+      default: ;
+    endcase
   end
 
   // --------------------------------------------------------------------------
@@ -769,6 +823,31 @@ module elh_csr #(
     commit_read_o != '0 |-> decode_now && !cap_write_q ##1 !err_q);
   a_count_done_expected :
   assert property (@(posedge clk) disable iff (!rst_n) count_done |-> state_q == StWaitCount);
+  // No request is captured before alive_q, which rises only after a refilled
+  // cycle with the request low (Section 3.4).
+  a_capture_alive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_q == StIdle && !alive_q |=> state_q == StIdle);
+  a_alive_req_low :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      alive_q
+  ) |-> $past(
+      refill_q[1] && !req_sync && !lost_sync
+  ));
+  a_response_before_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      ack_q
+  ) |-> $past(
+      state_q == StAck
+  ) && $stable(
+      {rdata_q, err_q}
+  ));
+  // The bridge holds its payload while the request may be seen here, also
+  // across an APB reset (Section 3.4).
+  a_payload_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) req_sync |-> $stable(
+      {bridge_addr, bridge_wdata, bridge_strb, bridge_write}
+  ));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -348,8 +348,36 @@ module tb_csr;
   logic presetn;
   logic rst_n;
 
-  always #(PclkHalf) pclk = !pclk;
-  always #(ClkHalf) clk = !clk;
+  // The periods default to the parameters above. +clk_ps and +pclk_ps set
+  // them per run, and +pclk_phase_ps delays the first pclk edge, so that
+  // the edges of the two clocks never meet.
+  time  pclk_half = time'(PclkHalf);
+  time  clk_half = time'(ClkHalf);
+  time  pclk_phase = 0;
+  bit   clocks_set = 1'b0;
+
+  initial begin
+    int unsigned value;
+    if ($value$plusargs("pclk_ps=%d", value)) pclk_half = time'(value) / 2;
+    if ($value$plusargs("clk_ps=%d", value)) clk_half = time'(value) / 2;
+    if ($value$plusargs("pclk_phase_ps=%d", value)) pclk_phase = time'(value);
+    clocks_set = 1'b1;
+  end
+
+  // The clock delays are never zero, but Verilator cannot see that
+  /* verilator lint_off ZERODLY */
+
+  initial begin
+    wait (clocks_set);
+    if (pclk_phase != 0) #(pclk_phase);
+    forever #(pclk_half) pclk = !pclk;
+  end
+
+  initial begin
+    wait (clocks_set);
+    forever #(clk_half) clk = !clk;
+  end
+  /* verilator lint_on ZERODLY */
 
   elh_rst_sync u_rst_sync_apb (
       .clk   (pclk),
@@ -2548,6 +2576,901 @@ module tb_csr;
   endtask
 
   // --------------------------------------------------------------------------
+  // Resets against the handshake of the register bridge (Sections 3.3, 3.4)
+  // --------------------------------------------------------------------------
+  // These tests run with the clock periods of their plusargs. Every reset
+  // they assert lies at least EdgeGap ps away from every clock edge, so that
+  // no reset shares a time step with an edge. A failed check is printed as
+  // a CASE line and the test goes on, so that one run gives every offset
+  // that fails; the verdict then gives their number and the first of them.
+  // The delays below are never zero, but Verilator cannot see that.
+  /* verilator lint_off ZERODLY */
+  localparam time EdgeGap = 5;
+  // Core cycles from a core reset release to the checks after the sweep, and
+  // to the start of the next trial
+  localparam int unsigned TrialCheckCycles = SweepCycles + 12;
+  localparam int unsigned TrialCycles = SweepCycles + 12 + 200;
+  localparam int SweepCntPort = int'(P) - 1;
+  localparam int SweepCntIndex = 3;
+  localparam int unsigned SweepCntEvents = 37;
+  localparam logic [31:0] SweepAdaptValue = 32'h1B2C_3D0E;
+
+  typedef enum int {
+    KindReadId,
+    KindReadCounter,
+    KindWriteAdapt,
+    NumRstKinds
+  } rst_kind_e;
+
+  localparam string RstKindNames[NumRstKinds] = '{"read of ID", "read of CNT", "write of ADAPT"};
+
+  // Result of the last apb_timed transfer
+  bit                 timed_done = 1'b0;
+  bit                 timed_err = 1'b0;
+  logic        [31:0] timed_rdata = '0;
+  time                timed_start = 0;
+  time                timed_complete = 0;
+  int unsigned        timed_complete_cycle = 0;
+  // pclk cycles of the transfer with PSLVERR high and PREADY low
+  int unsigned        timed_err_early = 0;
+
+  time                rst_fall_time = 0;
+  int unsigned        rst_fall_cycle = 0;
+  time                grid_ps = 1;
+  int unsigned        release_cycle = 0;
+  int unsigned        case_count = 0;
+  string              first_case = "";
+
+  always @(negedge rst_n) begin
+    rst_fall_time  = $time;
+    rst_fall_cycle = clk_cycles;
+  end
+
+  task automatic report_case(string text);
+    string line;
+    line = $sformatf(
+        "%s seed %0d clk_ps %0d pclk_ps %0d pclk_phase_ps %0d: %s",
+        test_name,
+        seed,
+        2 * clk_half,
+        2 * pclk_half,
+        pclk_phase,
+        text
+    );
+    case_count++;
+    if (case_count == 1) first_case = line;
+    $display("CASE %s", line);
+  endtask
+
+  // Least common multiple of the two periods, after which both clocks
+  // repeat their edges
+  function automatic time clock_grid();
+    time a;
+    time b;
+    time t;
+    a = 2 * clk_half;
+    b = 2 * pclk_half;
+    while (b != 0) begin
+      t = a % b;
+      a = b;
+      b = t;
+    end
+    return (2 * clk_half) / a * (2 * pclk_half);
+  endfunction
+
+  function automatic bit near_edge(time t, time first, time half);
+    time r;
+    if (t < first) return first - t < EdgeGap;
+    r = (t - first) % half;
+    return r < EdgeGap || half - r < EdgeGap;
+  endfunction
+
+  // The first time from t on that lies EdgeGap ps away from every edge
+  function automatic time off_edges(time t);
+    while (near_edge(t, 0, clk_half) || near_edge(t, pclk_phase, pclk_half)) t += 7;
+    return t;
+  endfunction
+
+  // One transfer as apb_raw, with the response sampled 1 ps before each
+  // rising pclk edge, so that the edge that completes the transfer is known
+  // to the picosecond. timed_done stays 0 when apb_abort cuts it off.
+  // PSLVERR while PREADY is low is counted for the caller to judge, because
+  // Section 3.4 allows one such cycle after a core reset.
+  task automatic apb_timed(input bit write, input logic [15:0] addr, input logic [31:0] wdata);
+    int unsigned waited;
+    timed_err_early = 0;
+    timed_done      = 1'b0;
+    timed_err       = 1'b0;
+    timed_rdata     = '0;
+    timed_complete  = 0;
+    @(posedge pclk);
+    timed_start = $time;
+    if (apb_abort) return;
+    apb_req.psel    <= 1'b1;
+    apb_req.penable <= 1'b0;
+    apb_req.pwrite  <= write;
+    apb_req.paddr   <= addr;
+    apb_req.pwdata  <= write ? wdata : 32'h0;
+    apb_req.pstrb   <= write ? 4'hF : 4'h0;
+    apb_req.pprot   <= 3'(seed);
+    @(posedge pclk);
+    if (apb_abort) return;
+    apb_req.penable <= 1'b1;
+    waited = 0;
+    forever begin
+      @(negedge pclk);
+      #(pclk_half - 1);
+      if (apb_abort) return;
+      if (apb_rsp.pready === 1'b1) break;
+      if (apb_rsp.pslverr === 1'b1) timed_err_early++;
+      waited++;
+      if (waited > AccessTimeout) fail($sformatf("access to 0x%04h never completed", addr));
+    end
+    timed_rdata = apb_rsp.prdata;
+    timed_err   = apb_rsp.pslverr;
+    @(posedge pclk);
+    if (apb_abort) return;
+    apb_req.psel    <= 1'b0;
+    apb_req.penable <= 1'b0;
+    timed_complete       = $time;
+    timed_complete_cycle = clk_cycles;
+    last_done_time       = $time;
+    timed_done           = 1'b1;
+  endtask
+
+  // Asserts the raw core reset at time t and releases it hold_cycles falling
+  // clk edges later, at the first falling edge whose time is a multiple of
+  // the clock grid, so that the time line after every release is the same.
+  task automatic core_reset_at(time t, int hold_cycles);
+    if (t > $time) #(t - $time);
+    rst_n_raw = 1'b0;
+    ref_reset();
+    ref_wr_pulses   = 0;
+    ref_swap_pulses = 0;
+    repeat (hold_cycles) @(negedge clk);
+    while ($time % grid_ps != 0) @(negedge clk);
+    core_release_time = $time;
+    wr_pulses         = 0;
+    swap_pulses       = 0;
+    rst_n_raw         = 1'b1;
+    release_cycle     = clk_cycles;
+  endtask
+
+  task automatic wait_until_cycle(int unsigned cycle, string what);
+    if (clk_cycles > cycle) begin
+      fail($sformatf("%s ran %0d core cycles past its slot", what, clk_cycles - cycle));
+    end
+    while (clk_cycles < cycle) @(posedge clk);
+  endtask
+
+  // A rising pclk edge at the same time modulo the clock grid on every call
+  task automatic align_to_grid();
+    do @(posedge pclk); while ((($time - pclk_phase - pclk_half) % grid_ps) != 0);
+  endtask
+
+  // A read checked against the model, reported as a case when it differs.
+  // The model then takes the value read, so that later checks stand alone.
+  task automatic soft_read(logic [15:0] addr, string label);
+    logic [31:0] rdata;
+    logic [31:0] exp_rdata;
+    logic [31:0] unused;
+    bit          err;
+    bit          exp_err;
+    apb_raw(1'b0, addr, 32'h0, 4'h0, rdata, err);
+    exp_err = ref_access(1'b0, addr, 32'h0, 4'h0, exp_rdata, 1'b0);
+    if (err != exp_err || !err && rdata != exp_rdata) begin
+      report_case($sformatf(
+                  "%s: read of 0x%04h completed at cycle %0d, expected PSLVERR %0d PRDATA 0x%08h, seen PSLVERR %0d PRDATA 0x%08h",
+                  label,
+                  addr,
+                  clk_cycles,
+                  exp_err,
+                  exp_rdata,
+                  err,
+                  rdata
+                  ));
+      if (!err) void'(ref_access(1'b1, addr, rdata, 4'hF, unused, 1'b1));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // core_reset_sweep
+  // --------------------------------------------------------------------------
+  int unsigned sweep_trials = 0;
+  int unsigned sweep_expect_err = 0;
+  int unsigned sweep_expect_ok = 0;
+  int unsigned sweep_late[NumRstKinds];
+  int unsigned sweep_firsts = 0;
+  int unsigned sweep_drift = 0;
+
+  function automatic logic [15:0] kind_addr(rst_kind_e kind);
+    case (kind)
+      KindReadId:      return RegId;
+      KindReadCounter: return reg_counter(SweepCntPort, SweepCntIndex);
+      default:         return setting_addr(SetAdapt);
+    endcase
+  endfunction
+
+  // One trial: the access of its kind and a core reset d ps after PSEL rose,
+  // or two core cycles after the access completed when measure is set. took
+  // returns the time from PSEL to the completing edge. The trial starts a
+  // fixed number of core cycles after the previous release, which lies on
+  // the clock grid, so that an undisturbed access takes the same time in
+  // every trial.
+  task automatic reset_trial(rst_kind_e kind, int trial, bit measure, time d, time t0,
+                             output time took);
+    logic        [15:0] addr;
+    bit                 write;
+    logic        [31:0] exp_rdata;
+    logic        [31:0] after_rdata;
+    logic        [31:0] rdata;
+    logic        [31:0] first_rdata;
+    bit                 first_err;
+    bit                 first_run;
+    bit                 err;
+    time                t_assert;
+    int unsigned        assert_cycle;
+    int                 outcome;
+    string              where;
+
+    addr  = kind_addr(kind);
+    write = kind == KindWriteAdapt;
+
+    wait_until_cycle(release_cycle + TrialCycles, "checks after the sweep");
+    if (kind == KindReadCounter) begin
+      drive_events(IncOne, SweepCntEvents, SweepCntPort, SweepCntIndex);
+      settle_counters();
+      if (model_count[SweepCntPort][SweepCntIndex] != 64'(SweepCntEvents)) begin
+        fail("counter events of the trial were not driven as planned");
+      end
+    end
+    exp_rdata = kind == KindReadId ? 32'h454C_4801 : model_count[SweepCntPort][SweepCntIndex][31:0];
+
+    timed_done = 1'b0;
+    first_run = 1'b0;
+    first_err = 1'b0;
+    first_rdata = '0;
+    assert_cycle = 0;
+    fork
+      apb_timed(write, addr, SweepAdaptValue);
+      begin
+        @(posedge pclk);
+        if (measure) begin
+          wait (timed_done);
+          t_assert = off_edges($time + 4 * clk_half);
+        end else begin
+          t_assert = off_edges($time + d);
+        end
+        if (t_assert > $time) #(t_assert - $time);
+        assert_cycle = clk_cycles;
+        core_reset_at(t_assert, 1 + trial % 4);
+        // an access in the first pclk cycle after the core reset ends
+        @(posedge rst_n);
+        if (timed_done) begin
+          first_run = 1'b1;
+          apb_raw(write, addr, SweepAdaptValue ^ 32'h0101_0101, 4'hF, first_rdata, first_err);
+        end
+      end
+    join
+    if (!timed_done) fail("trial access did not complete");
+    if (rst_fall_time != t_assert) fail("rst_n did not fall with the raw core reset");
+    took = timed_complete - timed_start;
+    sweep_trials++;
+
+    // in progress when rst_n fell: PSLVERR, completed before: normal. A
+    // reset in the last picosecond before the completing edge may go
+    // either way.
+    if (rst_fall_time < timed_complete) outcome = 1;
+    else outcome = 0;
+    if (rst_fall_time > timed_complete - 1 && rst_fall_time <= timed_complete) outcome = 2;
+    if (outcome == 1) sweep_expect_err++;
+    if (outcome == 0) sweep_expect_ok++;
+    if (measure) begin
+      where = $sformatf(
+          "%s, core reset at cycle %0d, %0d ps after PSEL and after the access completed at cycle %0d",
+          RstKindNames[kind],
+          assert_cycle,
+          rst_fall_time - timed_start,
+          timed_complete_cycle
+      );
+    end else begin
+      where = $sformatf(
+          "%s, core reset at cycle %0d, %0d ps after PSEL, %.2f core cycles before the undisturbed PREADY edge (%0d ps after PSEL), access completed at cycle %0d, %0d ps after PSEL",
+          RstKindNames[kind],
+          assert_cycle,
+          rst_fall_time - timed_start,
+          (real'(t0) - real'(rst_fall_time - timed_start)) / real'(2 * clk_half),
+          t0,
+          timed_complete_cycle,
+          took
+      );
+      if (outcome == 1 && t0 > rst_fall_time - timed_start &&
+          t0 - (rst_fall_time - timed_start) <= 4 * 2 * clk_half) begin
+        sweep_late[kind]++;
+      end
+      if (outcome == 0 && took != t0) sweep_drift++;
+    end
+
+    // Section 3.4: within three pclk cycles of the reset, or in the first
+    // access phase if that comes later. The flag is set between two edges
+    // and passes two flops, so PREADY rises within three cycles and the
+    // completing edge is at the latest the fourth edge after the reset.
+    if (outcome == 1 && timed_complete > rst_fall_time + 8 * pclk_half &&
+        timed_complete > timed_start + 4 * pclk_half) begin
+      report_case($sformatf(
+                  "%s: expected completion by the fourth pclk edge after the core reset, seen %0d ps after it",
+                  where,
+                  timed_complete - rst_fall_time
+                  ));
+    end
+    if (timed_err_early > (outcome == 0 ? 0 : 1)) begin
+      report_case($sformatf(
+                  "%s: PSLVERR high with PREADY low in %0d pclk cycles, expected %s",
+                  where,
+                  timed_err_early,
+                  outcome == 0 ? "none" : "at most one"
+                  ));
+    end
+    if (outcome == 1 && !(timed_err && timed_rdata == 32'h0)) begin
+      report_case($sformatf(
+                  "%s: expected PSLVERR 1 PRDATA 0x00000000, seen PSLVERR %0d PRDATA 0x%08h",
+                  where,
+                  timed_err,
+                  timed_rdata
+                  ));
+    end
+    if (outcome == 0 && (timed_err || !write && timed_rdata != exp_rdata)) begin
+      report_case($sformatf(
+                  "%s: expected PSLVERR 0%s, seen PSLVERR %0d PRDATA 0x%08h",
+                  where,
+                  write ? "" : $sformatf(
+                      " PRDATA 0x%08h", exp_rdata
+                  ),
+                  timed_err,
+                  timed_rdata
+                  ));
+    end
+    if (outcome == 2 && !(timed_err && timed_rdata == 32'h0) &&
+        (timed_err || !write && timed_rdata != exp_rdata)) begin
+      report_case($sformatf(
+                  "%s: expected PSLVERR 1 PRDATA 0 or a normal completion, seen PSLVERR %0d PRDATA 0x%08h",
+                  where,
+                  timed_err,
+                  timed_rdata
+                  ));
+    end
+    if (first_run) begin
+      sweep_firsts++;
+      if (!(first_err && first_rdata == 32'h0)) begin
+        report_case($sformatf(
+                    "%s: %s in the first pclk cycle after the core reset ended, expected PSLVERR 1 PRDATA 0x00000000, seen PSLVERR %0d PRDATA 0x%08h",
+                    where,
+                    RstKindNames[kind],
+                    first_err,
+                    first_rdata
+                    ));
+      end
+    end
+
+    // the first access after the sweep completes normally with reset data
+    wait_until_cycle(release_cycle + TrialCheckCycles, "trial");
+    after_rdata = kind == KindReadId ? 32'h454C_4801 :
+                  kind == KindReadCounter ? 32'h0 : ref_setting[SetAdapt];
+    apb_raw(1'b0, addr, 32'h0, 4'h0, rdata, err);
+    if (err || rdata != after_rdata) begin
+      report_case($sformatf(
+                  "%s: first read of 0x%04h after the sweep, at cycle %0d, expected PSLVERR 0 PRDATA 0x%08h, seen PSLVERR %0d PRDATA 0x%08h",
+                  where,
+                  addr,
+                  clk_cycles,
+                  after_rdata,
+                  err,
+                  rdata
+                  ));
+    end else begin
+      if (kind == KindReadCounter) begin
+        ref_snapshot = '0;
+        rd(reg_counter(SweepCntPort, SweepCntIndex, 1'b1));
+      end
+      if (kind != KindReadId) rd(RegId);
+      check_outputs();
+    end
+  endtask
+
+  task automatic test_core_reset_sweep();
+    grid_ps = clock_grid();
+    for (int k = 0; k < int'(NumRstKinds); k++) sweep_late[k] = 0;
+    // a first release on the grid starts the time line of the trials
+    core_reset_at(off_edges($time + 3 * clk_half), 3);
+    for (int k = 0; k < int'(NumRstKinds); k++) begin
+      rst_kind_e kind;
+      time       t0;
+      time       took;
+      time       cyc;
+      time       points[$];
+      kind = rst_kind_e'(k);
+      cyc  = 2 * clk_half;
+      reset_trial(kind, 0, 1'b1, 0, 0, t0);
+      $display(
+          "NOTE undisturbed %s completes %0d ps (%.2f core cycles, %.2f pclk cycles) after PSEL",
+          RstKindNames[kind], t0, real'(t0) / real'(cyc), real'(t0) / real'(2 * pclk_half));
+
+      // every core cycle of the access at two points, then the last five
+      // cycles before PREADY and one after it in eighths of a cycle
+      points.delete();
+      for (time c = 0; c <= t0 / cyc + 1; c++) begin
+        points.push_back(c * cyc + cyc * 3 / 10);
+        points.push_back(c * cyc + cyc * 8 / 10);
+      end
+      for (int j = 0; j <= 48; j++) begin
+        if (t0 + time'(j) * cyc / 8 >= 5 * cyc) points.push_back(t0 - 5 * cyc + time'(j) * cyc / 8);
+      end
+      foreach (points[i]) reset_trial(kind, i + 1, 1'b0, points[i], t0, took);
+    end
+
+    $display(
+        "NOTE %0d trials, %0d expected PSLVERR, %0d a normal completion, %0d accesses in the first pclk cycle after a core reset, %0d undisturbed completions off the measured time",
+        sweep_trials, sweep_expect_err, sweep_expect_ok, sweep_firsts, sweep_drift);
+    for (int k = 0; k < int'(NumRstKinds); k++) begin
+      if (sweep_late[k] == 0) begin
+        fail($sformatf("no core reset fell in the last four core cycles of a %s", RstKindNames[k]));
+      end
+    end
+    if (sweep_expect_ok == 0 || sweep_firsts == 0) fail("sweep missed a class of trials");
+    if (case_count != 0)
+      fail($sformatf(
+           "%0d failed checks in %0d trials, the first: %s", case_count, sweep_trials, first_case));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // apb_reset_capture
+  // --------------------------------------------------------------------------
+  // An APB reset alone at every offset of a write. The write may be applied
+  // or not, never in part, nor to another register; the next access waits
+  // for the core and completes normally.
+  logic        [15:0] cap_target = '0;
+  logic        [31:0] cap_old = '0;
+  logic        [31:0] cap_new = '0;
+  bit                 cap_monitor = 1'b0;
+  bit                 cap_seen_new = 1'b0;
+  bit                 cap_reported = 1'b0;
+  int unsigned        cap_trials = 0;
+  int unsigned        cap_abandoned = 0;
+  int unsigned        cap_landed = 0;
+  int unsigned        cap_completed = 0;
+  // Of the abandoned accesses of one target: the latest presetn offset
+  // after PSEL without effect and the earliest with effect
+  time                cap_last_none = 0;
+  time                cap_first_applied = 0;
+  bit                 cap_any_none = 1'b0;
+  bit                 cap_any_applied = 1'b0;
+
+  function automatic void note_effect(bit applied, time offset);
+    if (applied) begin
+      if (!cap_any_applied || offset < cap_first_applied) cap_first_applied = offset;
+      cap_any_applied = 1'b1;
+    end else begin
+      if (!cap_any_none || offset > cap_last_none) cap_last_none = offset;
+      cap_any_none = 1'b1;
+    end
+  endfunction
+
+  function automatic void clear_effects();
+    cap_any_none    = 1'b0;
+    cap_any_applied = 1'b0;
+    cap_last_none   = 0;
+    cap_first_applied = 0;
+  endfunction
+
+  function automatic string effect_summary();
+    return $sformatf(
+        "abandoned with no effect at presetn offsets up to %s, with effect from %s",
+        cap_any_none ? $sformatf(
+            "%0d ps", cap_last_none
+        ) : "none",
+        cap_any_applied ? $sformatf(
+            "%0d ps", cap_first_applied
+        ) : "none"
+    );
+  endfunction
+
+  function automatic logic [31:0] target_output(logic [15:0] addr);
+    if (addr == RegOwn) return 32'(own.own_group) | (32'(own.own_router) << 16);
+    return field_to(
+        FldHintWeight, output_field(FldHintWeight)
+    ) | field_to(
+        FldDivert, output_field(FldDivert)
+    ) | field_to(
+        FldReturn, output_field(FldReturn)
+    ) | field_to(
+        FldWakeCost, output_field(FldWakeCost)
+    );
+  endfunction
+
+  // The core output of the target holds the old value until it takes the
+  // new one, in one step
+  always @(posedge clk) begin
+    if (cap_monitor && !cap_reported) begin
+      logic [31:0] value;
+      value = target_output(cap_target);
+      if (value != cap_old && value != cap_new || cap_seen_new && value == cap_old) begin
+        cap_reported = 1'b1;
+        report_case($sformatf(
+                    "write of 0x%08h to 0x%04h over 0x%08h, cut by presetn: the core output of the register shows 0x%08h at cycle %0d",
+                    cap_new,
+                    cap_target,
+                    cap_old,
+                    value,
+                    clk_cycles
+                    ));
+      end
+      if (value == cap_new) cap_seen_new = 1'b1;
+    end
+  end
+
+  function automatic void writable_regs(ref logic [15:0] regs[$]);
+    regs.delete();
+    regs.push_back(RegOwn);
+    regs.push_back(RegTblIndex);
+    for (int p = 0; p < P; p++) begin
+      regs.push_back(reg_port_cfg(p));
+      regs.push_back(reg_port_far(p));
+    end
+    for (int r = 0; r < int'(NumSettings); r++) regs.push_back(setting_addr(setting_reg_e'(r)));
+    regs.push_back(RegIrqEnable);
+    regs.push_back(RegWdCfg);
+    for (int r = 0; r < int'(MarkSets); r++) begin
+      regs.push_back(reg_mark_k(r));
+      regs.push_back(reg_mark_slope(r));
+    end
+  endfunction
+
+  // Takes the value read from the target into the model, as a write would
+  function automatic void take_value(logic [15:0] addr, logic [31:0] value);
+    logic [31:0] unused;
+    void'(ref_access(1'b1, addr, value, 4'hF, unused, 1'b1));
+  endfunction
+
+  task automatic capture_trial(logic [15:0] target, logic [15:0] other, int trial, bit measure,
+                               time d, time t0, output time took);
+    logic        [31:0] mask;
+    logic        [31:0] old_value;
+    logic        [31:0] new_value;
+    logic        [31:0] rdata;
+    logic        [15:0] regs         [$];
+    bit                 err;
+    bit                 resolved;
+    time                t_preset;
+    int unsigned        preset_cycle;
+    string              where;
+
+    mask = target == RegOwn ? MaskOwn : setting_mask(SetAdapt);
+    // old and new differ in every writable bit and neither is 0
+    do old_value = $urandom & mask; while (old_value == 0 || old_value == mask);
+    new_value = old_value ^ mask;
+    wr(target, old_value);
+    cap_target   = target;
+    cap_old      = old_value;
+    cap_new      = new_value;
+    cap_seen_new = 1'b0;
+    cap_reported = 1'b0;
+    cap_monitor  = 1'b1;
+
+    align_to_grid();
+    timed_done = 1'b0;
+    t_preset   = 0;
+    if (measure) begin
+      apb_timed(1'b1, target, new_value);
+    end else begin
+      fork
+        apb_timed(1'b1, target, new_value);
+        begin
+          @(posedge pclk);
+          t_preset = off_edges($time + d);
+          #(t_preset - $time);
+          presetn_raw  = 1'b0;
+          apb_abort    = 1'b1;
+          apb_req      = '0;
+          preset_cycle = clk_cycles;
+          repeat (1 + trial % 4) @(negedge pclk);
+          presetn_raw = 1'b1;
+          apb_abort   = 1'b0;
+        end
+      join
+    end
+    took = timed_complete - timed_start;
+    cap_trials++;
+    if (measure) begin
+      where = $sformatf("undisturbed write of 0x%08h to 0x%04h over 0x%08h", new_value, target,
+                        old_value);
+    end else begin
+      where = $sformatf(
+          "write of 0x%08h to 0x%04h over 0x%08h, presetn asserted at cycle %0d, %0d ps after PSEL (%.2f pclk cycles, the undisturbed write completes at %0d ps)%s",
+          new_value,
+          target,
+          old_value,
+          preset_cycle,
+          t_preset - timed_start,
+          real'(t_preset - timed_start) / real'(2 * pclk_half),
+          t0,
+          timed_done ? ", after the write completed" : ""
+      );
+    end
+    if (timed_done && timed_err)
+      report_case($sformatf("%s: the write completed with PSLVERR", where));
+    if (timed_done && timed_err_early != 0)
+      report_case($sformatf("%s: PSLVERR high with PREADY low", where));
+    if (timed_done) cap_completed++;
+    else cap_abandoned++;
+
+    // access B in the first pclk cycle after the release, of the raw reset
+    // or of the synchronized one
+    if (!measure && trial % 2 == 1) @(posedge presetn);
+    resolved = measure;
+    if (measure) take_value(target, new_value);
+    case (measure ? 3 : trial % 3)
+      0: begin
+        apb_raw(1'b0, target, 32'h0, 4'h0, rdata, err);
+        if (err || rdata != new_value && (rdata != old_value || timed_done)) begin
+          report_case($sformatf(
+                      "%s: access B, a read of it at cycle %0d, expected PSLVERR 0 and PRDATA 0x%08h%s, seen PSLVERR %0d PRDATA 0x%08h",
+                      where,
+                      clk_cycles,
+                      new_value,
+                      timed_done ? "" : $sformatf(
+                          " or 0x%08h", old_value
+                      ),
+                      err,
+                      rdata
+                      ));
+        end
+        if (!err) begin
+          take_value(target, rdata);
+          resolved = 1'b1;
+          if (rdata == new_value) cap_landed++;
+          if (!timed_done) note_effect(rdata == new_value, t_preset - timed_start);
+        end
+      end
+      1: soft_read(other, {where, ": access B"});
+      2: begin
+        logic [31:0] value;
+        value = $urandom;
+        apb_raw(1'b1, other, value, 4'hF, rdata, err);
+        if (err)
+          report_case($sformatf(
+                      "%s: access B, a write to 0x%04h, completed with PSLVERR", where, other));
+        else take_value(other, value);
+        soft_read(other, {where, ": read after access B"});
+      end
+      default: ;
+    endcase
+
+    // every writable register against the model
+    writable_regs(regs);
+    foreach (regs[i]) begin
+      if (regs[i] == target && !resolved) begin
+        apb_raw(1'b0, target, 32'h0, 4'h0, rdata, err);
+        if (err || rdata != new_value && (rdata != old_value || timed_done)) begin
+          report_case($sformatf(
+                      "%s: read back at cycle %0d, expected PSLVERR 0 and PRDATA 0x%08h%s, seen PSLVERR %0d PRDATA 0x%08h",
+                      where,
+                      clk_cycles,
+                      new_value,
+                      timed_done ? "" : $sformatf(
+                          " or 0x%08h", old_value
+                      ),
+                      err,
+                      rdata
+                      ));
+        end
+        if (!err) begin
+          take_value(target, rdata);
+          resolved = 1'b1;
+          if (rdata == new_value) cap_landed++;
+          if (!timed_done) note_effect(rdata == new_value, t_preset - timed_start);
+        end
+      end else begin
+        soft_read(regs[i], {where, ": read back"});
+      end
+    end
+    cap_monitor = 1'b0;
+    check_outputs();
+  endtask
+
+  // An APB reset alone during a low-word counter read, which waits in the
+  // core for its counter. The abandoned read may take its snapshot, of its
+  // own counter, or none: the next high-word read returns the high half of
+  // the counter read or of the previous snapshot, never that of a counter
+  // at another address (the decoys sit where cleared address bits lead).
+  localparam int CapCntPorts[4] = '{int'(P) - 1, 0, 0, int'(P) - 1};
+  localparam int CapCntIndex[4] = '{11, 0, 11, 0};
+  localparam logic [63:0] CapCntValues[4] = '{
+      64'h1111_2222_3333_4444,
+      64'hDEAD_0000_BEEF_0000,
+      64'hAAAA_0B0B_0C0C_0D0D,
+      64'hBBBB_0F0F_0E0E_0101
+  };
+  localparam int CapPrevPort = 1;
+  localparam int CapPrevIndex = 5;
+  localparam logic [63:0] CapPrevValue = 64'h5555_6666_7777_8888;
+  int unsigned cap_cnt_taken = 0;
+  time         cap_cnt_min = 0;
+  time         cap_cnt_max = 0;
+
+  task automatic capture_counter_trial(int trial, bit measure, time d, time t0, output time took);
+    logic        [31:0] rdata;
+    logic        [31:0] prev_high;
+    logic        [31:0] own_high;
+    bit                 err;
+    time                t_preset;
+    int unsigned        preset_cycle;
+    string              where;
+
+    own_high  = CapCntValues[0][63:32];
+    prev_high = CapPrevValue[63:32];
+    rd(reg_counter(CapPrevPort, CapPrevIndex));
+    align_to_grid();
+    timed_done   = 1'b0;
+    t_preset     = 0;
+    preset_cycle = 0;
+    if (measure) begin
+      apb_timed(1'b0, reg_counter(CapCntPorts[0], CapCntIndex[0]), 32'h0);
+    end else begin
+      fork
+        apb_timed(1'b0, reg_counter(CapCntPorts[0], CapCntIndex[0]), 32'h0);
+        begin
+          @(posedge pclk);
+          t_preset = off_edges($time + d);
+          #(t_preset - $time);
+          presetn_raw  = 1'b0;
+          apb_abort    = 1'b1;
+          apb_req      = '0;
+          preset_cycle = clk_cycles;
+          repeat (1 + trial % 4) @(negedge pclk);
+          presetn_raw = 1'b1;
+          apb_abort   = 1'b0;
+        end
+      join
+    end
+    took = timed_complete - timed_start;
+    cap_trials++;
+    if (measure) begin
+      where = $sformatf("undisturbed read of CNT[%0d][%0d]", CapCntPorts[0], CapCntIndex[0]);
+    end else begin
+      where = $sformatf(
+          "read of CNT[%0d][%0d] low word (0x%04h), presetn asserted at cycle %0d, %0d ps after PSEL (%.2f pclk cycles, the undisturbed read completes at %0d ps)%s",
+          CapCntPorts[0],
+          CapCntIndex[0],
+          reg_counter(
+              CapCntPorts[0], CapCntIndex[0]
+          ),
+          preset_cycle,
+          t_preset - timed_start,
+          real'(t_preset - timed_start) / real'(2 * pclk_half),
+          t0,
+          timed_done ? ", after the read completed" : ""
+      );
+    end
+    if (timed_done && timed_err_early != 0)
+      report_case($sformatf("%s: PSLVERR high with PREADY low", where));
+    if (timed_done) begin
+      cap_completed++;
+      if (cap_cnt_min == 0 || took < cap_cnt_min) cap_cnt_min = took;
+      if (took > cap_cnt_max) cap_cnt_max = took;
+      if (timed_err || timed_rdata != CapCntValues[0][31:0]) begin
+        report_case($sformatf(
+                    "%s: completed with PSLVERR %0d PRDATA 0x%08h, expected PSLVERR 0 PRDATA 0x%08h",
+                    where,
+                    timed_err,
+                    timed_rdata,
+                    CapCntValues[0][31:0]
+                    ));
+      end
+    end else begin
+      cap_abandoned++;
+    end
+
+    // access B, a high-word read in the first pclk cycle after the release
+    if (!measure && trial % 2 == 1) @(posedge presetn);
+    apb_raw(1'b0, reg_counter(2, 3, 1'b1), 32'h0, 4'h0, rdata, err);
+    if (err || rdata != own_high && (rdata != prev_high || timed_done)) begin
+      string seen_from;
+      seen_from = "";
+      for (int i = 1; i < 4; i++) begin
+        if (rdata == CapCntValues[i][63:32]) begin
+          seen_from = $sformatf(", the high half of CNT[%0d][%0d]", CapCntPorts[i], CapCntIndex[i]);
+        end
+      end
+      report_case($sformatf(
+                  "%s: access B, a high-word read at cycle %0d, expected PSLVERR 0 and PRDATA 0x%08h%s, seen PSLVERR %0d PRDATA 0x%08h%s",
+                  where,
+                  clk_cycles,
+                  own_high,
+                  timed_done ? "" : $sformatf(
+                      " or 0x%08h", prev_high
+                  ),
+                  err,
+                  rdata,
+                  seen_from
+                  ));
+    end
+    if (!err) ref_snapshot[63:32] = rdata;
+    if (!err && rdata == own_high && !timed_done) cap_cnt_taken++;
+    if (!err && !timed_done && !measure) note_effect(rdata == own_high, t_preset - timed_start);
+    soft_read(RegOwn, {where, ": read back"});
+    soft_read(setting_addr(SetAdapt), {where, ": read back"});
+    check_outputs();
+  endtask
+
+  task automatic test_apb_reset_counter();
+    time t0;
+    time took;
+    int  trial;
+    for (int i = 0; i < 4; i++) preload_counter(CapCntPorts[i], CapCntIndex[i], CapCntValues[i]);
+    preload_counter(CapPrevPort, CapPrevIndex, CapPrevValue);
+    clear_effects();
+    capture_counter_trial(0, 1'b1, 0, 0, t0);
+    $display(
+        "NOTE undisturbed read of CNT[%0d][%0d] completes %0d ps (%.2f pclk cycles, %.2f core cycles) after PSEL",
+        CapCntPorts[0], CapCntIndex[0], t0, real'(t0) / real'(2 * pclk_half),
+        real'(t0) / real'(2 * clk_half));
+    // two offsets in every pclk cycle up to half as long again as the read
+    trial = 1;
+    for (time d = pclk_half / 2; d < t0 + t0 / 2 + 4 * pclk_half; d += pclk_half) begin
+      capture_counter_trial(trial, 1'b0, d, t0, took);
+      trial++;
+    end
+    $display(
+        "NOTE counter reads completed in %0d to %0d ps, %0d abandoned reads took their snapshot, %s",
+        cap_cnt_min, cap_cnt_max, cap_cnt_taken, effect_summary());
+  endtask
+
+  task automatic test_apb_reset_capture();
+    logic [15:0] regs[$];
+    logic [15:0] targets[2];
+    grid_ps = clock_grid();
+    targets[0] = setting_addr(SetAdapt);
+    targets[1] = RegOwn;
+
+    // every writable register away from its reset value
+    writable_regs(regs);
+    foreach (regs[i]) wr(regs[i], $urandom);
+    check_outputs();
+
+    foreach (targets[t]) begin
+      time t0;
+      time took;
+      time step;
+      int  trial;
+      clear_effects();
+      capture_trial(targets[t], targets[1-t], 0, 1'b1, 0, 0, t0);
+      $display(
+          "NOTE undisturbed write of 0x%04h completes %0d ps (%.2f pclk cycles, %.2f core cycles) after PSEL",
+          targets[t], t0, real'(t0) / real'(2 * pclk_half), real'(t0) / real'(2 * clk_half));
+      // four offsets in every pclk cycle of the write and two cycles after it
+      step  = pclk_half / 2;
+      trial = 1;
+      for (time d = step / 2; d < t0 + 4 * pclk_half; d += step) begin
+        capture_trial(targets[t], targets[1-t], trial, 1'b0, d, t0, took);
+        trial++;
+      end
+      $display("NOTE write of 0x%04h %s", targets[t], effect_summary());
+    end
+    if (Cfg.en_counters) test_apb_reset_counter();
+    foreach (regs[i]) soft_read(regs[i], "final read back");
+    check_outputs();
+    $display(
+        "NOTE %0d trials, %0d accesses abandoned (%0d of the abandoned or completed writes seen applied by a read), %0d completed before presetn",
+        cap_trials, cap_abandoned, cap_landed, cap_completed);
+    if (cap_abandoned == 0 || cap_completed < 2) fail("APB resets missed a class of trials");
+    if (case_count != 0)
+      fail($sformatf(
+           "%0d failed checks in %0d trials, the first: %s", case_count, cap_trials, first_case));
+  endtask
+
+  /* verilator lint_on ZERODLY */
+
+  // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
   initial begin
@@ -2559,7 +3482,14 @@ module tb_csr;
     ref_swap_pulses = 0;
 
     // both resets fall before the first clock edge
-    #(PclkHalf / 3);
+    wait (clocks_set);
+    if (pclk_half < 2 || clk_half < 2 || 8 * pclk_half < 2 * clk_half) begin
+      fail($sformatf("pclk of %0d ps beyond four times clk of %0d ps", 2 * pclk_half, 2 * clk_half
+           ));
+    end
+    /* verilator lint_off ZERODLY */
+    #(pclk_half / 3);
+    /* verilator lint_on ZERODLY */
     presetn_raw = 1'b0;
     rst_n_raw   = 1'b0;
     repeat (4) @(negedge pclk);
@@ -2568,28 +3498,30 @@ module tb_csr;
     wait_ready();
 
     case (test_name)
-      "reset_values":     test_reset_values();
-      "read_write":       test_read_write();
-      "errors":           test_errors();
-      "not_ready":        test_not_ready();
-      "swap_wait":        test_swap_wait();
-      "table_write_wait": test_table_write_wait();
-      "table_read":       test_table_read();
-      "core_reset_wait":  test_core_reset_wait();
-      "apb_reset":        test_apb_reset();
-      "abandoned_write":  test_abandoned_write();
-      "settings":         test_settings();
-      "settings_reset":   test_settings_reset();
-      "random":           test_random();
-      "err_regs":         test_err_regs();
-      "counters":         test_counters();
-      "counter_snapshot": test_counter_snapshot();
-      "counter_live":     test_counter_live();
-      "counter_reset":    test_counter_reset();
-      "commit_regs":      test_commit_regs();
-      "mark_regs":        test_mark_regs();
-      "counter_marked":   test_counter_marked();
-      default:            fail($sformatf("unknown test %s", test_name));
+      "reset_values":      test_reset_values();
+      "read_write":        test_read_write();
+      "errors":            test_errors();
+      "not_ready":         test_not_ready();
+      "swap_wait":         test_swap_wait();
+      "table_write_wait":  test_table_write_wait();
+      "table_read":        test_table_read();
+      "core_reset_wait":   test_core_reset_wait();
+      "apb_reset":         test_apb_reset();
+      "abandoned_write":   test_abandoned_write();
+      "settings":          test_settings();
+      "settings_reset":    test_settings_reset();
+      "random":            test_random();
+      "err_regs":          test_err_regs();
+      "counters":          test_counters();
+      "counter_snapshot":  test_counter_snapshot();
+      "counter_live":      test_counter_live();
+      "counter_reset":     test_counter_reset();
+      "commit_regs":       test_commit_regs();
+      "mark_regs":         test_mark_regs();
+      "counter_marked":    test_counter_marked();
+      "core_reset_sweep":  test_core_reset_sweep();
+      "apb_reset_capture": test_apb_reset_capture();
+      default:             fail($sformatf("unknown test %s", test_name));
     endcase
 
     repeat (10) @(posedge pclk);
