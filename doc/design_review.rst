@@ -1131,3 +1131,113 @@ change was not kept, and no row below is built.
      - Not built. Comparing every room first and selecting one bit per
        column would cost about 150 cells per port instead of 240.
      - None, not built
+
+Register bridge across a reset of one domain
+============================================
+
+A core reset during an APB access could complete the access with OKAY and
+the reset value of the response, because the core cleared its response
+registers while their acknowledge was still crossing to ``pclk``, and an APB
+reset alone cleared the request payload while the core could be capturing
+it. The bridge was changed so that no payload or response register is
+cleared by a reset, and so that the ``pclk`` side learns of a core reset
+through its own reset synchronizer (specification, Section 3.4). One
+reviewer read the requirements and the changed text of Sections 3.1 to 3.4,
+12.1 and 13, worked cases at ``pclk`` periods of 750 and 4500 ps, and found
+the faults F3 to F9 in the first version of that text. F1 and F2 are the
+faults that started the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 9 35 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - F1
+     - A read of ID has its response loaded and its acknowledge raised. The
+       core reset falls one to three core cycles before PREADY would rise,
+       while the acknowledge is still in the ``pclk`` synchronizer. The
+       bridge takes the acknowledge and samples the cleared read data, so
+       the access completes with PSLVERR low and PRDATA 0.
+     - Serious
+     - The core's response registers are not reset. A reset synchronizer on
+       ``pclk`` of the core reset sets a core-lost flag and clears the
+       bridge's ready for the response at once.
+     - csr core_reset_sweep
+   * - F2
+     - presetn falls while the core captures the payload of a write. The 53
+       payload bits are cleared as they are sampled, so the core can write
+       wrong data to a wrong register.
+     - Serious
+     - The payload registers are not reset. The core samples them only
+       while its synchronized request is high.
+     - csr apb_reset_capture, a_payload_stable in elh_csr
+   * - F3
+     - The first version drove PSLVERR and the 32 PRDATA bits from the
+       asynchronous flag. A core reset just before the completing edge lets
+       the master take PSLVERR low with PRDATA partly cleared, an OKAY read
+       of a value that never existed.
+     - Serious
+     - Only PREADY depends on the asynchronously cleared ready. PRDATA comes
+       from a register and PSLVERR from the state, so the master sees the
+       whole response or waits for PSLVERR.
+     - csr core_reset_sweep (whole outcomes at every offset)
+   * - F4
+     - Formal preset (sweep of three cycles), ``pclk`` at 4500 ps. A write
+       waits with its request high, a short core reset ends and the sweep
+       ends before the bridge sees the flag. The core captures the request
+       after the sweep, and the write takes effect although it was waiting
+       when the core entered reset.
+     - Serious
+     - After a core reset the core raises its alive level only once its
+       synchronizer has refilled and it has seen the request level low, and
+       it captures a request only while alive.
+     - csr core_reset_short_sweep
+   * - F5
+     - The first version did not say how the ``pclk`` side knows that the
+       core has finished an abandoned access after an APB reset, and a
+       later access could complete with the acknowledge of the abandoned
+       one.
+     - Minor
+     - The design already returns a busy level, and the bridge waits the
+       settle time and for acknowledge and busy low. Section 3.4 now states
+       both.
+     - csr apb_reset (9), abandoned_write
+   * - F6
+     - An access that starts just before the sweep ends is captured after
+       it, so Section 12.1 could be read as asking for PSLVERR and Section
+       3.2 as asking for OKAY.
+     - Minor
+     - The core judges its reset and the sweep in the cycle in which it
+       captures the request (Section 3.4).
+     - csr not_ready (4)
+   * - F7
+     - The time in which an access completes during a long core reset, the
+       start of an access and the signal behind the ``pclk`` reset
+       synchronizer were not stated.
+     - Minor
+     - Section 3.4 defines the start of an access, names the core's
+       internal reset and gives when each case completes.
+     - csr core_reset_wait (8), core_reset_sweep
+   * - F8
+     - Registers without reset could leave PSLVERR or PRDATA unknown after
+       reset in the netlist test.
+     - Minor
+     - Only the registers that cross are left without reset. PRDATA,
+       PSLVERR and PREADY come from ``pclk`` registers reset by presetn.
+     - make pnr UNIT=elh_csr (reset test)
+   * - F9
+     - pclk had no clock in the SDC, so the bridge had no setup or hold
+       check and the crossings no bound, and the unit budgets of the SDC
+       gave a boundary about 4,100 ps of a 3,000 ps period and left a
+       sender's output hold 50 ps short of its receiver's assumption.
+     - Serious
+     - pclk is clocked at 750 ps, the crossings are bounded to one period
+       of the receiving clock, and each unit has its own sender, receiver
+       and through shares that fit every connection of the top (README,
+       Section 6.1). make synth and the layout check fail on an
+       unconstrained endpoint.
+     - make synth, make pnr

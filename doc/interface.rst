@@ -107,7 +107,8 @@ that the partner had placed on the cable are its own to discard. A flit
 presented while ``in_ready`` is low is not taken.
 
 ``in_ready`` is registered, so it rises in the cycle after the sweep ends,
-``groups`` cycles after the release (513 on the full and mid presets). The
+at the (``groups`` + 2)th rising edge of ``clk`` after ``rst_n`` rises (515
+on the full and mid presets, 7 on the formal preset). The
 first flit presented in the cycle in which ``in_ready`` rises is accepted. The
 first APB access that starts after the sweep ends completes normally.
 
@@ -125,6 +126,71 @@ synchronized handshake is idle and the core reports that it has finished
 the abandoned access. An access presented in the first ``pclk`` cycle after
 the release is therefore held with PREADY low until then, and then performed
 normally. It never completes with the result of the abandoned access.
+
+3.4 Register bridge
+-------------------
+
+An APB access crosses into the core clock domain as a request level with its
+payload (address, write data, strobes and direction), and returns as an
+acknowledge level with its response (read data and error). The core also
+returns a busy level, high from the core cycle in which it captures a
+request until it has finished the access and seen the request level fall,
+and an alive level, low while the core is in reset and until it may take a
+request. Each level passes a two-flop synchronizer. The bridge loads the
+payload when it starts an access and holds it until it starts the next one.
+The core loads the response at least one core cycle before it raises the
+acknowledge and holds it until its next access. Neither the payload nor the
+response is cleared by a reset, so a reset of one domain never changes a
+word that the other domain may be sampling. The levels are cleared by the
+reset of their own domain, and the synchronizer on the other side takes
+that change like any other.
+
+An access starts in the ``pclk`` cycle in which the bridge, idle, finds PSEL
+high. The core judges its own reset and the table sweep (Section 12.1) in
+the core cycle in which it captures the request. After a core reset the
+core raises its alive level only once its synchronizers have refilled and
+it has seen the request level low and the bridge's core-lost flag (below)
+cleared, which crosses to it through a two-flop synchronizer. A request that
+was high across a core reset, or that the bridge raised on a view of the
+core from before the reset, is therefore never performed.
+
+The ``pclk`` side learns of a core reset from a reset synchronizer on
+``pclk`` whose reset input is the core's internal reset, which asserts as
+soon as ``rst_n`` falls and releases two core cycles after it. While that
+synchronizer is asserted, two ``pclk`` registers are forced at once: a
+core-lost flag is set and the bridge's ready for the core's response is
+cleared. The flag is cleared in every cycle in which the bridge is idle and
+the core is out of reset. The bridge reads it through a two-flop
+synchronizer, and so completes an access with PSLVERR and PRDATA of 0 in
+the following cases.
+
+* The flag is seen and the core's alive level is low when the access
+  starts. The access completes in its first access phase.
+* The flag or a low alive level is seen while the access waits for the
+  core's acknowledge, or after the response has been taken but before the
+  access phase in which PREADY would rise. The access completes at the
+  latest at the fourth rising edge of ``pclk`` after ``rst_n`` falls, or in
+  its first access phase after that edge.
+
+An access that starts once the flag is seen clear, while the core is not yet
+alive again, waits with PREADY low until it is and is then performed. The
+flag is cleared at the earliest at the first ``pclk`` edge after the
+``pclk`` reset synchronizer releases, and is seen clear two edges later, so
+an access that starts within five ``pclk`` cycles of the core's internal
+release completes with PSLVERR. On the full and mid presets the table sweep
+lasts far longer. On the formal preset, whose sweep lasts four core cycles,
+such an access can start after the sweep has ended when the ``pclk`` period
+is longer than 2400 ps, and then completes with PSLVERR although Section 3.2
+has it complete normally.
+
+A core reset asserted within the setup time of the ``pclk`` edge that would
+complete an access with the core's response lets that access complete
+either with the response or, later, with PSLVERR. Only PREADY depends on the
+cleared ready, so the master sees one of the two whole outcomes. PSLVERR can
+then be high for up to three cycles while PREADY is low. After an access that
+completed with PSLVERR because of a core reset, the bridge waits the settle
+time of Section 3.1 and for its synchronized handshake to be idle before it
+starts another.
 
 4. Ports
 ========
@@ -188,6 +254,7 @@ The global signals are listed below.
 
 A flit is transferred in a cycle with valid and ready both high. The router
 holds ``out_valid`` and ``out_flit`` stable until the flit is taken. The
+link layer may hold ``out_ready`` low for any number of cycles. The
 upstream device may present a flit only against a credit (Section 6); it
 never needs to look at ``in_ready`` for flow control, because ``in_ready`` is
 high whenever the port can take flits. A flit presented while ``in_ready`` is
@@ -1234,7 +1301,8 @@ shadow copy of every port. A write to SWAP exchanges the roles of all copies
 at once. After a swap, every port copies its new active tables into its new
 shadow in the background, so the shadow always holds the active tables plus
 the writes made since the swap. Writes and the next swap wait until every
-port has finished the copy (STATUS bit 1).
+port has finished the copy (STATUS bit 1). A read of the shadow group table
+while the copy runs returns the entry as it was before or after its copy.
 
 8.2 Minimal route
 -----------------
@@ -1605,7 +1673,9 @@ and the first case of each kind is captured with its port by the error block
                                     below routers per group, its endpoint not below endpoints per
                                     router, its class differs from vc[2], its level is not allowed
                                     for the role of the ingress port (Table 8), or its nonmin bit is
-                                    set with an inter_group not below the number of groups.
+                                    set with an inter_group not below the number of groups. Its
+                                    body and tail flits are dropped with it and are not counted as
+                                    headless (counter 5).
    head on an open VC               a head flit that arrives on a VC whose previous packet has no tail
                                     yet is dropped as malformed. The flits that follow continue the
                                     open packet.
@@ -1724,7 +1794,8 @@ write, and leaves the scan pointers where they are.
 
 The watchdog only reports. It never drops or flushes a flit, because the
 only wait inside the router is for downstream credits on the VC's own output
-VC (Section 6.8), which the link partner must return.
+VC (Section 6.8) or for ``out_ready``, both of which the link partner must
+give.
 
 10. Sleep Handshake
 ===================
@@ -2094,7 +2165,9 @@ and has no effect when
 * PADDR[1:0] is not zero,
 * a write has PSTRB other than 4'hF,
 * the address is not mapped, or lies in a range reserved for a later release,
-* a port number is not below the number of ports,
+* the port of a PORT_CFG, PORT_FAR, COMMIT or counter address, or the read
+  port of TBL_INDEX when TBL_DATA is read, is not below the number of ports.
+  A TBL_INDEX write stores any read port,
 * TBL_DATA is accessed with a table select of 3 or an index beyond its table,
 * a read-only register or a counter is written,
 * the core is in reset or the table sweep is running, also when the core

@@ -406,6 +406,17 @@ described in Section 4.
                 core_reset_wait (8)              a waiting access completes with PSLVERR across a core reset
                 apb_reset (9), abandoned_write   APB reset at every offset of an access, and an abandoned
                 (10)                             write that waits for the copy (review cases DR11 and R6)
+                core_reset_sweep (25 to 31)      a core reset in every core cycle and every eighth of the
+                                                 last five of a read of ID, a counter read and an ADAPT
+                                                 write, pclk of 750 to 4500 ps: PSLVERR and PRDATA 0 when
+                                                 rst_n fell before the completing edge, normal when after
+                                                 it, PSLVERR in the first pclk cycle after the reset, reset
+                                                 values after the sweep
+                apb_reset_capture (32 to 34)     presetn at four offsets in every pclk cycle of an ADAPT
+                                                 or OWN write and of a counter read, pclk of 750 to 4500
+                                                 ps: all or nothing, every writable register read back, the
+                                                 snapshot of the counter read or none, the next access
+                                                 waits and completes normally
                 random (11, 12)                  random accesses against a register model
                 err_regs (15)                    error registers and their fields
                 commit_regs (20, 21)             ADAPT_LIMIT reset and read back, COMMIT reads with one
