@@ -99,30 +99,113 @@ if {$unconstrained > 0} {
   fail "$unconstrained unconstrained endpoints or unclocked register pins"
 }
 
+# ----------------------------------------------------------------------------
+# Through paths
+# ----------------------------------------------------------------------------
+# The SDC counts every boundary delay from the clock at one flop of the unit
+# (its reference pin), because the neighbours' flops sit on the same balanced
+# tree at the top. A set_max_delay between ports, which bounds a path straight
+# through the unit, adds that flop's clock latency to the input arrival but
+# not to the output's required time, although the neighbour that captures
+# the output is clocked as late as the one that launched the input. The slack
+# of such a path is therefore given back the reference pin's clock latency of
+# its clock at the same corner, as the hold check of the reference flop sees
+# it.
+set sdc_file [open $::env(RESULTS_DIR)/6_final.sdc r]
+set sdc_text [read $sdc_file]
+close $sdc_file
+
+array set reference {}
+foreach line [split $sdc_text "\n"] {
+  if {[string match "set_input_delay *-reference_pin*" $line] &&
+      [regexp {get_clocks \{([^\}]+)\}} $line -> clock_name] &&
+      ![info exists reference($clock_name)] &&
+      [regexp {\-reference_pin \[get_pins \{([^\}]+)\}\]} $line -> pin_name]} {
+    set reference($clock_name) $pin_name
+  }
+}
+
+proc reference_latency {clock_name corner} {
+  global reference
+  if {![info exists reference($clock_name)]} {
+    return 0.0
+  }
+  set data_pin [regsub {/[^/]+$} $reference($clock_name) /D]
+  set paths [find_timing_paths -path_delay min -corner $corner -to [get_pins $data_pin] \
+    -group_path_count 1]
+  if {[llength $paths] == 0} {
+    fail "no hold check at the reference flop $data_pin of clock $clock_name"
+    return 0.0
+  }
+  return [sta::time_sta_ui [[lindex $paths 0] target_clk_delay]]
+}
+
+proc is_through {path_end} {
+  set start [[[$path_end path] start_path] pin]
+  return [expr {[$path_end is_path_delay] && [$start is_top_level_port] &&
+    [[$path_end pin] is_top_level_port]}]
+}
+
+# Worst slack of the paths captured at one corner, optionally by one clock,
+# with through paths given back the latency of their capturing clock (a list
+# of clock names and latencies). Returns {} without a path. The path ends of
+# a search are freed by the next one, so the latencies are found before.
+proc worst_slack {delay corner clock_name latencies} {
+  set options [list -path_delay $delay -corner $corner -sort_by_slack \
+    -group_path_count 20000 -endpoint_path_count 2]
+  if {$clock_name ne ""} {
+    lappend options -to [get_clocks $clock_name]
+  }
+  set paths [find_timing_paths {*}$options]
+  if {[llength $paths] == 0} {
+    return {}
+  }
+  set worst ""
+  array set latency $latencies
+  foreach path_end $paths {
+    set slack [sta::time_sta_ui [$path_end slack]]
+    if {$delay eq "max" && [is_through $path_end]} {
+      set capture [get_name [$path_end target_clk]]
+      if {[info exists latency($capture)]} {
+        set slack [expr {$slack + $latency($capture)}]
+      }
+    }
+    if {$worst eq "" || $slack < $worst} {
+      set worst $slack
+    }
+  }
+  return $worst
+}
+
+# ----------------------------------------------------------------------------
+# Worst slack
+# ----------------------------------------------------------------------------
 # The worst path of each corner, then the worst of each clock, which covers
 # the paths it captures, including the bounded crossings into it.
 foreach corner $::env(CORNERS) {
+  set latencies {}
+  foreach name [array names reference] {
+    set latency [reference_latency $name $corner]
+    lappend latencies $name $latency
+    puts [format "PNR %s reference latency of clock %s %.1f ps" $corner $name $latency]
+  }
   foreach {delay check} {max setup min hold} {
-    set paths [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1 \
-      -sort_by_slack]
-    if {[llength $paths] == 0} {
+    set slack [worst_slack $delay $corner "" $latencies]
+    if {$slack eq ""} {
       fail "no constrained $check path at corner $corner"
       continue
     }
-    set slack [sta::time_sta_ui [[lindex $paths 0] slack]]
     puts [format "PNR %s %s worst slack %.1f ps" $corner $check $slack]
     if {$slack < 0} {
       fail "negative $check slack at corner $corner"
     }
     foreach clock [all_clocks] {
       set name [get_name $clock]
-      set paths [find_timing_paths -path_delay $delay -corner $corner -to $clock \
-        -group_path_count 1 -sort_by_slack]
-      if {[llength $paths] == 0} {
+      set slack [worst_slack $delay $corner $name $latencies]
+      if {$slack eq ""} {
         fail "no constrained $check path to clock $name at corner $corner"
         continue
       }
-      set slack [sta::time_sta_ui [[lindex $paths 0] slack]]
       puts [format "PNR %s %s clock %s worst slack %.1f ps" $corner $check $name $slack]
       if {$slack < 0} {
         fail "negative $check slack to clock $name at corner $corner"
