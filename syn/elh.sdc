@@ -31,7 +31,7 @@ set elh_budgets {
   elh_col       {1400 1200  700}
   elh_out_port  { 800  950  400}
   elh_row       { 700  600    0}
-  elh_csr       {1000  800    0   310  320  150}
+  elh_csr       {1000  800    0   310  360  150}
   elh_pwr       { 350 1300    0}
   elh_err       { 600  800    0}
   elh_status    {1000 1350    0}
