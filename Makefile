@@ -317,7 +317,8 @@ pnr-unit-%:
 # clock gates stay cells, because once inlined each flop would have its own
 # inverted reset net and so its own trigger in Verilator. Verilator runs
 # without its DFG optimizations, which took its conversion from 6.0 GB to
-# 7.4 GB, close to the 8 GB limit.
+# 7.4 GB, close to the 8 GB limit. The row credit checker of the testbench
+# binds into RTL internals that the netlist does not have, so it is left out.
 GATE_WORK    = $(abspath $(BUILD))/gate_top
 GATE_NICK   := elh_gate_top_formal
 GATE_TEST   := +test=pairs +seed=1
@@ -361,7 +362,7 @@ gate-top:
 	    --x-assign unique --x-initial unique --timescale-override 1ps/1ps -fno-dfg \
 	    -Wno-fatal --Mdir $(GATE_WORK)/obj -o sim --top-module tb_top \
 	    +define+ELH_PRESET_FORMAL +define+ELH_TB_NETLIST syn/lint_waivers.vlt dv/common/shared_code.vlt syn/gate_top.vlt \
-	    rtl/elh_pkg.sv syn/gate_top.sv $(GATE_WORK)/netlist_sim.v $(GATE_MODELS) $$(grep -v '^-f rtl/elh.f$$' dv/top/tb.f) \
+	    rtl/elh_pkg.sv syn/gate_top.sv $(GATE_WORK)/netlist_sim.v $(GATE_MODELS) $$(grep -v -e '^-f rtl/elh.f$$' -e 'elh_tb_row_credit_check' dv/top/tb.f) \
 	    >$(GATE_WORK)/build.log 2>&1 && \
 	  $(GATE_LIMIT) make -C $(GATE_WORK)/obj -j $(GATE_JOBS) -f Vtb_top.mk OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 sim \
 	    >>$(GATE_WORK)/build.log 2>&1 || \
