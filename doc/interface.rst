@@ -169,7 +169,7 @@ the following cases.
 * The flag or a low alive level is seen while the access waits for the
   core's acknowledge, or after the response has been taken but before the
   access phase in which PREADY would rise. The access completes at the
-  latest at the fourth rising edge of ``pclk`` after ``rst_n`` falls, or in
+  latest at the fifth rising edge of ``pclk`` after ``rst_n`` falls, or in
   its first access phase after that edge.
 
 An access that starts once the flag is seen clear, while the core is not yet

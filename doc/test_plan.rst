@@ -417,6 +417,14 @@ described in Section 4.
                                                  ps: all or nothing, every writable register read back, the
                                                  snapshot of the counter read or none, the next access
                                                  waits and completes normally
+                core_reset_short_sweep (35 to    a sweep of 3 to 5 core cycles and a core reset of 1 to 4
+                40)                              at every sixteenth of a core cycle from well before an
+                                                 ADAPT or OWN write to its completion, pclk of 750 to 9000
+                                                 ps (review case F4): PSLVERR, PRDATA 0 and no effect when
+                                                 PSEL was high in reset, normal when the write completed
+                                                 first or started after the sweep, either outcome but all
+                                                 or nothing in the release window and the sweep, a normal
+                                                 read 20 pclk cycles after the sweep
                 random (11, 12)                  random accesses against a register model
                 err_regs (15)                    error registers and their fields
                 commit_regs (20, 21)             ADAPT_LIMIT reset and read back, COMMIT reads with one

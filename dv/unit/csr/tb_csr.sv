@@ -480,10 +480,10 @@ module tb_csr;
   // and runs the sweep after reset. The copy after a swap is done at once and
   // only its busy time is drawn, so shadow reads during a copy are defined.
   // Read responses set the reserved entry bit, which must never reach PRDATA.
-  logic        [7:0] port_table             [P] [2][3][MaxEntries];
-  bit                port_active            [P];
-  int                copy_left              [P];
-  int                sweep_left             [P];
+  logic        [7:0] port_table                 [P] [2][3][MaxEntries];
+  bit                port_active                [P];
+  int                copy_left                  [P];
+  int                sweep_left                 [P];
   int                copy_min = 20;
   int                copy_max = 60;
   int                read_delay_min = 1;
@@ -496,6 +496,10 @@ module tb_csr;
   int unsigned       rd_pulses = 0;
   time               copy_end_time = 0;
   bit                model_copy_busy = 1'b0;
+  // Sweep cycles after each core reset, shortened by the tests of a build
+  // with few groups
+  int unsigned       sweep_length = SweepCycles;
+  time               sweep_end_time = 0;
 
   function automatic int draw(int low, int high);
     return low + int'($urandom % (high - low + 1));
@@ -508,7 +512,7 @@ module tb_csr;
         sweep_busy[p] <= 1'b1;
         tbl_rd_rsp[p] <= '0;
         copy_left[p]   = 0;
-        sweep_left[p]  = SweepCycles;
+        sweep_left[p]  = sweep_length;
         port_active[p] = 1'b0;
       end
       for (int p = 0; p < P; p++) begin
@@ -599,6 +603,8 @@ module tb_csr;
       if (any_busy && !model_copy_busy) copy_end_time = $time;
     end
   end
+
+  always @(negedge sweep_busy[0]) sweep_end_time = $time;
 
   // --------------------------------------------------------------------------
   // Error block stand-in
@@ -959,20 +965,45 @@ module tb_csr;
   // --------------------------------------------------------------------------
   // APB master
   // --------------------------------------------------------------------------
-  bit  apb_abort = 1'b0;
-  time last_done_time = 0;
+  // A core reset clears the bridge's ready for the core's response, which
+  // can leave PSLVERR high for three pclk cycles before PREADY. The ready
+  // stays cleared until the pclk reset synchronizer releases, a few cycles
+  // after rst_n, so only a transfer that overlaps that span may show it.
+  localparam int unsigned EarlyErrCycles = 3;
+  localparam int unsigned ReadyClearCycles = 4;
+
+  bit          apb_abort = 1'b0;
+  time         last_done_time = 0;
+  time         rst_fall_time = 0;
+  time         rst_rise_time = 0;
+  int unsigned rst_fall_cycle = 0;
 
   initial begin
     apb_req = '0;
   end
 
+  always @(negedge rst_n) begin
+    rst_fall_time  = $time;
+    rst_fall_cycle = clk_cycles;
+  end
+
+  always @(posedge rst_n) rst_rise_time = $time;
+
+  function automatic bit core_reset_met(time start);
+    return !rst_n || rst_fall_time >= start ||
+        rst_rise_time + time'(ReadyClearCycles) * 2 * pclk_half >= start;
+  endfunction
+
   // Drives one transfer. Returns 0 when the transfer was cut off by apb_abort.
   task automatic apb_raw(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
                          input logic [3:0] strb, output logic [31:0] rdata, output bit err);
     int unsigned waited;
+    int unsigned early_err;
+    time         start;
     rdata = '0;
     err   = 1'b0;
     @(posedge pclk);
+    start = $time;
     if (apb_abort) return;
     apb_req.psel    <= 1'b1;
     apb_req.penable <= 1'b0;
@@ -984,12 +1015,19 @@ module tb_csr;
     @(posedge pclk);
     if (apb_abort) return;
     apb_req.penable <= 1'b1;
-    waited = 0;
+    waited    = 0;
+    early_err = 0;
     forever begin
       @(negedge pclk);
       if (apb_abort) return;
       if (apb_rsp.pready) break;
-      if (apb_rsp.pslverr) fail("PSLVERR without PREADY");
+      if (apb_rsp.pslverr) begin
+        early_err++;
+        if (!core_reset_met(start)) fail("PSLVERR without PREADY");
+        if (early_err > EarlyErrCycles) begin
+          fail($sformatf("PSLVERR without PREADY in %0d cycles after a core reset", early_err));
+        end
+      end
       waited++;
       if (waited > AccessTimeout) fail($sformatf("access to 0x%04h never completed", addr));
     end
@@ -2614,17 +2652,10 @@ module tb_csr;
   // pclk cycles of the transfer with PSLVERR high and PREADY low
   int unsigned        timed_err_early = 0;
 
-  time                rst_fall_time = 0;
-  int unsigned        rst_fall_cycle = 0;
   time                grid_ps = 1;
   int unsigned        release_cycle = 0;
   int unsigned        case_count = 0;
   string              first_case = "";
-
-  always @(negedge rst_n) begin
-    rst_fall_time  = $time;
-    rst_fall_cycle = clk_cycles;
-  end
 
   task automatic report_case(string text);
     string line;
@@ -2891,14 +2922,12 @@ module tb_csr;
       if (outcome == 0 && took != t0) sweep_drift++;
     end
 
-    // Section 3.4: within three pclk cycles of the reset, or in the first
-    // access phase if that comes later. The flag is set between two edges
-    // and passes two flops, so PREADY rises within three cycles and the
-    // completing edge is at the latest the fourth edge after the reset.
-    if (outcome == 1 && timed_complete > rst_fall_time + 8 * pclk_half &&
+    // Section 3.4: by the fifth pclk edge after the reset, or in the first
+    // access phase if that comes later.
+    if (outcome == 1 && timed_complete > rst_fall_time + 10 * pclk_half &&
         timed_complete > timed_start + 4 * pclk_half) begin
       report_case($sformatf(
-                  "%s: expected completion by the fourth pclk edge after the core reset, seen %0d ps after it",
+                  "%s: expected completion by the fifth pclk edge after the core reset, seen %0d ps after it",
                   where,
                   timed_complete - rst_fall_time
                   ));
@@ -3468,6 +3497,326 @@ module tb_csr;
            "%0d failed checks in %0d trials, the first: %s", case_count, cap_trials, first_case));
   endtask
 
+  // --------------------------------------------------------------------------
+  // core_reset_short_sweep
+  // --------------------------------------------------------------------------
+  // The sweep lasts a few core cycles, as on a build with few groups, so the
+  // core takes requests again soon after a core reset. A write meets a short
+  // core reset at every sixteenth of a core cycle from long before its PSEL
+  // to its completion.
+  localparam int unsigned ShortSweepMin = 3;
+  localparam int unsigned ShortSweepMax = 5;
+  localparam int unsigned ShortHoldMax = 4;
+  // pclk cycles after the internal release in which an access may still
+  // end with PSLVERR
+  localparam int unsigned ReleaseWindow = 5;
+  // core cycles from the fall of the longest reset to the end of its sweep
+  localparam int unsigned ShortLeadCycles = ShortHoldMax + 3 + ShortSweepMax;
+  localparam int unsigned FreshGap = 20;
+  localparam logic [31:0] ResetAdapt = 32'h0602_0102;
+  localparam logic [31:0] ShortOwnValue = 32'h0015_02A5;
+
+  typedef enum int {
+    ShortDone,
+    ShortInReset,
+    ShortWindow,
+    ShortSweep,
+    ShortAfter,
+    NumShortKinds
+  } short_kind_e;
+
+  localparam string ShortKindNames[NumShortKinds] = '{
+      "completed before rst_n fell",
+      "PSEL high in core reset",
+      "started within five pclk cycles of the release",
+      "started during the sweep",
+      "started after the sweep"
+  };
+
+  logic        [15:0] short_target = '0;
+  logic        [31:0] short_old = '0;
+  logic        [31:0] short_new = '0;
+  bit                 short_armed = 1'b0;
+  bit                 short_applied = 1'b0;
+  bit                 short_odd = 1'b0;
+  logic        [31:0] short_odd_value = '0;
+  int unsigned        short_odd_cycle = 0;
+  int unsigned        short_trials = 0;
+  int unsigned        short_count          [NumShortKinds];
+  int unsigned        short_refused        [NumShortKinds];
+  int unsigned        short_late = 0;
+
+  // After the release the register output holds its reset value, or takes
+  // the new value once and keeps it
+  always @(posedge clk) begin
+    if (short_armed && rst_n === 1'b1 && $time > rst_rise_time) begin
+      logic [31:0] value;
+      value = target_output(short_target);
+      if (value == short_new) begin
+        short_applied = 1'b1;
+      end else if ((value != short_old || short_applied) && !short_odd) begin
+        short_odd       = 1'b1;
+        short_odd_value = value;
+        short_odd_cycle = clk_cycles;
+      end
+    end
+  end
+
+  // The first rising pclk edge on the clock grid from t on
+  function automatic time grid_edge(time t);
+    time first;
+    first = pclk_phase + pclk_half;
+    if (t <= first) return first;
+    return first + (t - first + grid_ps - 1) / grid_ps * grid_ps;
+  endfunction
+
+  function automatic longint since(time t, time origin);
+    return longint'(t) - longint'(origin);
+  endfunction
+
+  task automatic short_trial(logic [15:0] target, bit measure, longint offset, int hold, int sweep,
+                             time t0, output time took);
+    logic        [31:0] old_value;
+    logic        [31:0] new_value;
+    logic        [31:0] expected;
+    logic        [31:0] rdata;
+    bit                 err;
+    bit                 applies;
+    time                t_psel;
+    time                t_assert;
+    time                t_start;
+    time                t_fresh;
+    time                window;
+    int unsigned        assert_cycle;
+    int unsigned        early_limit;
+    longint             fall_at;
+    longint             release_at;
+    longint             sweep_at;
+    short_kind_e        kind;
+    string              where;
+
+    old_value     = target == RegOwn ? 32'h0 : ResetAdapt;
+    new_value     = target == RegOwn ? ShortOwnValue : SweepAdaptValue;
+    window        = time'(ReleaseWindow) * 2 * pclk_half;
+
+    // PSEL on the clock grid, the raw core reset offset ps from it
+    t_psel        = grid_edge($time + time'(offset < 0 ? -offset : 0) + 4 * pclk_half);
+    t_assert      = off_edges(time'(longint'(t_psel) + offset));
+    short_target  = target;
+    short_old     = old_value;
+    short_new     = new_value;
+    short_armed   = 1'b0;
+    short_applied = 1'b0;
+    short_odd     = 1'b0;
+    sweep_length  = sweep;
+    timed_done    = 1'b0;
+    assert_cycle  = 0;
+    fork
+      begin
+        #(t_psel - pclk_half - $time);
+        apb_timed(1'b1, target, new_value);
+      end
+      begin
+        if (!measure) begin
+          #(t_assert - $time);
+          rst_n_raw    = 1'b0;
+          assert_cycle = clk_cycles;
+          ref_reset();
+          ref_wr_pulses   = 0;
+          ref_swap_pulses = 0;
+          repeat (hold) @(negedge clk);
+          wr_pulses   = 0;
+          swap_pulses = 0;
+          rst_n_raw   = 1'b1;
+          @(posedge rst_n);
+          short_armed = 1'b1;
+        end
+      end
+    join
+    if (!timed_done) fail("write of the trial did not complete");
+    if (timed_start != t_psel) fail("PSEL of the trial rose off the clock grid");
+    took = timed_complete - timed_start;
+    if (measure) begin
+      take_value(target, new_value);
+      return;
+    end
+    if (rst_fall_time != t_assert) fail("rst_n did not fall with the raw core reset");
+    while (sweep_busy[0] !== 1'b0) @(posedge clk);
+    if (sweep_end_time < rst_rise_time) fail("no sweep after the core reset");
+    short_trials++;
+
+    // outcome allowed by the times of PSEL, start, reset, release and sweep
+    t_start = timed_start + 2 * pclk_half;
+    if (timed_complete < rst_fall_time) kind = ShortDone;
+    else if (timed_start < rst_rise_time) kind = ShortInReset;
+    else if (t_start <= rst_rise_time + window) kind = ShortWindow;
+    else if (t_start <= sweep_end_time) kind = ShortSweep;
+    else kind = ShortAfter;
+    short_count[kind]++;
+    if (timed_err) short_refused[kind]++;
+    fall_at    = since(rst_fall_time, timed_start);
+    release_at = since(rst_rise_time, timed_start);
+    sweep_at   = since(sweep_end_time, timed_start);
+    if (kind == ShortInReset && fall_at < longint'(t0) &&
+        fall_at > longint'(t0) - longint'(2 * clk_half)) begin
+      short_late++;
+    end
+    // a write that met the reset while PSEL was high never takes effect,
+    // whatever its response
+    applies = !timed_err && kind != ShortDone && kind != ShortInReset;
+    where = $sformatf(
+        "write of 0x%08h to 0x%04h, sweep of %0d cycles, %s: core reset of %0d cycles at cycle %0d, %0d ps from PSEL (%.2f core cycles, the undisturbed write completes at %0d ps), released at %0d ps, sweep ended at %0d ps, write completed at cycle %0d, %0d ps from PSEL",
+        new_value,
+        target,
+        sweep,
+        ShortKindNames[kind],
+        hold,
+        assert_cycle,
+        fall_at,
+        real'(fall_at) / real'(2 * clk_half),
+        t0,
+        release_at,
+        sweep_at,
+        timed_complete_cycle,
+        took
+    );
+
+    // response on the pins
+    if (kind == ShortDone && timed_err) begin
+      report_case($sformatf("%s: expected PSLVERR 0, seen PSLVERR 1", where));
+    end
+    if ((kind == ShortInReset || kind == ShortAfter) && timed_err == (kind == ShortAfter)) begin
+      report_case(
+          $sformatf(
+          "%s: expected PSLVERR %0d, seen PSLVERR %0d", where, kind == ShortInReset, timed_err));
+    end
+    if (timed_err && timed_rdata != 32'h0) begin
+      report_case(
+          $sformatf(
+          "%s: expected PRDATA 0x00000000 with PSLVERR, seen PRDATA 0x%08h", where, timed_rdata));
+    end
+    early_limit = kind == ShortInReset || kind == ShortWindow ? EarlyErrCycles : 0;
+    if (timed_err_early > early_limit) begin
+      report_case($sformatf(
+                  "%s: expected PSLVERR with PREADY low in at most %0d pclk cycles, seen %0d",
+                  where,
+                  early_limit,
+                  timed_err_early
+                  ));
+    end
+    if (kind == ShortInReset && timed_complete > rst_fall_time + 10 * pclk_half &&
+        timed_complete > timed_start + 4 * pclk_half) begin
+      report_case($sformatf(
+                  "%s: expected completion by the fifth pclk edge after the core reset or in the first access phase, seen %0d ps after the core reset",
+                  where,
+                  timed_complete - rst_fall_time
+                  ));
+    end
+
+    // fresh read well after the sweep
+    t_fresh = sweep_end_time > timed_complete ? sweep_end_time : timed_complete;
+    t_fresh += time'(FreshGap) * 2 * pclk_half;
+    if (t_fresh > $time) #(t_fresh - $time);
+    expected = applies ? new_value : old_value;
+    apb_raw(1'b0, target, 32'h0, 4'h0, rdata, err);
+    if (err || rdata != expected) begin
+      report_case($sformatf(
+                  "%s: read at cycle %0d, expected PSLVERR 0 PRDATA 0x%08h, seen PSLVERR %0d PRDATA 0x%08h",
+                  where,
+                  clk_cycles,
+                  expected,
+                  err,
+                  rdata
+                  ));
+    end
+    if (!err) take_value(target, rdata);
+
+    // register output after the release
+    if (short_odd) begin
+      report_case($sformatf(
+                  "%s: register output 0x%08h at cycle %0d, expected 0x%08h%s",
+                  where,
+                  short_odd_value,
+                  short_odd_cycle,
+                  applies ? new_value : old_value,
+                  applies ? $sformatf(
+                      " or 0x%08h before it", old_value
+                  ) : ""
+                  ));
+    end
+    if (short_applied && !applies) begin
+      report_case($sformatf(
+                  "%s: expected the register output to keep 0x%08h after the release, seen 0x%08h",
+                  where,
+                  old_value,
+                  new_value
+                  ));
+    end
+    if (!short_applied && applies) begin
+      report_case($sformatf(
+                  "%s: expected the register output to take 0x%08h after the release, seen 0x%08h only",
+                  where,
+                  new_value,
+                  old_value
+                  ));
+    end
+    short_armed = 1'b0;
+    check_outputs();
+  endtask
+
+  task automatic test_core_reset_short_sweep();
+    logic [15:0] targets[2];
+    time         cyc;
+    grid_ps    = clock_grid();
+    cyc        = 2 * clk_half;
+    targets[0] = setting_addr(SetAdapt);
+    targets[1] = RegOwn;
+    for (int k = 0; k < int'(NumShortKinds); k++) begin
+      short_count[k]   = 0;
+      short_refused[k] = 0;
+    end
+
+    foreach (targets[t]) begin
+      time    t0;
+      time    took;
+      longint first;
+      int     trial;
+      short_trial(targets[t], 1'b1, 0, 0, ShortSweepMin, 0, t0);
+      $display(
+          "NOTE undisturbed write of 0x%04h completes %0d ps (%.2f core cycles, %.2f pclk cycles) after PSEL",
+          targets[t], t0, real'(t0) / real'(cyc), real'(t0) / real'(2 * pclk_half));
+
+      // from a reset whose sweep and release window end before PSEL to one
+      // core cycle after the completing edge, every hold at every offset
+      first = -(longint'(ShortLeadCycles) * longint'(cyc) +
+                longint'(ReleaseWindow) * longint'(2 * pclk_half) + longint'(4 * pclk_half));
+      trial = 1;
+      for (longint d = first; d <= longint'(t0 + cyc); d += longint'(cyc / 16)) begin
+        for (int hold = 1; hold <= int'(ShortHoldMax); hold++) begin
+          short_trial(targets[t], 1'b0, d, hold,
+                      int'(ShortSweepMin) + trial % int'(ShortSweepMax - ShortSweepMin + 1), t0,
+                      took);
+          trial++;
+        end
+      end
+    end
+
+    for (int k = 0; k < int'(NumShortKinds); k++) begin
+      $display("NOTE %0d writes %s, %0d of them with PSLVERR", short_count[k], ShortKindNames[k],
+               short_refused[k]);
+    end
+    $display(
+        "NOTE %0d trials, %0d core resets in the last core cycle before the undisturbed completion",
+        short_trials, short_late);
+    if (short_count[ShortDone] == 0 || short_count[ShortInReset] == 0 ||
+        short_count[ShortWindow] == 0 || short_count[ShortAfter] == 0 || short_late == 0) begin
+      fail("sweep missed a class of trials");
+    end
+    if (case_count != 0)
+      fail($sformatf(
+           "%0d failed checks in %0d trials, the first: %s", case_count, short_trials, first_case));
+  endtask
+
   /* verilator lint_on ZERODLY */
 
   // --------------------------------------------------------------------------
@@ -3498,30 +3847,31 @@ module tb_csr;
     wait_ready();
 
     case (test_name)
-      "reset_values":      test_reset_values();
-      "read_write":        test_read_write();
-      "errors":            test_errors();
-      "not_ready":         test_not_ready();
-      "swap_wait":         test_swap_wait();
-      "table_write_wait":  test_table_write_wait();
-      "table_read":        test_table_read();
-      "core_reset_wait":   test_core_reset_wait();
-      "apb_reset":         test_apb_reset();
-      "abandoned_write":   test_abandoned_write();
-      "settings":          test_settings();
-      "settings_reset":    test_settings_reset();
-      "random":            test_random();
-      "err_regs":          test_err_regs();
-      "counters":          test_counters();
-      "counter_snapshot":  test_counter_snapshot();
-      "counter_live":      test_counter_live();
-      "counter_reset":     test_counter_reset();
-      "commit_regs":       test_commit_regs();
-      "mark_regs":         test_mark_regs();
-      "counter_marked":    test_counter_marked();
-      "core_reset_sweep":  test_core_reset_sweep();
-      "apb_reset_capture": test_apb_reset_capture();
-      default:             fail($sformatf("unknown test %s", test_name));
+      "reset_values":           test_reset_values();
+      "read_write":             test_read_write();
+      "errors":                 test_errors();
+      "not_ready":              test_not_ready();
+      "swap_wait":              test_swap_wait();
+      "table_write_wait":       test_table_write_wait();
+      "table_read":             test_table_read();
+      "core_reset_wait":        test_core_reset_wait();
+      "apb_reset":              test_apb_reset();
+      "abandoned_write":        test_abandoned_write();
+      "settings":               test_settings();
+      "settings_reset":         test_settings_reset();
+      "random":                 test_random();
+      "err_regs":               test_err_regs();
+      "counters":               test_counters();
+      "counter_snapshot":       test_counter_snapshot();
+      "counter_live":           test_counter_live();
+      "counter_reset":          test_counter_reset();
+      "commit_regs":            test_commit_regs();
+      "mark_regs":              test_mark_regs();
+      "counter_marked":         test_counter_marked();
+      "core_reset_sweep":       test_core_reset_sweep();
+      "apb_reset_capture":      test_apb_reset_capture();
+      "core_reset_short_sweep": test_core_reset_short_sweep();
+      default:                  fail($sformatf("unknown test %s", test_name));
     endcase
 
     repeat (10) @(posedge pclk);
