@@ -2113,11 +2113,13 @@ listed below.
    plusargs    the test and seed, as listed in that bench's ``tests.txt``
    ==========  ================================================================
 
-The table holds 76 rows, 41 of them in control logic, and every test it
+The table holds 75 rows, 41 of them in control logic, and every test it
 names is a test of Table 1b. Rows were drawn by ``dv/mutants/draw.py``: the
 30 of the first draw and the rows drawn later for each changed unit (up to
-m087), less sixteen whose lines are gone (m024, m025, m035, m036, m043,
-m045, m046, m051, m052, m053, m055, m056, m059, m075, m077 and m078). Rows
+m087), less seventeen whose lines are gone (m014, m024, m025, m035, m036,
+m043, m045, m046, m051, m052, m053, m055, m056, m059, m075, m077 and m078).
+The line of m014 went when the register bridge's next state was formed
+ahead of PSEL and PENABLE. Rows
 m075 to m087 were drawn on the lines changed by packet credits and marking
 (seed 101 with ``--units 'elh_(mark|out_port|csr|cnt|top)'`` and seed 102
 with ``--units 'elh_(sub|sub_alloc|in_link|in_read)'``, and after the

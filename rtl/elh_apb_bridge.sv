@@ -131,6 +131,79 @@ module elh_apb_bridge #(
   // the acknowledge taken, unless the core was lost first
   assign respond_step   = state_q == StRequest && !lost_sync && alive_sync && ack_sync;
 
+  // --------------------------------------------------------------------------
+  // Next state
+  // --------------------------------------------------------------------------
+  // PSEL and PENABLE arrive late in the pclk cycle, so the next state is
+  // formed for each of their three cases from registers alone and picked by
+  // them last.
+  function automatic state_e state_step(input logic select, input logic access);
+    state_e next;
+    next = state_q;
+    unique case (state_q)
+      StSettle: begin
+        if (settle_q == SettleW'(SettleCycles) && handshake_idle) begin
+          next = StIdle;
+        end
+      end
+
+      // A core in reset is answered at once. Once the flag has cleared, an
+      // access waits with PREADY low until the core is alive again, which
+      // takes a few core cycles after the flag is seen low there.
+      StIdle: begin
+        if (select && !alive_sync && lost_sync) begin
+          next = StAbandon;
+        end else if (select && alive_sync && !lost_sync) begin
+          next = StRequest;
+        end
+      end
+
+      // a core reset wins over an acknowledge seen in the same cycle
+      StRequest: begin
+        if (lost_sync || !alive_sync) begin
+          next = StAbandon;
+        end else if (ack_sync) begin
+          next = StRespond;
+        end
+      end
+
+      StRespond: begin
+        if (access && respond_q) begin
+          next = StDrain;
+        end else if (lost_sync) begin
+          next = StAbandon;
+        end
+      end
+
+      StAbandon: begin
+        if (access) begin
+          next = abandoned_q ? StSettle : StDrain;
+        end
+      end
+
+      StDrain: begin
+        if (handshake_idle) begin
+          next = StIdle;
+        end
+      end
+
+      default: next = StSettle;
+    endcase
+    return next;
+  endfunction
+
+  state_e state_next;
+
+  always_comb begin
+    if (access_phase) begin
+      state_next = state_step(1'b1, 1'b1);
+    end else if (apb_req_i.psel) begin
+      state_next = state_step(1'b1, 1'b0);
+    end else begin
+      state_next = state_step(1'b0, 1'b0);
+    end
+  end
+
   always_ff @(posedge pclk or negedge presetn) begin
     if (!presetn) begin
       state_q     <= StSettle;
@@ -140,36 +213,27 @@ module elh_apb_bridge #(
       rdata_q     <= '0;
       err_q       <= 1'b0;
     end else begin
+      state_q <= state_next;
       unique case (state_q)
         StSettle: begin
           if (settle_q != SettleW'(SettleCycles)) begin
             settle_q <= settle_q + 1'b1;
-          end else if (handshake_idle) begin
-            state_q <= StIdle;
           end
         end
 
-        // A core in reset is answered at once. Once the flag has cleared,
-        // an access waits with PREADY low until the core is alive again,
-        // which takes a few core cycles after the flag is seen low there.
         StIdle: begin
           if (apb_req_i.psel && !alive_sync && lost_sync) begin
-            state_q     <= StAbandon;
             abandoned_q <= 1'b0;
           end else if (apb_req_i.psel && alive_sync && !lost_sync) begin
-            state_q <= StRequest;
-            req_q   <= 1'b1;
+            req_q <= 1'b1;
           end
         end
 
-        // a core reset wins over an acknowledge seen in the same cycle
         StRequest: begin
           if (lost_sync || !alive_sync) begin
-            state_q     <= StAbandon;
             abandoned_q <= 1'b1;
             req_q       <= 1'b0;
           end else if (ack_sync) begin
-            state_q <= StRespond;
             req_q   <= 1'b0;
             rdata_q <= core_err_i ? '0 : core_rdata_i;
             err_q   <= core_err_i;
@@ -177,11 +241,6 @@ module elh_apb_bridge #(
         end
 
         StRespond: begin
-          if (access_phase && respond_q) begin
-            state_q <= StDrain;
-          end else if (lost_sync) begin
-            state_q <= StAbandon;
-          end
           if (lost_sync) begin
             abandoned_q <= 1'b1;
           end
@@ -189,18 +248,11 @@ module elh_apb_bridge #(
 
         StAbandon: begin
           if (access_phase) begin
-            state_q  <= abandoned_q ? StSettle : StDrain;
             settle_q <= '0;
           end
         end
 
-        StDrain: begin
-          if (handshake_idle) begin
-            state_q <= StIdle;
-          end
-        end
-
-        default: state_q <= StSettle;
+        default: ;
       endcase
     end
   end
