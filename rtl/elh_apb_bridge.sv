@@ -246,13 +246,8 @@ module elh_apb_bridge #(
           end
         end
 
-        StAbandon: begin
-          if (access_phase) begin
-            settle_q <= '0;
-          end
-        end
-
-        default: ;
+        // the settle count starts from 0 in every entry to StSettle
+        default: settle_q <= '0;
       endcase
     end
   end
