@@ -3160,6 +3160,35 @@ module tb_csr;
     void'(ref_access(1'b1, addr, value, 4'hF, unused, 1'b1));
   endfunction
 
+  // A read of the written register after an APB reset: the new value, or
+  // the old one while the abandoned write may still be pending
+  task automatic read_target(string what, logic [15:0] target, logic [31:0] old_value,
+                             logic [31:0] new_value, time t_preset, inout bit resolved);
+    logic [31:0] rdata;
+    bit          err;
+
+    apb_raw(1'b0, target, 32'h0, 4'h0, rdata, err);
+    if (err || rdata != new_value && (rdata != old_value || timed_done)) begin
+      report_case($sformatf(
+                  "%s at cycle %0d, expected PSLVERR 0 and PRDATA 0x%08h%s, seen PSLVERR %0d PRDATA 0x%08h",
+                  what,
+                  clk_cycles,
+                  new_value,
+                  timed_done ? "" : $sformatf(
+                      " or 0x%08h", old_value
+                  ),
+                  err,
+                  rdata
+                  ));
+    end
+    if (!err) begin
+      take_value(target, rdata);
+      resolved = 1'b1;
+      if (rdata == new_value) cap_landed++;
+      if (!timed_done) note_effect(rdata == new_value, t_preset - timed_start);
+    end
+  endtask
+
   task automatic capture_trial(logic [15:0] target, logic [15:0] other, int trial, bit measure,
                                time d, time t0, output time took);
     logic        [31:0] mask;
@@ -3239,26 +3268,8 @@ module tb_csr;
     if (measure) take_value(target, new_value);
     case (measure ? 3 : trial % 3)
       0: begin
-        apb_raw(1'b0, target, 32'h0, 4'h0, rdata, err);
-        if (err || rdata != new_value && (rdata != old_value || timed_done)) begin
-          report_case($sformatf(
-                      "%s: access B, a read of it at cycle %0d, expected PSLVERR 0 and PRDATA 0x%08h%s, seen PSLVERR %0d PRDATA 0x%08h",
-                      where,
-                      clk_cycles,
-                      new_value,
-                      timed_done ? "" : $sformatf(
-                          " or 0x%08h", old_value
-                      ),
-                      err,
-                      rdata
-                      ));
-        end
-        if (!err) begin
-          take_value(target, rdata);
-          resolved = 1'b1;
-          if (rdata == new_value) cap_landed++;
-          if (!timed_done) note_effect(rdata == new_value, t_preset - timed_start);
-        end
+        read_target({where, ": access B, a read of it"}, target, old_value, new_value, t_preset,
+                    resolved);
       end
       1: soft_read(other, {where, ": access B"});
       2: begin
@@ -3278,26 +3289,7 @@ module tb_csr;
     writable_regs(regs);
     foreach (regs[i]) begin
       if (regs[i] == target && !resolved) begin
-        apb_raw(1'b0, target, 32'h0, 4'h0, rdata, err);
-        if (err || rdata != new_value && (rdata != old_value || timed_done)) begin
-          report_case($sformatf(
-                      "%s: read back at cycle %0d, expected PSLVERR 0 and PRDATA 0x%08h%s, seen PSLVERR %0d PRDATA 0x%08h",
-                      where,
-                      clk_cycles,
-                      new_value,
-                      timed_done ? "" : $sformatf(
-                          " or 0x%08h", old_value
-                      ),
-                      err,
-                      rdata
-                      ));
-        end
-        if (!err) begin
-          take_value(target, rdata);
-          resolved = 1'b1;
-          if (rdata == new_value) cap_landed++;
-          if (!timed_done) note_effect(rdata == new_value, t_preset - timed_start);
-        end
+        read_target({where, ": read back"}, target, old_value, new_value, t_preset, resolved);
       end else begin
         soft_read(regs[i], {where, ": read back"});
       end
