@@ -861,8 +861,8 @@ global ports in classes 15 down, and print the role plan on MEASURE lines.
                    64 cycles after its last flit, and wakes within W plus 64 cycles
    sleep_race      a header in the cycle the request rises and one cycle later, E of 200:
                    the wait stays within W plus 64
-   wake_in_entry   headers 1, 100 and 196 cycles into an entry of 200 cycles: the wait stays
-                   within W plus 64
+   wake_in_entry   headers 1, 100 and 178 to 196 cycles (every second) into an entry of 200
+                   cycles: the wait stays within W plus 64
    column_wake     two sleeping ports of one tile column, three ordered nine-flit packets on
                    one input VC: the last packet waits at most W plus 64
    load_step       a step from 10 % load to line rate: shed ports are awake within the
@@ -2056,7 +2056,7 @@ the test that aims at it.
    c_diverted         a packet leaves on a non-minimal route                            latency_nonmin
    c_level_raise      a packet leaves on a higher VC level than it arrived on           pairs
    c_withdraw         ``out_sleep_req`` falls before ``out_sleep_ack`` rose             sleep_race
-   c_ack_at_fall      ``out_sleep_ack`` rises in the cycle ``out_sleep_req`` falls      wake_random
+   c_ack_at_fall      ``out_sleep_ack`` rises in the cycle ``out_sleep_req`` falls      wake_in_entry
    c_wake_asleep      ``out_sleep_req`` falls while ``out_sleep_ack`` is high           idle_sleep
    c_core_reset       core reset while a header is taken and not yet delivered          core_reset
    c_apb_reset        APB reset while ``PSEL`` is high                                  apb_reset

@@ -612,7 +612,7 @@ endtask
 // A header arrives during sleep entry with the entry time at its maximum
 task automatic test_wake_in_entry();
   localparam int Idle = 300;
-  int offsets[3];
+  int offsets[12];
   int dst;
   int src;
   int woken;
@@ -622,8 +622,12 @@ task automatic test_wake_in_entry();
   power_boot(Idle);
   set_load(ReadyNum, ReadyDen);
   elh_tb_sleep_pkg::times_fixed = 1'b1;
-  offsets = '{1, elh_tb_sleep_pkg::EntryMax / 2, elh_tb_sleep_pkg::EntryMax - 4};
-  for (int round = 0; round < 6; round++) begin
+  // Offsets 2 to 11 walk the header toward the cycle of the acknowledge, so
+  // that one withdrawal meets it.
+  offsets[0] = 1;
+  offsets[1] = elh_tb_sleep_pkg::EntryMax / 2;
+  for (int k = 2; k < 12; k++) offsets[k] = elh_tb_sleep_pkg::EntryMax - 2 * k;
+  for (int round = 0; round < 12; round++) begin
     dst = used_port(round % 3 == 0 ? RoleEndpoint : round % 3 == 1 ? RoleLocal : RoleGlobal);
     src = used_port(RoleLocal, dst);
     elh_tb_sleep_pkg::entry_time[dst] = elh_tb_sleep_pkg::EntryMax;
@@ -632,17 +636,16 @@ task automatic test_wake_in_entry();
     pkt = power_packet(src, dst, 1);
     wait_done(pkt, 4000);
     wait_request(dst, Idle + 400);
-    repeat (offsets[round%3]) @(posedge clk);
+    repeat (offsets[round]) @(posedge clk);
     if (out_sleep_ack[dst]) env.fail($sformatf("port %0d asleep before its entry time", dst));
     pkt = power_packet(src, dst, env.rand_range(1, 9));
     wait_done(pkt, 4000);
     latency = int'((pkt.t_out - pkt.t_in) / ClkPeriod);
-    $display("MEASURE entry_wake port %0d offset %0d E %0d W %0d latency %0d", dst,
-             offsets[round%3], elh_tb_sleep_pkg::entry_time[dst], elh_tb_sleep_pkg::wake_time[dst],
-             latency);
+    $display("MEASURE entry_wake port %0d offset %0d E %0d W %0d latency %0d", dst, offsets[round],
+             elh_tb_sleep_pkg::entry_time[dst], elh_tb_sleep_pkg::wake_time[dst], latency);
   end
   wait_quiet(4000);
-  check_wake_waits(6, woken, worst);
+  check_wake_waits(12, woken, worst);
 endtask
 
 // Two sleeping ports of one tile column, three ordered nine-flit packets on one input VC
