@@ -8,12 +8,15 @@ SECDED and switched through 8 by 8 tiles, on their minimal route or, when the
 minimal port is congested, on one of two non-minimal candidates. Idle egress
 lanes sleep, and configuration goes through an APB4 port.
 
-This is release 1.0 with two later additions, packet credits toward the row
-buffers and congestion marking toward endpoints, which are not yet part of a
-release. Section 4 gives the figures measured on this RTL and says which
-figures still come from the release 1.0 RTL, and Section 5 lists the known
-issues, among them the missed throughput target under congestion (use case
-2).
+This is release 1.0 with later additions that are not yet part of a
+release: packet credits toward the row buffers, congestion marking toward
+endpoints, and a register bridge that keeps every APB access whole across a
+reset of either clock domain, laid out under constraints that clock `pclk`
+and give every unit boundary a budget that fits one period. Section 4 gives
+the figures measured on this RTL and says which figures still come from the
+release 1.0 RTL, Section 6 the synthesis and layout of this RTL, and Section
+5 the known issues, among them the missed throughput target under congestion
+(use case 2).
 
 ## 1. Block diagram
 
@@ -155,8 +158,8 @@ full-preset target, applied to the mid preset. The figures are listed below.
 | Header through one input port, line rate, one bank      | at most 5 cycles (zero-load)                    | 5 cycles, queue at most 4 flits                                                                 | `make test` (in_port bank_return)         |
 | Throughput, 4-flit                                      | at least 95 % (full)                            | 98.52 % mean (98.17 to 98.69), every seed met                                                   | `make measure PRESET=mid` (throughput4)   |
 | Throughput, 9-flit                                      | at least 92 % (full)                            | 96.17 % mean (95.91 to 96.37), every seed met                                                   | `make measure PRESET=mid` (throughput9)   |
-| Throughput under congestion                             | at least 80 %                                   | 65.86 %, missed (bound 83.58 %)                                                                 | `make test` (top congestion)              |
-| Same, cold start with every port asleep                 | at least 80 %                                   | 66.02 %, missed                                                                                 | `make test` (top congestion +cold=1)      |
+| Throughput under congestion                             | at least 80 %                                   | 65.25 %, missed (bound 83.58 %)                                                                 | `make test` (top congestion)              |
+| Same, cold start with every port asleep                 | at least 80 %                                   | 66.61 %, missed                                                                                 | `make test` (top congestion +cold=1)      |
 | Ordered flow beside a backed-up column, same input VC   | test bound: 80 % of its share, in order         | met                                                                                             | `make test` (top ordered_share)           |
 | Other columns of an input VC behind a backed-up one     | test bound: 80 % of the rate beside it          | met                                                                                             | `make test` (top column_block)            |
 | Fast output passing a blocked row-buffer list           | test bound: 80 % of line rate                   | met                                                                                             | `make test` (top row_pass)                |
@@ -179,18 +182,19 @@ full-preset target, applied to the mid preset. The figures are listed below.
 | Watchdog event after a stall                            | limit x 2^shift to (limit + 1) x 2^shift cycles | met                                                                                             | `make test` (top watchdog)                |
 | Watchdog quiet while a port wakes                       | no event                                        | met                                                                                             | `make test` (top watchdog_sleep)          |
 | Counters against the scoreboard                         | equal                                           | met, every port                                                                                 | `make test` (top random)                  |
-| Line coverage of the RTL                                | at least 90 %                                   | 2,419 of 2,422 points                                                                           | `make coverage`                           |
-| Branch coverage of the RTL                              | at least 90 %                                   | 676 of 684 (98.8 %)                                                                             | `make coverage`                           |
-| Cover points of the test plan                           | every one hit                                   | 19 of 19                                                                                        | `make coverage`                           |
-| Formal proofs, formal preset and smaller models         | every proof closed                              | 13 of 15 by induction, path and chain_in bounded at 10 and 15, 15 of 15 covers reached          | `make formal`                             |
-| Input port to 22 cycles on a reduced model, chain_in    | delivery behind a full queue and a credit stall | bounded proof passed, 31.8 CPU min; that delivery is at step 21, 4 of 4 covers reached          | `make formal-deep`                        |
-| Sleep handshake model                                   | no error, no deadlock                           | 506 states, no error                                                                            | `make model`                              |
-| Mutants killed                                          | every row, at most 2 waived                     | 59 killed, 2 waived of 61                                                                       | `make mutants`                            |
-| Waived mutant m013 equivalent                           | proved                                          | proved, 14 s                                                                                    | `make eqy`                                |
+| Line coverage of the RTL                                | at least 90 %                                   | 2,674 of 2,707 points (98.8 %)                                                                  | `make coverage`                           |
+| Branch coverage of the RTL                              | at least 90 %                                   | 780 of 792 (98.5 %)                                                                             | `make coverage`                           |
+| Cover points of the test plan                           | every one hit                                   | 18 of 19 in that run; 19 of 19 with the new wake_in_entry data                                  | `make coverage`                           |
+| Formal proofs, formal preset and smaller models         | every proof closed                              | 14 of 16 by induction, path and chain_in bounded at 10 and 15, 16 of 16 covers reached          | `make formal`                             |
+| Input port to 22 cycles on a reduced model, chain_in    | delivery behind a full queue and a credit stall | passed on the release 1.0 RTL, 31.8 CPU min; that delivery is at step 21, 4 of 4 covers reached | `make formal-deep`                        |
+| Sleep handshake model                                   | no error, no deadlock                           | 506 states, no error (release 1.0 RTL)                                                          | `make model`                              |
+| Mutants killed                                          | every row, at most 2 waived                     | 67 killed, 2 waived, 6 not run of 75 (Section 5)                                                | `make mutants`                            |
+| Waived mutant m013 equivalent                           | proved                                          | proved, 15 s                                                                                    | `make eqy`                                |
 
-The coverage, mutant and formal figures come from the `.ci/run` of this
-release. `make model` and `make eqy` are outside CI and were run on this
-release's RTL beside a layout. The mutant rows are listed in the test plan, section 9, and the
+The coverage, mutant and formal figures come from one `.ci/run` of this RTL
+before its last changes to the coverage exclusions and the wake_in_entry
+test (Section 6.5). `make eqy` is outside CI and was run on this RTL;
+`make model` and `make formal-deep` were not run again after release 1.0. The mutant rows are listed in the test plan, section 9, and the
 conditions of the 10 % load rows in its section 4.
 
 The figure of each throughput and congestion seed of `make measure PRESET=mid`
@@ -275,16 +279,19 @@ Each line names a missing part, a missed target or a known weakness, with its
 reason. Failing tests are also listed in `dv/known_issues.txt`.
 
 - On the full preset ecc_traffic seed 88 fails (`make measure`), because the held packet of round 4 is delivered 6,400 cycles after its output is released, against the test's wait of 4,000. The test moves one remote group to another port of the same role in every round. On the full preset one group's traffic is an eighth of a port's line rate, so after a few rounds ports 13 and 27 are offered about 25 % and port 17 about 12 % more than they can send. Their packets then fill the row-buffer entries of their input VCs in their tile columns, and packets of the same input VC toward other ports of those columns wait behind them (the row-buffer item below). The ten fillers and the held packet of input port 60 for port 57 waited behind packets for port 17. A copy of the test with a wait of 60,000 cycles passed on this RTL: every packet arrived exactly once, the errors were corrected, poisoned and counted, and the longest wait of any packet was 16,008 cycles, to port 13. No queue stalled. On the mid preset one group is 3 % of a port's line rate and the test passes (`make test`, top ecc_traffic seed 82).
-- Use case 2 misses its 80 % after two attempts. The full preset (`make measure`) accepts 48.24 and 48.07 % of offered warm and 45.80 and 47.36 % from a cold start (bound 86.46 %), and the mid preset 65.18 % and 67.22 % from a cold start (`make test`, top congestion seeds 30 and 36; bound 83.58 %) and 65.66, 65.86 and 66.50 % on the seeds of `make measure PRESET=mid`. Most of the loss goes to row-buffer heads of packets whose tail is not yet in the row buffer while another packet of their input VC is there (10.6 points of the offered output slots on mid-preset seed 30, 19.0 to 29.1 on the full preset), and the rest mainly to the column transit (8.6 and 9.6 to 10.7 points), held output VCs at the column (4.3) and row-buffer allocation (3.8), as the test plan, section 3.2, breaks it down. Proposing first the heads of a VC that holds such a packet was measured and not kept (66.57 % and 66.00 % on mid-preset seeds 30 and 36). Packet credits toward the row buffers (Section 4.3) are the first attempt of a third round and gave 65.86 % and 66.02 % on mid-preset seeds 30 and 36, because most heads find the credits of their whole packet taken and leave flit by flit. The second attempt of that round, a limit rule that also reads the input port's own row room toward each column, was measured on a prototype and not kept (66.46 % and 65.71 %, open-packet loss 10.84 and 12.44 points), because the row credits of a VC are held mostly by diverted flits for saturated candidates, not by flits for the slow port (1.49 per row buffer of its column on seed 30). A share of a VC's row credits per output port would aim at that and was not designed. The full preset was not measured with packet credits.
+- Use case 2 misses its 80 % after two attempts. The full preset (`make measure`) accepts 48.24 and 48.07 % of offered warm and 45.80 and 47.36 % from a cold start (bound 86.46 %), and the mid preset 65.25 % and 66.61 % from a cold start on this RTL (`make test`, top congestion seeds 30 and 36; bound 83.58 %), whose register accesses at boot take a few cycles longer than before, which moves the traffic and 65.66, 65.86 and 66.50 % on the seeds of `make measure PRESET=mid`. Most of the loss goes to row-buffer heads of packets whose tail is not yet in the row buffer while another packet of their input VC is there (10.6 points of the offered output slots on mid-preset seed 30, 19.0 to 29.1 on the full preset), and the rest mainly to the column transit (8.6 and 9.6 to 10.7 points), held output VCs at the column (4.3) and row-buffer allocation (3.8), as the test plan, section 3.2, breaks it down. Proposing first the heads of a VC that holds such a packet was measured and not kept (66.57 % and 66.00 % on mid-preset seeds 30 and 36). Packet credits toward the row buffers (Section 4.3) are the first attempt of a third round and gave 65.86 % and 66.02 % on mid-preset seeds 30 and 36, because most heads find the credits of their whole packet taken and leave flit by flit. The second attempt of that round, a limit rule that also reads the input port's own row room toward each column, was measured on a prototype and not kept (66.46 % and 65.71 %, open-packet loss 10.84 and 12.44 points), because the row credits of a VC are held mostly by diverted flits for saturated candidates, not by flits for the slow port (1.49 per row buffer of its column on seed 30). A share of a VC's row credits per output port would aim at that and was not designed. The full preset was not measured with packet credits.
 - A packet passes older packets of its input VC in the input buffer or a row buffer only once all of its flits are in that buffer, to keep deadlock freedom (specification, sections 6.5.2, 6.7 and 6.8). In a row buffer the lists of one input VC share the VC's 9 entries, so a 9-flit packet passes no waiting flit of its VC, and no cap limits the flits of one output port in a row buffer.
 - Marking sees only the flits held in an output port's own column buffers and egress FIFO. An overload whose sources all sit in one tile row raises that measure to at most one column buffer and the FIFO (20 flits on the full and mid presets), so thresholds meant to catch it must lie below 20 (specification, Section 7.6).
-- `make synth PRESET=full` was run on `elh_in_port`, `elh_sub`, `elh_out_port` and `elh_csr` only among the units changed since release 1.0 (Section 6.3). Of the changed units only `elh_sub` and `elh_out_port` were laid out again (Section 6.4), and the netlist test benches under `syn/` of the other changed units were brought to the new port lists without being run.
+- The unit budgets of Section 6.1 are checked out of context in every unit. The assembled top is not timed from the unit netlists, so a boundary is only as good as the shares that `syn/elh.sdc` gives its two sides.
 - Subswitch matching seed 1 reaches 199 % of one flit per cycle in the last CI run (200 % in the one before; the cause of the change was not looked into) against the bench bound of 204 % (`make test`, sub matching), because the row buffer takes its output ports in round-robin order and proposes a contended port more often. Seeds 1 to 8 give 200 to 243 %, the same mean as before.
 - The scan pointer of an input port stays on a stuck queue until it moves, so a second stuck queue of the same port is reported only after the first moves (specification, section 9.2).
-- `.ci/run` on this RTL in a fresh clone with an empty `HOME` on 8 cores, with nothing else running, had not ended after 58 minutes, when its figures were read: 270 tests passed, 0 failed, 4 known issues; coverage passed; 31 of 34 formal tasks had passed and the bounded path proof was still running, beside the mutants. Its end, the mutant verdicts and its total time were not recorded. The landing before took 63 min 43 s in CI, and `FORMAL_TIMEOUT` is 80 minutes a task, so the run is far over the 30 minutes that CI aims at on 8 cores, and it was not run on two cores, where its CPU time alone far exceeds 90 minutes. Release 1.0 took 23 min 23 s and 2 h 48 min of CPU time (Section 6.5). An earlier attempt of the same run beside a layout and several syntheses failed, because the build of the main top-level model was killed for lack of memory.
+- `.ci/run` on this RTL in a fresh clone with an empty `HOME` on 8 cores, beside two layouts and further simulations, took 92 min 53 s and 7 h 5 min of CPU time and failed: 286 tests passed, 0 failed, 4 known issues; formal passed every task; coverage failed on an exclusion whose line the register bridge had changed and on the cover point c_ack_at_fall, which the traffic of this RTL no longer reached in wake_in_entry or wake_random (none of 18 further seeds of wake_random hit it); the mutant run left six rows not run, because the clean benches of tb_adapt adapt_random and tb_err scan timed out on the loaded machine, and killed 67 with the two waived survivors. The exclusion was corrected and wake_in_entry now walks its header over ten offsets toward the acknowledge, which hits c_ack_at_fall once on each of seeds 44, 45 and 46; `dv/coverage/report.py` on that run's data with the new wake_in_entry seed 44 and the corrected exclusion passes (2,674 of 2,706 lines, 780 of 792 branches, 19 of 19 cover points). The whole run was not repeated with those changes, so the time on a quiet machine and on two cores is not known for this RTL. It remains far over the 30 minutes that CI aims at on 8 cores.
 - In cost_saturated one packet to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329 (`make test`, top cost_saturated), because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake. The choice under test passes, and every probe diverts onto a sleeping port.
 - The hold rule is checked per packet only in the adaptive unit bench. At the top level the scoreboard checks that every route is legal, not which legal candidate was taken.
-- The hold slack at BC of the laid-out units ends within a few picoseconds (+2.9 ps in `elh_csr` and +6.7 ps in `elh_in_port` with a 15 ps margin, +4.7 ps in `elh_sub`), because the repair on global-route parasitics aims at a margin of 10 to 20 ps and detailed routing takes up to 13 ps of it (Section 6.4). `elh_in_port`, `elh_sub`, `elh_col` and `elh_row` are laid out only at the formal preset, so none of them has a mid-preset layout.
+- wake_random with seed 109, which is not in any test list, fails on this RTL: port 2 stayed idle for 465 cycles without raising `out_sleep_req` at an idle time of 400 (a run of the mid-preset model of `make test` with `+test=wake_random +seed=109 +cycles=20000`). The cause was not looked into, and it was not run on the RTL before this change. The seeds of the lists pass.
+- `elh_csr` has no layout of this RTL (`make pnr UNIT=elh_csr`, Section 6.4). Its run on the RTL before the last two changes of the register bridge missed `pclk` by 74.3 ps from PSEL into the bridge state, and the run on this RTL was killed in detailed routing for lack of memory. Its reset tests on the netlist were not run.
+- `elh_in_port` misses hold at BC by 0.3 ps in its layout under the constraints of this RTL (`make pnr UNIT=elh_in_port`, Section 6.4), after one run with a 15 ps margin on global-route parasitics. The rerun with a 20 ps margin and a larger hold-buffer limit was stopped for lack of memory and time, so the unit has no passing layout on this RTL and its netlist reset tests were not run. Its setup slack is +82.7 ps at WC.
+- The hold slack at BC of the other laid-out units ends within a few picoseconds (+0.1 ps in `elh_row`, +1.0 ps in `elh_pwr`, +2.9 ps in `elh_sub`), because the repair on global-route parasitics aims at a margin of 10 to 20 ps and detailed routing takes up to 13 ps of it (Section 6.4). `elh_in_port`, `elh_sub`, `elh_col` and `elh_row` are laid out only at the formal preset, so none of them has a mid-preset layout.
 - The commit limit bounds the sum of the flits committed to a port, not the share of one input, so one input can still fill its own row credit toward the port's column with flits for a slow port below the limit, and with two interleaved VCs per input the bound at a burst start exceeds the row buffers of one column (specification, section 8.9). Flits queued behind another port's head count for their own port, so an idle port can show a count (specification, section 7.5).
 - The congestion test sets its ordered share from the port count (1.0 % of packets on the mid preset, 0.3 % on the full preset), because ordered hot packets must take the slow port and above its drain rate no route choice can hold the target (specification, section 8.9).
 - The shed count of consolidation is not recomputed when PORT_CFG, PORT_FAR or OWN change, so a change of the wiring can leave fewer global ports unshed than the minimum until a busy window restores a class (specification, section 11.3). A boot that writes the port roles while shedding is allowed can do this.
@@ -295,6 +302,8 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - `make lint` fails on a 24 GB machine, because its `lint-full-top` step, the Verilator lint of the whole full-preset top, ran out of memory on this release's RTL alone on the machine (killed at 24.4 GB after 10 minutes). It passed on the RTL before the committed count and the input queues per column with 10.2 GB. CI therefore leaves it out and lints every unit of the full preset with Verilator and the whole full-preset top with slang, which pass.
 - `dv/top/tb_loss.svh` is formatted by hand, because Verible cannot parse its generate loops at file scope (`syn/format_waivers.txt`).
 - The counter read path takes up to about 260 core cycles on the full preset, within the 400 the specification allows, and the counter sweeper reads or writes its RAM in every cycle.
+- On the formal preset, whose table sweep lasts four core cycles, an APB access that starts after the sweep has ended but within five `pclk` cycles of the core's internal reset release completes with PSLVERR when the `pclk` period is longer than 2400 ps, because the bridge learns of the end of a core reset only through its synchronizers (specification, Section 3.4). The csr bench's core_reset_short_sweep accepts either outcome in that window and checks that a PSLVERR answer has no effect, and a scratch bench outside the repository gave PSLVERR on every such access at 4500 and 9000 ps. The full and mid presets sweep for 512 cycles and are not affected.
+- A core reset that falls within the setup time of the `pclk` edge that completes an access can reach PREADY in that cycle, because the bridge's ready for the core's response is cleared asynchronously (specification, Section 3.4). The master then sees either the whole response or a later PSLVERR, but its PREADY flop can go metastable, as at any asynchronous input.
 - The Murphi model leaves out several VCs, the other ports, a core reset during the handshake and wake times above five cycles (specification, section 10.4).
 - STATUS bit 0 (sweep busy) can never be read as 1, because every APB access during the table sweep completes with PSLVERR (specification, Table 2). Software learns that the sweep has ended from the first access that completes normally.
 - Age stamps are 10 bits, so the oldest-first preference is only defined while the waiting packets arrived within 512 cycles of each other, and a queue head of the input port that has waited longer ranks as young. The read scheduler therefore gives no bound in grants on the wait of an eligible head. It affects fairness, never correctness.
@@ -310,15 +319,83 @@ at WC (slow) and BC (fast) on the RVT cells. `UNIT` names the module and
 
 ### 6.1 Constraints
 
-The clock period is 3000 ps (333 MHz) with 50 ps of uncertainty. Each side of
-a unit boundary gets 30 % of it, and a path straight through a unit the other
-40 %. Input delays are 900 ps maximum and 100 ps minimum, output delays 900 ps
-and 0 ps. Inputs are driven by `BUFx2_ASAP7_75t_R`. The delays are counted
-from a flop of the unit on `clk` (`-reference_pin`), which adds nothing before
-clock tree synthesis, so the `make synth` figures do not depend on it.
-Recovery and removal checks are off (`syn/sta.tcl`), because reset nets are
-unbuffered until placement, and `SYNTH_MEMORY_MAX_BITS` is 4608, because the
-row and column buffers (16 by 281 bits) are flops by design.
+The core clock `clk` has a period of 3000 ps (333 MHz). The APB clock `pclk`
+of `elh_csr` has a period of 750 ps, its fastest rating of four times `clk`,
+and is asynchronous to it. Both clocks have 50 ps of uncertainty.
+`syn/elh.sdc` serves every unit and creates `pclk` only where the unit has
+that port. The APB request and response and `presetn`, which the top
+synchronizes to `pclk`, are timed on `pclk`, and every other port on `clk`.
+
+A path between flops of two units has one period less the uncertainty, P,
+which is 2950 ps on `clk` and 700 ps on `pclk`. Each unit has its own sender
+share S (flop to output) and receiver share R (input to flop), so its output
+maximum delay is P - S and its input maximum delay P - R. Every connection
+of `elh_top` from a unit u to a unit v keeps S(u) + R(v) within P. A path
+straight through a unit is bounded apart to its share Th by a
+`set_max_delay` between its ports, and a unit with a Th of 0 has no such
+path. The shares were chosen from the worst paths of the full-preset
+netlists with margin, and are listed below in ps. The measured paths of
+`elh_csr` come from its netlist under these shares, and those of every other
+unit from its netlist under the constraints before them, as a path delay
+does not depend on them.
+
+| Unit                | S    | R    | Th  | Worst S, R and Th measured |
+|---------------------|-----:|-----:|----:|----------------------------|
+| `elh_in_port`       | 1600 | 1900 |   0 | 431, 1793, none            |
+| `elh_sub`           | 1700 | 1500 | 300 | 185, 747, 192              |
+| `elh_col`           | 1400 | 1200 | 700 | 1134, 809, 534             |
+| `elh_out_port`      |  800 |  950 | 400 | 449, 620, 342              |
+| `elh_row`           |  700 |  600 |   0 | 328, 178, none             |
+| `elh_csr`           | 1000 |  800 |   0 | 655, 430, none             |
+| `elh_csr`, on pclk  |  310 |  360 | 150 | 299, 265, 124              |
+| `elh_pwr`           |  350 | 1300 |   0 | 198, 1209, none            |
+| `elh_err`           |  600 |  800 |   0 | 188, 478, none             |
+| `elh_status`        | 1000 | 1350 |   0 | 773, 1258, none            |
+| any other design    | 1475 | 1475 |   0 | (`make gate-top`)          |
+
+The tightest connections are `elh_in_port` into `elh_status` (1600 + 1350 =
+2950 ps) and into `elh_pwr` (2900 ps). The through paths chain as follows,
+and every chain fits P.
+
+| Chain                                                                  | Total (ps) |
+|------------------------------------------------------------------------|-----------:|
+| `elh_out_port`, through `elh_col` (`vc_credit_ok`), into `elh_out_port` |      2,450 |
+| The same chain into `elh_status` (`flit_granted`)                      |      2,850 |
+| `elh_pwr`, through `elh_out_port` and `elh_col`, into `elh_out_port`   |      2,400 |
+| The same chain into `elh_status`                                       |      2,800 |
+| Top `out_ready`, through `elh_out_port`, into `elh_pwr`                 |  1,250 left for the link layer |
+
+The outputs `queue_o` of `elh_out_port` and `rowbuf_clk_on_o` of `elh_sub`
+feed no unit. On `pclk` the APB master has 340 ps to drive its inputs, 390 ps
+to take PREADY, PSLVERR and PRDATA, and at most 550 ps for both on the path
+from PSEL and PENABLE to PREADY and PSLVERR.
+
+Input delays are at least 100 ps and output delays at least -50 ps.
+OpenSTA adds the 50 ps hold uncertainty to an output hold check, so a sender
+holds its outputs for 100 ps, the time that a receiver assumes, and the
+receiver's own uncertainty covers the skew between the two units.
+
+Between the clocks, the request payload and level into `clk`, and the
+response and the acknowledge, busy and alive levels into `pclk`, are bounded
+to one period of the receiving clock by `set_max_delay
+-ignore_clock_latency`, which times the data path from the launching clock
+pin to the capturing pin and its setup. A false path or an asynchronous clock
+group would override that bound, so only hold is false between the clocks.
+The core reset reaches `pclk` only at the asynchronous pins of the bridge's
+reset synchronizer, so its recovery and removal against `pclk` are false.
+
+Inputs are driven by `BUFx2_ASAP7_75t_R`. The delays are counted from a flop
+of the unit on its clock (`-reference_pin`), which adds nothing before clock
+tree synthesis. After it, a through bound counts that flop's clock latency in
+the input arrival but not in the output's required time, although the
+neighbour that captures the output is clocked as late as the one that
+launched the input, so `syn/pnr_check.tcl` gives a through path that latency
+back at each corner and prints it. `make synth` and `syn/pnr_check.tcl` fail on an unconstrained endpoint
+or an unclocked flop, and the layout check gives the worst setup and hold of
+each clock at WC and BC. Recovery and removal checks are off in
+`syn/sta.tcl`, because reset nets are unbuffered until placement, and
+`SYNTH_MEMORY_MAX_BITS` is 4608, because the row and column buffers (16 by
+281 bits) are flops by design.
 
 ### 6.2 Memories and clock gates
 
@@ -345,48 +422,49 @@ synthesizes each distinct unit of the full preset out of context and times it
 at the slow corner in OpenSTA (`UNIT=<unit>` for one unit, `PRESET=mid` for
 the mid preset), writing its results to `build/synth/full/`.
 
-Every row below was measured with `make synth UNIT=<unit> PRESET=full`, one
-unit at a time. The rows of `elh_in_port`, `elh_sub`, `elh_out_port` and
-`elh_csr` come from this RTL (`elh_out_port` and `elh_csr` from the RTL just
-before two redundant terms of the marking logic were removed), and every
-other row and worst path from the release 1.0 RTL. The total sums the rows.
-A unit's cells include its macros. The totals count every instance in the
-full top and leave out the top's own counter increments and reset
-synchronizers.
+Every row below was measured on this RTL with `make synth UNIT=<unit>
+PRESET=full`. The eight units other than `elh_csr` were synthesized side by
+side, and their netlists, which do not depend on the SDC, were timed again
+by the timing step of `make synth` (`syn/sta.tcl`) after the last change of
+`syn/elh.sdc`. The total sums the rows. A unit's cells include its macros.
+The totals count every instance in the full top and leave out the top's own
+counter increments and reset synchronizers.
 
 | Unit           |   Cells | Macros |  Area (um2) | Setup WNS (ps) | Failing ends | Instances | Total cells |
 |----------------|--------:|-------:|------------:|---------------:|-------------:|----------:|------------:|
-| `elh_in_port`  | 195,759 |     26 |    33,727.0 |         +256.7 |            0 |        64 |  12,528,576 |
-| `elh_sub`      | 414,321 |      0 |    52,602.5 |         +645.6 |            0 |        64 |  26,516,544 |
-| `elh_col`      | 253,341 |      0 |    34,798.4 |         +611.6 |            0 |        64 |  16,213,824 |
-| `elh_out_port` |   6,478 |      0 |       973.7 |         +810.6 |            0 |        64 |     414,592 |
-| `elh_row`      |  69,992 |      0 |    12,071.0 |        +1720.9 |            0 |         8 |     559,936 |
-| `elh_csr`      |  81,750 |      8 |    13,981.4 |        +1003.8 |            0 |         1 |      81,750 |
-| `elh_pwr`      |  51,996 |      0 |     6,771.6 |         +841.0 |            0 |         1 |      51,996 |
-| `elh_err`      |  41,475 |      0 |     6,005.6 |        +1572.0 |            0 |         1 |      41,475 |
-| `elh_status`   |  90,904 |      0 |    11,579.2 |         +792.3 |            0 |         1 |      90,904 |
-| Total          |         |  1,672 | 7,949,408.2 |                |              |           |  56,499,597 |
+| `elh_in_port`  | 195,759 |     26 |    33,727.0 |         +106.7 |            0 |        64 |  12,528,576 |
+| `elh_sub`      | 417,308 |      0 |    52,675.2 |         +107.8 |            0 |        64 |  26,707,712 |
+| `elh_col`      | 253,341 |      0 |    34,798.4 |         +166.3 |            0 |        64 |  16,213,824 |
+| `elh_out_port` |   6,897 |      0 |       996.9 |          +58.4 |            0 |        64 |     441,408 |
+| `elh_row`      |  70,257 |      0 |    12,096.9 |         +372.5 |            0 |         8 |     562,056 |
+| `elh_csr`      |  81,804 |      8 |    13,981.0 |          +11.4 |            0 |         1 |      81,804 |
+| `elh_pwr`      |  51,996 |      0 |     6,771.6 |          +91.0 |            0 |         1 |      51,996 |
+| `elh_err`      |  41,475 |      0 |     6,005.6 |         +322.0 |            0 |         1 |      41,475 |
+| `elh_status`   |  90,904 |      0 |    11,579.2 |          +92.3 |            0 |         1 |      90,904 |
+| Total          |         |  1,672 | 7,955,752.6 |                |              |           |  56,719,755 |
 
-Every unit meets 333 MHz. The worst setup path of each unit, read from its
+Every unit meets 333 MHz within the shares of Section 6.1, with no
+unconstrained endpoint. The worst setup path of each unit, read from its
 `build/synth/full/<unit>.timing.rpt`, is listed below.
 
-| Unit           | Worst setup path                                                                   |
-|----------------|------------------------------------------------------------------------------------|
+| Unit           | Worst setup path                                                                 |
+|----------------|----------------------------------------------------------------------------------|
 | `elh_in_port`  | `row_crd_i` through the freed counts into the registered room of the row credits |
-| `elh_sub`      | Proposal registers through the second allocation stage into the row-buffer heads   |
-| `elh_col`      | Registered VC pick through the next column-buffer entries back into the pick       |
-| `elh_out_port` | `out_ready_i` straight through to `sent_tail_o`                                    |
-| `elh_row`      | Row bus flit register through the tile decode to `tile_early_o`                    |
-| `elh_csr`      | `apb_req_i` through the APB bridge to the `pslverr` bit of `apb_rsp_o`             |
-| `elh_pwr`      | `pwr_cfg_i` into the idle counters of the sleep logic                              |
-| `elh_err`      | `event_i` through the lowest-port pick into the registered corrected-error pick    |
+| `elh_sub`      | `in_valid_i` straight through to `rowbuf_clk_on_o`                                |
+| `elh_col`      | `vc_credit_ok_i` straight through to `grant_valid_o`                              |
+| `elh_out_port` | `col_flits_i` straight through to `queue_o`                                       |
+| `elh_row`      | Row bus flit register through the tile decode to `tile_early_o`                  |
+| `elh_csr`      | The bridge state register to `prdata` of `apb_rsp_o`, on `pclk`                  |
+| `elh_pwr`      | `pwr_cfg_i` into the idle counters of the sleep logic                            |
+| `elh_err`      | `event_i` through the lowest-port pick into the registered corrected-error pick  |
 | `elh_status`   | `commit_i` through the port decode and the population count into the add registers |
 
 The read pick of `elh_in_port` over 64 queues keeps +629.8 ps from the queue
 head registers to the bank read (`report_checks -from u_queue.head_q*` on the
 netlist), because each queue holds the next pointer and front of its head in
-flops. At the mid preset, `make synth UNIT=<unit> PRESET=mid` on this RTL
-gives 124,322 cells, 17,219.7 um2 and +627.2 ps for `elh_col`, and 122,172
+flops. That path lies inside the unit, so the boundary shares do not touch
+it. At the mid preset, `make synth UNIT=<unit> PRESET=mid` on this RTL under
+the constraints before the shares of Section 6.1 gave 124,322 cells, 17,219.7 um2 and +627.2 ps for `elh_col`, and 122,172
 cells with 26 macros, 25,017.3 um2 and +668.6 ps for `elh_in_port`.
 
 The 26 macros of `elh_in_port` are 24 `fakeram7_128x64` for the data and route
@@ -395,10 +473,9 @@ array is declared per bank (2,208 bits each) to stay within the memory limit.
 The counters of `elh_csr` sit in eight `fakeram7_128x64`, two words of 512
 bits for each port.
 
-The nine units took 80 minutes in all, run one after another on a shared
-8-core machine. The longest were `elh_sub` (29 min 51 s) and `elh_in_port`
-(22 min 44 s), nearly all of it in the Yosys step, and no step of any unit
-held more than 1.6 GB.
+The eight units other than `elh_csr` ran five at a time on an 8-core machine
+and were done after 43 minutes, `elh_in_port` and `elh_sub` last, nearly all
+of it in the Yosys step.
 
 ### 6.4 Layout
 
@@ -424,54 +501,68 @@ hierarchy, because Verilator's inlining of a flat netlist of this size did not
 finish. Units with identical gates are merged (`syn/gate_dedup.py`) and Yosys
 inlines the PDK's combinational cells and plain flops into each unit, which
 the model keeps out of line (`syn/gate_top.vlt`). Flops with asynchronous set
-or reset and the clock gates stay cells. A copy of the netlist with the D
-input of one output flit flop tied low fails the test. The figures below were
-measured with 2 jobs under an 8 GB address-space limit on a shared machine.
+or reset and the clock gates stay cells. The testbench's row credit checker,
+which reads RTL internals, is left out of this model. A copy of the netlist
+with the D input of one output flit flop tied low failed the test when that
+check was made on an earlier release. The figures below were measured with
+2 jobs under an 8 GB address-space limit, beside layouts on an 8-core
+machine, on this RTL before the last two changes to the register bridge's
+next state and settle count, which the csr bench and the reset test of the
+`elh_csr` layout cover. Peak memory was not recorded in this run.
 
-| Step                                 | Time     | Peak memory |
-|--------------------------------------|---------:|------------:|
-| Synthesis, 726,422 cells             |    864 s |      2.7 GB |
-| Merge and cell inlining              |    117 s |             |
-| Model build                          |    547 s |      5.9 GB |
-| Test `pairs`, seed 1, PASS           |     42 s |             |
-| Whole target                         |   26 min |      6.0 GB |
+| Step                                 | Time     |
+|--------------------------------------|---------:|
+| Synthesis, 767,584 cells             |   1291 s |
+| Merge and cell inlining              |    125 s |
+| Model build                          |    661 s |
+| Test `pairs`, seed 1, PASS           |     55 s |
+| Whole target                         |   36 min |
 
-Hold is repaired to zero slack at clock tree synthesis and to a margin of 10
-ps on global-route parasitics (`ELH_GRT_HOLD_MARGIN`, `syn/grt_hold.tcl`).
-Detailed routing takes a few picoseconds off the fast corner, up to 13 ps in
-`elh_col`, so `elh_col` keeps a margin of 20 ps, and `elh_csr` and
-`elh_in_port` one of 15 ps. The worst hold paths are short flop-to-flop and
+Hold is repaired to zero slack at clock tree synthesis and to a margin on
+global-route parasitics (`ELH_GRT_HOLD_MARGIN`, `syn/grt_hold.tcl`) of 10
+ps, or more where detailed routing took more than that off the fast corner
+(15 ps in `elh_csr`, `elh_err`, `elh_in_port` and `elh_out_port`, 20 ps in
+`elh_col` and `elh_status`). The worst hold paths are short flop-to-flop and
 input-to-flop paths at BC, where the 50 ps clock uncertainty also applies.
 
-The figures below were measured by `make pnr UNIT=<unit>`. The rows of
-`elh_sub` and `elh_out_port` come from this release's RTL, with packet
-credits and marking but before two redundant terms of the marking logic
-were removed, laid out with `NUM_CORES=2` beside simulations and syntheses
-on a shared 8-core machine, which stretched their run times. Every other row
-comes from the release 1.0 RTL, run on a shared 8-core machine with 24 GB,
-with `NUM_CORES=2` except for `elh_in_port` and `elh_col` (`NUM_CORES=3`).
-Run time is the sum of the flow's stage times, and peak memory is that of
-the largest stage. The `elh_in_port` and `elh_col` runs of release 1.0
-stopped after global routing and went on through `make pnr` from there, to
-keep their detailed routings apart.
+Every row below was measured by `make pnr UNIT=<unit>` on this RTL under the
+constraints of Section 6.1, with two to four units side by side on an
+8-core machine with 24 GB and `NUM_CORES` of 2 to 4. Run time is the sum of
+the flow's stage times of the run that gave the layout, and peak memory is
+that of its largest stage. Setup slacks include the reference latency that
+the layout check gives back to a path straight through the unit (Section
+6.1). The reset test column gives the verdict on the synthesized and on the
+routed netlist. Cells leave out fill and tap cells.
 
 | Unit           | Preset |  Cells | Area (um2) | Setup WC and BC (ps) | Hold WC and BC (ps)  | Reset test    | Run time | Peak memory |
 |----------------|--------|-------:|-----------:|----------------------|----------------------|---------------|---------:|------------:|
-| `elh_in_port`  | formal | 45,998 |    6,052.4 | +233.9 and +1283.7   | +53.4 and +6.7       | PASS, PASS    |   86 min |     13.6 GB |
-| `elh_sub`      | formal | 26,013 |    3,310.7 | +249.4 and +1018.1   | +52.3 and +4.7       | PASS, PASS    |  132 min |      8.1 GB |
-| `elh_col`      | formal | 27,680 |    3,381.7 | +270.6 and +993.9    | +43.7 and +8.1       | PASS, PASS    |   50 min |      8.3 GB |
-| `elh_row`      | formal |  3,051 |      421.7 | +1637.3 and +1848.4  | +43.7 and +5.7       | PASS, PASS    |    7 min |      2.4 GB |
-| `elh_out_port` | mid    |  8,444 |    1,138.0 | +704.5 and +941.1    | +40.2 and +5.3       | PASS, PASS    |   31 min |      3.7 GB |
-| `elh_csr`      | mid    | 34,627 |    5,760.8 | +889.8 and +1033.9   | +34.8 and +2.9       | PASS, PASS    |   70 min |     10.0 GB |
-| `elh_pwr`      | mid    | 10,699 |    1,343.7 | +1061.4 and +1582.6  | +39.6 and +3.8       | PASS, PASS    |   18 min |      3.9 GB |
-| `elh_err`      | mid    | 14,315 |    1,832.0 | +1413.9 and +1739.9  | +38.6 and +3.1       | PASS, PASS    |   28 min |      4.6 GB |
-| `elh_status`   | mid    | 18,297 |    2,193.5 | +862.5 and +1478.5   | +23.4 and +3.9       | PASS, PASS    |   31 min |      5.6 GB |
+| `elh_in_port`  | formal | 54,888 |    7,037.3 | +82.7 and +1070.1    | +23.6 and -0.3       | not run       | not kept |     11.2 GB |
+| `elh_sub`      | formal | 26,776 |    3,362.9 | +126.6 and +219.4    | +55.1 and +2.9       | PASS, PASS    |   71 min |      8.2 GB |
+| `elh_col`      | formal | 27,765 |    3,392.3 | +237.3 and +524.0    | +25.5 and +10.0      | PASS, PASS    |  100 min |      7.7 GB |
+| `elh_row`      | formal |  4,454 |      526.8 | +226.4 and +430.2    | +43.0 and +0.1       | PASS, PASS    |   12 min |      2.7 GB |
+| `elh_out_port` | mid    |  9,816 |    1,245.5 | +32.6 and +226.9     | +40.9 and +5.1       | PASS, PASS    |   26 min |      3.1 GB |
+| `elh_csr`      | mid    | 38,500 |    6,143.6 | -74.3 and +85.6      | +38.4 and +0.5       | not run       | not kept |     10.6 GB |
+| `elh_pwr`      | mid    | 11,055 |    1,369.6 | +9.0 and +189.5      | +39.2 and +1.0       | PASS, PASS    |   27 min |      3.8 GB |
+| `elh_err`      | mid    | 14,783 |    1,867.6 | +262.3 and +460.9    | +31.6 and +4.3       | PASS, PASS    |   34 min |      4.5 GB |
+| `elh_status`   | mid    | 22,390 |    2,492.0 | +40.7 and +559.9     | +29.6 and +6.8       | PASS, PASS    |   57 min |      5.8 GB |
 
-Cells leave out fill and tap cells. The reset test column gives the verdict
-on the synthesized and on the routed netlist. Every unit passes. With a 10
-ps margin `elh_in_port` ended at -0.5 ps of hold at BC, so it now keeps 15
-ps. The worst hold slack is +2.9 ps, at BC in `elh_csr` with its margin of
-15 ps.
+Every unit but `elh_in_port` and `elh_csr` passes every check. The
+`elh_csr` row comes from the RTL before the register bridge formed its next
+state ahead of PSEL and PENABLE and cleared its settle count outside the
+settle state. That run missed `pclk` by 74.3 ps from PSEL into the state
+register, which those two changes mend in `make synth` (+95.1 ps from the APB
+inputs at the full preset). The run on this RTL was killed in detailed
+routing for lack of memory, beside the continuous integration run, so
+`elh_csr` has no layout of this RTL. `elh_in_port` ends at
+-0.3 ps of hold at BC, because its detailed routing took 15.3 ps of its 15
+ps margin, so `make pnr` stops before its reset tests. Its first run was
+killed twice in detailed routing for lack of memory beside other layouts and
+went on from global routing, so its run time was not kept, and its peak
+memory is that of detailed routing. A run with a 20 ps margin was started
+and stopped when the continuous integration run needed the memory (Section
+5). The status network, the error block and the output port reached their
+rows in a second run with a larger margin, and the output port in a third,
+after a 20 ps margin ran out of hold buffers.
 
 ### 6.5 Continuous integration time
 
@@ -498,6 +589,7 @@ cores below.
 
 | Revision                                   | Cores                     | Wall time   | CPU time   | Result                               |
 |--------------------------------------------|---------------------------|-------------|------------|--------------------------------------|
+| this RTL, before the last coverage changes | 8, beside two layouts     | 92 min 53 s | 7 h 5 min  | 286 passed, 0 failed, 4 known issues; coverage and mutants failed (Section 5) |
 | this release (1.0)                         | 8, nothing else running   | 23 min 23 s | 2 h 48 min | 231 passed, 0 failed, 4 known issues |
 | the release before                         | 8, beside one full test   | 30 min 43 s | 3 h 45 min | 231 passed, 0 failed, 4 known issues |
 | an earlier release                         | 8, nothing else running   | 26 min 34 s | 3 h 27 min | 218 passed, 0 failed, 3 known issues |
