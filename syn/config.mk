@@ -81,14 +81,14 @@ export TNS_END_PERCENT    = 100
 # ----------------------------------------------------------------------------
 
 # The clock tree stage repairs hold to zero slack, and the repair on
-# global-route parasitics keeps a 10 ps margin, because routing then takes up
-# to 8 ps off the fast corner. A 20 ps margin was tried and ran into the hold
-# buffer limit in elh_in_port and elh_out_port with every slack already
-# positive: with the boundary counted from the clock at the unit's flops,
-# thousands of input flops end within 20 ps of hold, and the repair adds
-# about 35 buffers a minute. The clock tree stage keeps no margin, because it
-# starts with hundreds of failing endpoints and a 5 ps margin there ran out
-# of hold buffers in an earlier layout.
+# global-route parasitics keeps a 10 ps margin by default, because routing
+# took up to 8 ps off the fast corner in most units. A 20 ps margin was tried
+# and ran into the hold buffer limit in elh_in_port and elh_out_port with
+# every slack already positive. With the boundary counted from the clock at
+# the unit's flops, thousands of input flops end within 20 ps of hold, and the
+# repair adds about 35 buffers a minute. The clock tree stage keeps no margin,
+# because it starts with hundreds of failing endpoints and a 5 ps margin there
+# ran out of hold buffers in an earlier layout.
 # The column unit's detailed routing takes up to 13 ps off its fast corner
 # after that repair, so it keeps a 20 ps margin. The register block's took
 # 9.4 ps of a 10 ps margin, so it keeps 15 ps, and the input port's 15.3 ps

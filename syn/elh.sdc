@@ -158,8 +158,9 @@ if {$apb_clock} {
   set_false_path -hold -from [get_clocks clk] -to [get_clocks pclk]
   set_false_path -hold -from [get_clocks pclk] -to [get_clocks clk]
 
-  # The core reset enters pclk only at the asynchronous set and reset of the
-  # bridge's reset synchronizer on pclk, whose second flop settles it by
-  # design; its recovery and removal against pclk mean nothing.
+  # The core reset enters pclk at the asynchronous pins of the bridge's reset
+  # synchronizer and, through its output, of the core-lost flag and the
+  # response ready. Only the assertion takes that path. The release leaves the
+  # synchronizer's second flop on pclk and is timed there.
   set_false_path -from [get_ports rst_n] -to [get_clocks pclk]
 }

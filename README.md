@@ -201,7 +201,7 @@ The figure of each throughput and congestion seed of `make measure PRESET=mid`
 (`dv/top/tests_measure_mid.txt`) is given below. The same run measured 14
 cycles of zero-load latency on both its latency tests. That run used the
 release 1.0 logic, before packet credits and marking, and the whole list was
-not run again on this RTL (Section 4.3 gives the seeds that were).
+not run again on this RTL (Section 4.2 gives the seeds that were).
 
 | Test            | Seeds          | Accepted throughput in seed order |
 |-----------------|----------------|-----------------------------------|
@@ -210,7 +210,7 @@ not run again on this RTL (Section 4.3 gives the seeds that were).
 | congestion      | 28, 37         | 65.66 and 65.86 %                 |
 | congestion cold | 38             | 66.50 %                           |
 
-### 4.3 Packet credits and congestion marking
+### 4.2 Packet credits and congestion marking
 
 Packets sent under packet credits were measured on the mid preset with the
 seeds below, once with the flit-by-flit rule kept and once with a rule that
@@ -242,7 +242,7 @@ The marking tests of `make test` give the figures below.
 | Joint low draws of two ports, lags 0 to 4            | within 6 sigma of independence | met, 64 ports                          | `make test` (output draws)   |
 | Port starved behind a hot port of its column         | no header marked, queue at most 13 | none marked, queue peak 9, committed peak 333 | `make test` (top mark_starved) |
 
-### 4.2 Full preset
+### 4.3 Full preset
 
 The full preset has 64 ports in 8 by 8 tiles. Every test of
 `dv/top/tests_full.txt` was run by `make measure` on the release 1.0 RTL,
@@ -279,11 +279,11 @@ Each line names a missing part, a missed target or a known weakness, with its
 reason. Failing tests are also listed in `dv/known_issues.txt`.
 
 - On the full preset ecc_traffic seed 88 fails (`make measure`), because the held packet of round 4 is delivered 6,400 cycles after its output is released, against the test's wait of 4,000. The test moves one remote group to another port of the same role in every round. On the full preset one group's traffic is an eighth of a port's line rate, so after a few rounds ports 13 and 27 are offered about 25 % and port 17 about 12 % more than they can send. Their packets then fill the row-buffer entries of their input VCs in their tile columns, and packets of the same input VC toward other ports of those columns wait behind them (the row-buffer item below). The ten fillers and the held packet of input port 60 for port 57 waited behind packets for port 17. A copy of the test with a wait of 60,000 cycles passed on this RTL: every packet arrived exactly once, the errors were corrected, poisoned and counted, and the longest wait of any packet was 16,008 cycles, to port 13. No queue stalled. On the mid preset one group is 3 % of a port's line rate and the test passes (`make test`, top ecc_traffic seed 82).
-- Use case 2 misses its 80 % after two attempts. The full preset (`make measure`) accepts 48.24 and 48.07 % of offered warm and 45.80 and 47.36 % from a cold start (bound 86.46 %), and the mid preset 65.25 % and 66.61 % from a cold start on this RTL (`make test`, top congestion seeds 30 and 36; bound 83.58 %), whose register accesses at boot take a few cycles longer than before, which moves the traffic and 65.66, 65.86 and 66.50 % on the seeds of `make measure PRESET=mid`. Most of the loss goes to row-buffer heads of packets whose tail is not yet in the row buffer while another packet of their input VC is there (10.6 points of the offered output slots on mid-preset seed 30, 19.0 to 29.1 on the full preset), and the rest mainly to the column transit (8.6 and 9.6 to 10.7 points), held output VCs at the column (4.3) and row-buffer allocation (3.8), as the test plan, section 3.2, breaks it down. Proposing first the heads of a VC that holds such a packet was measured and not kept (66.57 % and 66.00 % on mid-preset seeds 30 and 36). Packet credits toward the row buffers (Section 4.3) are the first attempt of a third round and gave 65.86 % and 66.02 % on mid-preset seeds 30 and 36, because most heads find the credits of their whole packet taken and leave flit by flit. The second attempt of that round, a limit rule that also reads the input port's own row room toward each column, was measured on a prototype and not kept (66.46 % and 65.71 %, open-packet loss 10.84 and 12.44 points), because the row credits of a VC are held mostly by diverted flits for saturated candidates, not by flits for the slow port (1.49 per row buffer of its column on seed 30). A share of a VC's row credits per output port would aim at that and was not designed. The full preset was not measured with packet credits.
+- Use case 2 misses its 80 % after two attempts. The full preset (`make measure`) accepts 48.24 and 48.07 % of offered warm and 45.80 and 47.36 % from a cold start (bound 86.46 %), and the mid preset 65.25 % and 66.61 % from a cold start on this RTL (`make test`, top congestion seeds 30 and 36, bound 83.58 %). The seeds of `make measure PRESET=mid` gave 65.66, 65.86 and 66.50 % on the release 1.0 logic (Section 4.1). Most of the loss goes to row-buffer heads of packets whose tail is not yet in the row buffer while another packet of their input VC is there (10.6 points of the offered output slots on mid-preset seed 30, 19.0 to 29.1 on the full preset), and the rest mainly to the column transit (8.6 and 9.6 to 10.7 points), held output VCs at the column (4.3) and row-buffer allocation (3.8), as the test plan, section 3.2, breaks it down. Proposing first the heads of a VC that holds such a packet was measured and not kept (66.57 % and 66.00 % on mid-preset seeds 30 and 36). Packet credits toward the row buffers (Section 4.2) are the first attempt of a third round and gave 65.86 % and 66.02 % on mid-preset seeds 30 and 36, because most heads find the credits of their whole packet taken and leave flit by flit. The second attempt of that round, a limit rule that also reads the input port's own row room toward each column, was measured on a prototype and not kept (66.46 % and 65.71 %, open-packet loss 10.84 and 12.44 points), because the row credits of a VC are held mostly by diverted flits for saturated candidates, not by flits for the slow port (1.49 per row buffer of its column on seed 30). A share of a VC's row credits per output port would aim at that and was not designed. The full preset was not measured with packet credits.
 - A packet passes older packets of its input VC in the input buffer or a row buffer only once all of its flits are in that buffer, to keep deadlock freedom (specification, sections 6.5.2, 6.7 and 6.8). In a row buffer the lists of one input VC share the VC's 9 entries, so a 9-flit packet passes no waiting flit of its VC, and no cap limits the flits of one output port in a row buffer.
 - Marking sees only the flits held in an output port's own column buffers and egress FIFO. An overload whose sources all sit in one tile row raises that measure to at most one column buffer and the FIFO (20 flits on the full and mid presets), so thresholds meant to catch it must lie below 20 (specification, Section 7.6).
 - The unit budgets of Section 6.1 are checked out of context in every unit. The assembled top is not timed from the unit netlists, so a boundary is only as good as the shares that `syn/elh.sdc` gives its two sides.
-- Subswitch matching seed 1 reaches 199 % of one flit per cycle in the last CI run (200 % in the one before; the cause of the change was not looked into) against the bench bound of 204 % (`make test`, sub matching), because the row buffer takes its output ports in round-robin order and proposes a contended port more often. Seeds 1 to 8 give 200 to 243 %, the same mean as before.
+- Subswitch matching seed 1 reaches 199 % of one flit per cycle in the last CI run (200 % in the one before; the cause of the change was not looked into) against the bench bound of 204 % (`make test`, sub matching), because the row buffer takes its output ports in round-robin order and proposes a contended port more often. Seeds 1 to 8 give 199 to 243 %, the same mean as before.
 - The scan pointer of an input port stays on a stuck queue until it moves, so a second stuck queue of the same port is reported only after the first moves (specification, section 9.2).
 - `.ci/run` on this RTL in a fresh clone with an empty `HOME` on 8 cores, beside two layouts and further simulations, took 92 min 53 s and 7 h 5 min of CPU time and failed: 286 tests passed, 0 failed, 4 known issues; formal passed every task; coverage failed on an exclusion whose line the register bridge had changed and on the cover point c_ack_at_fall, which the traffic of this RTL no longer reached in wake_in_entry or wake_random (none of 18 further seeds of wake_random hit it); the mutant run left six rows not run, because the clean benches of tb_adapt adapt_random and tb_err scan timed out on the loaded machine, and killed 67 with the two waived survivors. The exclusion was corrected and wake_in_entry now walks its header over ten offsets toward the acknowledge, which hits c_ack_at_fall once on each of seeds 44, 45 and 46; `dv/coverage/report.py` on that run's data with the new wake_in_entry seed 44 and the corrected exclusion passes (2,674 of 2,706 lines, 780 of 792 branches, 19 of 19 cover points). The whole run was not repeated with those changes, so the time on a quiet machine and on two cores is not known for this RTL. It remains far over the 30 minutes that CI aims at on 8 cores.
 - In cost_saturated one packet to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329 (`make test`, top cost_saturated), because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake. The choice under test passes, and every probe diverts onto a sleeping port.
@@ -302,7 +302,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - `make lint` fails on a 24 GB machine, because its `lint-full-top` step, the Verilator lint of the whole full-preset top, ran out of memory on this release's RTL alone on the machine (killed at 24.4 GB after 10 minutes). It passed on the RTL before the committed count and the input queues per column with 10.2 GB. CI therefore leaves it out and lints every unit of the full preset with Verilator and the whole full-preset top with slang, which pass.
 - `dv/top/tb_loss.svh` is formatted by hand, because Verible cannot parse its generate loops at file scope (`syn/format_waivers.txt`).
 - The counter read path takes up to about 260 core cycles on the full preset, within the 400 the specification allows, and the counter sweeper reads or writes its RAM in every cycle.
-- On the formal preset, whose table sweep lasts four core cycles, an APB access that starts after the sweep has ended but within five `pclk` cycles of the core's internal reset release completes with PSLVERR when the `pclk` period is longer than 2400 ps, because the bridge learns of the end of a core reset only through its synchronizers (specification, Section 3.4). The csr bench's core_reset_short_sweep accepts either outcome in that window and checks that a PSLVERR answer has no effect, and a scratch bench outside the repository gave PSLVERR on every such access at 4500 and 9000 ps. The full and mid presets sweep for 512 cycles and are not affected.
+- On the formal preset, whose table sweep lasts four core cycles, an APB access that starts after the sweep has ended but within five `pclk` cycles of the core's internal reset release completes with PSLVERR when the `pclk` period is longer than 2400 ps, because the bridge learns of the end of a core reset only through its synchronizers (specification, Section 3.4). The csr bench's core_reset_short_sweep accepts either outcome in that window and checks that a PSLVERR answer has no effect. The full and mid presets sweep for 512 cycles and are not affected.
 - A core reset that falls within the setup time of the `pclk` edge that completes an access can reach PREADY in that cycle, because the bridge's ready for the core's response is cleared asynchronously (specification, Section 3.4). The master then sees either the whole response or a later PSLVERR, but its PREADY flop can go metastable, as at any asynchronous input.
 - The Murphi model leaves out several VCs, the other ports, a core reset during the handshake and wake times above five cycles (specification, section 10.4).
 - STATUS bit 0 (sweep busy) can never be read as 1, because every APB access during the table sweep completes with PSLVERR (specification, Table 2). Software learns that the sweep has ended from the first access that completes normally.
@@ -353,8 +353,12 @@ does not depend on them.
 | `elh_status`        | 1000 | 1350 |   0 | 773, 1258, none            |
 | any other design    | 1475 | 1475 |   0 | (`make gate-top`)          |
 
-The tightest connections are `elh_in_port` into `elh_status` (1600 + 1350 =
-2950 ps) and into `elh_pwr` (2900 ps). The through paths chain as follows,
+The tightest connection is `elh_in_port` into `elh_status` (1600 + 1350 =
+2950 ps). Five connections sum to 2900 ps: `elh_in_port` into `elh_pwr`,
+`elh_csr` and `elh_status` into `elh_in_port`, and `elh_sub` and `elh_col`
+into each other. The sweep flags of the input ports pass through the top's
+own 64-input OR on their way into `elh_pwr`, which no share covers and which
+has the 50 ps left of that connection. The through paths chain as follows,
 and every chain fits P.
 
 | Chain                                                                  | Total (ps) |
@@ -375,14 +379,18 @@ OpenSTA adds the 50 ps hold uncertainty to an output hold check, so a sender
 holds its outputs for 100 ps, the time that a receiver assumes, and the
 receiver's own uncertainty covers the skew between the two units.
 
-Between the clocks, the request payload and level into `clk`, and the
-response and the acknowledge, busy and alive levels into `pclk`, are bounded
+Between the clocks, the request payload and level and the core-lost flag
+into `clk`, and the response and the acknowledge, busy and alive levels into
+`pclk`, are bounded
 to one period of the receiving clock by `set_max_delay
 -ignore_clock_latency`, which times the data path from the launching clock
 pin to the capturing pin and its setup. A false path or an asynchronous clock
 group would override that bound, so only hold is false between the clocks.
-The core reset reaches `pclk` only at the asynchronous pins of the bridge's
-reset synchronizer, so its recovery and removal against `pclk` are false.
+The core reset reaches `pclk` at the asynchronous pins of the bridge's reset
+synchronizer and, through its output, at those of the core-lost flag and the
+response ready. Only the assertion takes that path, because the release
+leaves the synchronizer's second flop on `pclk` and is timed there, so the
+paths from `rst_n` to `pclk` are false.
 
 Inputs are driven by `BUFx2_ASAP7_75t_R`. The delays are counted from a flop
 of the unit on its clock (`-reference_pin`), which adds nothing before clock
@@ -426,9 +434,9 @@ Every row below was measured on this RTL with `make synth UNIT=<unit>
 PRESET=full`. The eight units other than `elh_csr` were synthesized side by
 side, and their netlists, which do not depend on the SDC, were timed again
 by the timing step of `make synth` (`syn/sta.tcl`) after the last change of
-`syn/elh.sdc`. The total sums the rows. A unit's cells include its macros.
-The totals count every instance in the full top and leave out the top's own
-counter increments and reset synchronizers.
+`syn/elh.sdc`. A unit's cells include its macros. The totals multiply each
+row by its instances in the full top and leave out the top's own counter
+increments and reset synchronizers.
 
 | Unit           |   Cells | Macros |  Area (um2) | Setup WNS (ps) | Failing ends | Instances | Total cells |
 |----------------|--------:|-------:|------------:|---------------:|-------------:|----------:|------------:|
@@ -459,10 +467,11 @@ unconstrained endpoint. The worst setup path of each unit, read from its
 | `elh_err`      | `event_i` through the lowest-port pick into the registered corrected-error pick  |
 | `elh_status`   | `commit_i` through the port decode and the population count into the add registers |
 
-The read pick of `elh_in_port` over 64 queues keeps +629.8 ps from the queue
-head registers to the bank read (`report_checks -from u_queue.head_q*` on the
-netlist), because each queue holds the next pointer and front of its head in
-flops. That path lies inside the unit, so the boundary shares do not touch
+The read pick of `elh_in_port` over 64 queues keeps +1016.0 ps from the
+queue head registers to the bank RAMs, and the worst path from those
+registers keeps +812.3 ps into the row credits (`report_checks -from
+u_queue.head_q*` in OpenSTA on the netlist of `make synth`), because each
+queue holds the next pointer and front of its head in flops. That path lies inside the unit, so the boundary shares do not touch
 it. At the mid preset, `make synth UNIT=<unit> PRESET=mid` on this RTL under
 the constraints before the shares of Section 6.1 gave 124,322 cells, 17,219.7 um2 and +627.2 ps for `elh_col`, and 122,172
 cells with 26 macros, 25,017.3 um2 and +668.6 ps for `elh_in_port`.
