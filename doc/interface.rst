@@ -121,11 +121,13 @@ and leaves the core, its registers and its traffic untouched. The abandoned
 access may still take effect in the core: a write may be applied and a swap
 may happen. While ``presetn`` is asserted no access is accepted.
 
-After ``presetn`` is released the bridge starts no access until its
-synchronized handshake is idle and the core reports that it has finished
-the abandoned access. An access presented in the first ``pclk`` cycle after
-the release is therefore held with PREADY low until then, and then performed
-normally. It never completes with the result of the abandoned access.
+After ``presetn`` is released the bridge waits its settle time (Section
+3.1) and starts no access until its synchronized handshake is idle and the
+core reports that it has finished the abandoned access. An access presented
+in the first ``pclk`` cycle after the release is therefore held with PREADY
+low until then, and then performed normally. It never completes with the
+result of the abandoned access. Where the core is also reset, Section 3.4
+gives the outcome.
 
 3.4 Register bridge
 -------------------
@@ -154,14 +156,18 @@ cleared, which crosses to it through a two-flop synchronizer. A request that
 was high across a core reset, or that the bridge raised on a view of the
 core from before the reset, is therefore never performed.
 
-The ``pclk`` side learns of a core reset from a reset synchronizer on
-``pclk`` whose reset input is the core's internal reset, which asserts as
+The ``pclk`` side learns of a core reset from a two-flop reset synchronizer
+on ``pclk`` whose reset input is the core's internal reset, which asserts as
 soon as ``rst_n`` falls and releases two core cycles after it. While that
 synchronizer is asserted, two ``pclk`` registers are forced at once: a
 core-lost flag is set and the bridge's ready for the core's response is
-cleared. The flag is cleared in every cycle in which the bridge is idle and
-the core is out of reset. The bridge reads it through a two-flop
-synchronizer, and so completes an access with PSLVERR and PRDATA of 0 in
+cleared. Once the synchronizer has released, the flag is cleared at every
+``pclk`` edge at which the bridge is idle, also while an access waits there
+for the alive level, or waits out its settle time, which it does throughout
+an APB reset. ``presetn`` neither sets nor clears the flag. The bridge reads
+the flag through a two-flop synchronizer that ``presetn`` sets, and raises
+its request level only in a cycle in which it sees the flag clear and the
+alive level high. It completes an access with PSLVERR and PRDATA of 0 in
 the following cases.
 
 * The flag is seen and the core's alive level is low when the access

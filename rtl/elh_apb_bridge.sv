@@ -255,10 +255,12 @@ module elh_apb_bridge #(
   // --------------------------------------------------------------------------
   // Core lost
   // --------------------------------------------------------------------------
-  // Set while the core is in reset, the set winning, and cleared in every
-  // cycle in which the bridge is idle once core_up is high. The APB reset
-  // leaves it alone, as the state of the core does not change. It changes at
-  // any point of a pclk cycle, so it is read only through lost_sync.
+  // Set while the core is in reset, the set winning, and cleared once core_up
+  // is high in every cycle in which the bridge holds no access (StSettle or
+  // StIdle). The APB reset holds the bridge in StSettle, so a core reset
+  // inside it is forgotten before the first access. No decision reads the
+  // flag in StSettle. It changes at any point of a pclk cycle, so it is read
+  // only through lost_sync.
   //
   // lost_sync resets to 1: after an APB reset the bridge does not know
   // whether the core was reset meanwhile, and 1 only makes an access wait in
@@ -267,7 +269,7 @@ module elh_apb_bridge #(
   always_ff @(posedge pclk or negedge core_up) begin
     if (!core_up) begin
       lost_q <= 1'b1;
-    end else if (state_q == StIdle) begin
+    end else if (state_q == StIdle || state_q == StSettle) begin
       lost_q <= 1'b0;
     end
   end
