@@ -35,6 +35,7 @@ package elh_tb_sleep_pkg;
   longint last_flit_cycle[P];
   longint req_rise_cycle[P];
   longint ack_fall_cycle[P];
+  longint restore_cycle[P];
 
   // Spans with out_sleep_req or out_sleep_ack high, the last one open while end is -1
   longint span_start[P][$];
@@ -58,6 +59,7 @@ package elh_tb_sleep_pkg;
     last_flit_cycle[port] = -1;
     req_rise_cycle[port]  = -1;
     ack_fall_cycle[port]  = -1;
+    restore_cycle[port]   = -1;
     span_start[port].delete();
     span_end[port].delete();
     span_wake[port].delete();
@@ -257,6 +259,11 @@ module elh_tb_link #(
     if (elh_tb_sleep_pkg::last_flit_cycle[Port] >= 0 &&
         now - elh_tb_sleep_pkg::last_flit_cycle[Port] < quiet)
       quiet = now - elh_tb_sleep_pkg::last_flit_cycle[Port];
+
+    // A class restore wakes its ports whatever their state, and restarts the idle count
+    if (elh_tb_sleep_pkg::restore_cycle[Port] >= 0 &&
+        now - elh_tb_sleep_pkg::restore_cycle[Port] < quiet)
+      quiet = now - elh_tb_sleep_pkg::restore_cycle[Port];
     if (elh_tb_sleep_pkg::idle_check && !lane_down && env.role[Port] != RoleUnused &&
         !env.ready_hold[Port] &&
         quiet > longint'(elh_tb_sleep_pkg::idle_time) + longint'(elh_tb_sleep_pkg::idle_slack)) begin

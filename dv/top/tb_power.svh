@@ -254,6 +254,17 @@ function automatic bit port_shed(int port);
   return u_dut.port_shed[port];
 endfunction
 
+// Restores seen by the link models, as the fall of a port's shed bit
+bit power_shed_seen[P];
+
+always @(posedge clk) begin
+  for (int p = 0; p < P; p++) begin
+    if (power_shed_seen[p] && !u_dut.port_shed[p])
+      elh_tb_sleep_pkg::restore_cycle[p] = $time / ClkPeriod;
+    power_shed_seen[p] = u_dut.port_shed[p];
+  end
+end
+
 function automatic int classes_shed();
   int count = 0;
   for (int k = 0; k < GlobalSlots; k++) if (!u_dut.class_awake[k]) count++;
