@@ -1147,6 +1147,12 @@ reviewer read the requirements and the changed text of Sections 3.1 to 3.4,
 the faults F3 to F9 in the first version of that text. F1 and F2 are the
 faults that started the change.
 
+A random test of both resets against register accesses, written from the
+specification, then found F10 and F11 in the landed design. The core-lost
+flag is now also cleared while the bridge waits out its settle time, which
+it does throughout an APB reset. A second reviewer read the requirements
+and the changed text of Sections 3.1 to 3.4 and found F12 to F15.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 40 9 35 10
@@ -1241,3 +1247,66 @@ faults that started the change.
        Section 6.1). make synth and the layout check fail on an
        unconstrained endpoint.
      - make synth, make pnr
+   * - F10
+     - rst_n falls while presetn is asserted (as at power-up, when presetn
+       falls first), and presetn is released after the core has left reset
+       and swept. The flag stayed set because it was cleared only in the
+       idle state, so the first access after the release completed with
+       PSLVERR and no effect, against Section 3.3.
+     - Serious
+     - The flag is also cleared in the settle state, which the bridge holds
+       throughout an APB reset.
+     - csr reset_mix (41 to 46)
+   * - F11
+     - Formal preset, ``pclk`` at 2999 to 9000 ps. An access fails with
+       PSLVERR because of a short core reset. The bridge settles for 16
+       ``pclk`` cycles with the flag still set, so the next access, which
+       starts 9 to 18 ``pclk`` cycles after rst_n rises and after the sweep
+       has ended, also completes with PSLVERR.
+     - Serious
+     - As F10. The flag is cleared during the settle time once the core's
+       reset synchronizer on ``pclk`` has released.
+     - csr reset_mix (43 to 46)
+   * - F12
+     - ``pclk`` at 3000 ps. An access waits in the idle state for the alive
+       level after a core reset, and a second short core reset falls. The
+       changed text cleared the flag only while the bridge held no access,
+       so the waiting access would keep it set, the core would never raise
+       alive and the access would wait for ever.
+     - Serious
+     - The text was unclear, not the design, which clears the flag at every
+       idle edge. Section 3.4 now says that the flag is also cleared while
+       an access waits in the idle state.
+     - csr reset_mix (access stream with random core resets)
+   * - F13
+     - Formal preset, ``pclk`` at 9000 ps. An access that starts after the
+       four-cycle sweep but within five ``pclk`` cycles of the core's
+       internal release sees the flag set and completes with PSLVERR. The
+       changed text claimed that a core reset ending in an APB reset had
+       cleared the flag before the next access.
+     - Serious
+     - The claim was removed. The window is inherent, because the ``pclk``
+       side learns of the release only through its synchronizers, and the
+       design cannot wait instead without holding every access for a whole
+       core reset. It stays listed for the formal preset, whose sweep is
+       shorter than the window.
+     - csr core_reset_short_sweep (35 to 40), listed in the README
+   * - F14
+     - presetn is released while the core's release is still in the flag's
+       synchronizer. If the bridge's copy of the flag reset to clear, or
+       the request rose before alive was seen, the core would see the
+       request high as it came out of reset, never raise alive, and the
+       access would hang.
+     - Minor
+     - The design already set the copy on presetn and raised the request
+       only on the flag seen clear and alive high. Section 3.4 now states
+       both, and that presetn neither sets nor clears the flag.
+     - csr reset_mix (APB reset inside a core reset)
+   * - F15
+     - Section 3.3 gave no settle time after presetn and promised a normal
+       access after the release even while the core was in reset or
+       sweeping.
+     - Minor
+     - Section 3.3 now names the settle time and refers to Section 3.4 when
+       the core is also reset.
+     - csr apb_reset (9), reset_mix

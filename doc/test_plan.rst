@@ -425,6 +425,14 @@ described in Section 4.
                                                  first or started after the sweep, either outcome but all
                                                  or nothing in the release window and the sweep, a normal
                                                  read 20 pclk cycles after the sweep
+                reset_mix (41 to 46)             150 cases of both resets during an access, an APB reset
+                                                 inside a core reset, accesses at the end of the sweep, a
+                                                 write held in APB reset and access streams hit by either
+                                                 reset, pclk of 750 to 9000 ps (2999 and 3001 among them):
+                                                 PSLVERR or a normal completion as the reset and sweep edges
+                                                 decide, PRDATA 0 with PSLVERR, completion by the fifth pclk
+                                                 edge after rst_n falls, every write read back and the
+                                                 outputs changed only while an access is open
                 random (11, 12)                  random accesses against a register model
                 err_regs (15)                    error registers and their fields
                 commit_regs (20, 21)             ADAPT_LIMIT reset and read back, COMMIT reads with one
@@ -858,7 +866,8 @@ global ports in classes 15 down, and print the role plan on MEASURE lines.
    ==============  ===========================================================================
    power_regs      PWR reset values from the register map, a PWR_IDLE write and read-back
    idle_sleep      every used port asks to sleep between the idle time and the idle time plus
-                   64 cycles after its last flit, and wakes within W plus 64 cycles
+                   64 cycles after its last flit, wake or class restore, and wakes within W
+                   plus 64 cycles
    sleep_race      a header in the cycle the request rises and one cycle later, E of 200:
                    the wait stays within W plus 64
    wake_in_entry   headers 1, 100 and 178 to 196 cycles (every second) into an entry of 200

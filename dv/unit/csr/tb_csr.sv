@@ -350,15 +350,20 @@ module tb_csr;
 
   // The periods default to the parameters above. +clk_ps and +pclk_ps set
   // them per run, and +pclk_phase_ps delays the first pclk edge, so that
-  // the edges of the two clocks never meet.
+  // the edges of the two clocks never meet. An odd pclk period gives a high
+  // phase 1 ps longer than the low phase.
   time  pclk_half = time'(PclkHalf);
+  time  pclk_full = time'(2 * PclkHalf);
   time  clk_half = time'(ClkHalf);
   time  pclk_phase = 0;
   bit   clocks_set = 1'b0;
 
   initial begin
     int unsigned value;
-    if ($value$plusargs("pclk_ps=%d", value)) pclk_half = time'(value) / 2;
+    if ($value$plusargs("pclk_ps=%d", value)) begin
+      pclk_half = time'(value) / 2;
+      pclk_full = time'(value);
+    end
     if ($value$plusargs("clk_ps=%d", value)) clk_half = time'(value) / 2;
     if ($value$plusargs("pclk_phase_ps=%d", value)) pclk_phase = time'(value);
     clocks_set = 1'b1;
@@ -370,7 +375,10 @@ module tb_csr;
   initial begin
     wait (clocks_set);
     if (pclk_phase != 0) #(pclk_phase);
-    forever #(pclk_half) pclk = !pclk;
+    forever begin
+      #(pclk_full - pclk_half) pclk = 1'b1;
+      #(pclk_half) pclk = 1'b0;
+    end
   end
 
   initial begin
@@ -2664,7 +2672,7 @@ module tb_csr;
         test_name,
         seed,
         2 * clk_half,
-        2 * pclk_half,
+        pclk_full,
         pclk_phase,
         text
     );
@@ -3811,6 +3819,8 @@ module tb_csr;
 
   /* verilator lint_on ZERODLY */
 
+  `include "dv/unit/csr/tb_csr_resets.svh"
+
   // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
@@ -3863,6 +3873,7 @@ module tb_csr;
       "core_reset_sweep":       test_core_reset_sweep();
       "apb_reset_capture":      test_apb_reset_capture();
       "core_reset_short_sweep": test_core_reset_short_sweep();
+      "reset_mix":              test_reset_mix();
       default:                  fail($sformatf("unknown test %s", test_name));
     endcase
 
