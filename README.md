@@ -288,7 +288,6 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - `.ci/run` on this RTL in a fresh clone with an empty `HOME` on 8 cores, beside two layouts and further simulations, took 92 min 53 s and 7 h 5 min of CPU time and failed: 286 tests passed, 0 failed, 4 known issues; formal passed every task; coverage failed on an exclusion whose line the register bridge had changed and on the cover point c_ack_at_fall, which the traffic of this RTL no longer reached in wake_in_entry or wake_random (none of 18 further seeds of wake_random hit it); the mutant run left six rows not run, because the clean benches of tb_adapt adapt_random and tb_err scan timed out on the loaded machine, and killed 67 with the two waived survivors. The exclusion was corrected and wake_in_entry now walks its header over ten offsets toward the acknowledge, which hits c_ack_at_fall once on each of seeds 44, 45 and 46; `dv/coverage/report.py` on that run's data with the new wake_in_entry seed 44 and the corrected exclusion passes (2,674 of 2,706 lines, 780 of 792 branches, 19 of 19 cover points). The whole run was not repeated with those changes, so the time on a quiet machine and on two cores is not known for this RTL. It remains far over the 30 minutes that CI aims at on 8 cores.
 - In cost_saturated one packet to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329 (`make test`, top cost_saturated), because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake. The choice under test passes, and every probe diverts onto a sleeping port.
 - The hold rule is checked per packet only in the adaptive unit bench. At the top level the scoreboard checks that every route is legal, not which legal candidate was taken.
-- wake_random with seed 109, which is not in any test list, fails on this RTL: port 2 stayed idle for 465 cycles without raising `out_sleep_req` at an idle time of 400 (a run of the mid-preset model of `make test` with `+test=wake_random +seed=109 +cycles=20000`). The cause was not looked into, and it was not run on the RTL before this change. The seeds of the lists pass.
 - `elh_csr` has no layout of this RTL (`make pnr UNIT=elh_csr`, Section 6.4). Its run on the RTL before the last two changes of the register bridge missed `pclk` by 74.3 ps from PSEL into the bridge state, and the run on this RTL was killed in detailed routing for lack of memory. Its reset tests on the netlist were not run.
 - `elh_in_port` misses hold at BC by 0.3 ps in its layout under the constraints of this RTL (`make pnr UNIT=elh_in_port`, Section 6.4), after one run with a 15 ps margin on global-route parasitics. The rerun with a 20 ps margin and a larger hold-buffer limit was stopped for lack of memory and time, so the unit has no passing layout on this RTL and its netlist reset tests were not run. Its setup slack is +82.7 ps at WC.
 - The hold slack at BC of the other laid-out units ends within a few picoseconds (+0.1 ps in `elh_row`, +1.0 ps in `elh_pwr`, +2.9 ps in `elh_sub`), because the repair on global-route parasitics aims at a margin of 10 to 20 ps and detailed routing takes up to 13 ps of it (Section 6.4). `elh_in_port`, `elh_sub`, `elh_col` and `elh_row` are laid out only at the formal preset, so none of them has a mid-preset layout.
