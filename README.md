@@ -282,7 +282,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - Use case 2 misses its 80 % after two attempts. The full preset (`make measure`) accepts 48.24 and 48.07 % of offered warm and 45.80 and 47.36 % from a cold start (bound 86.46 %), and the mid preset 65.25 % and 66.61 % from a cold start on this RTL (`make test`, top congestion seeds 30 and 36, bound 83.58 %). The seeds of `make measure PRESET=mid` gave 65.66, 65.86 and 66.50 % on the release 1.0 logic (Section 4.1). Most of the loss goes to row-buffer heads of packets whose tail is not yet in the row buffer while another packet of their input VC is there (10.6 points of the offered output slots on mid-preset seed 30, 19.0 to 29.1 on the full preset), and the rest mainly to the column transit (8.6 and 9.6 to 10.7 points), held output VCs at the column (4.3) and row-buffer allocation (3.8), as the test plan, section 3.2, breaks it down. Proposing first the heads of a VC that holds such a packet was measured and not kept (66.57 % and 66.00 % on mid-preset seeds 30 and 36). Packet credits toward the row buffers (Section 4.2) are the first attempt of a third round and gave 65.86 % and 66.02 % on mid-preset seeds 30 and 36, because most heads find the credits of their whole packet taken and leave flit by flit. The second attempt of that round, a limit rule that also reads the input port's own row room toward each column, was measured on a prototype and not kept (66.46 % and 65.71 %, open-packet loss 10.84 and 12.44 points), because the row credits of a VC are held mostly by diverted flits for saturated candidates, not by flits for the slow port (1.49 per row buffer of its column on seed 30). A share of a VC's row credits per output port would aim at that and was not designed. The full preset was not measured with packet credits.
 - A packet passes older packets of its input VC in the input buffer or a row buffer only once all of its flits are in that buffer, to keep deadlock freedom (specification, sections 6.5.2, 6.7 and 6.8). In a row buffer the lists of one input VC share the VC's 9 entries, so a 9-flit packet passes no waiting flit of its VC, and no cap limits the flits of one output port in a row buffer.
 - Marking sees only the flits held in an output port's own column buffers and egress FIFO. An overload whose sources all sit in one tile row raises that measure to at most one column buffer and the FIFO (20 flits on the full and mid presets), so thresholds meant to catch it must lie below 20 (specification, Section 7.6).
-- The unit budgets of Section 6.1 are checked out of context in every unit. The assembled top is not timed from the unit netlists, so a boundary is only as good as the shares that `syn/elh.sdc` gives its two sides.
+- The unit budgets of Section 6.1 are checked out of context in every unit. The assembled top is not timed from the unit netlists, so a boundary is only as good as the shares that `syn/elh.sdc` gives its two sides. The top's own 64-input OR of the input ports' sweep flags into `elh_pwr` is in no share and has only the 50 ps that the connection leaves (Section 6.1).
 - Subswitch matching seed 1 reaches 199 % of one flit per cycle in the last CI run (200 % in the one before; the cause of the change was not looked into) against the bench bound of 204 % (`make test`, sub matching), because the row buffer takes its output ports in round-robin order and proposes a contended port more often. Seeds 1 to 8 give 199 to 243 %, the same mean as before.
 - The scan pointer of an input port stays on a stuck queue until it moves, so a second stuck queue of the same port is reported only after the first moves (specification, section 9.2).
 - `.ci/run` on this RTL in a fresh clone with an empty `HOME` on 8 cores, beside two layouts and further simulations, took 92 min 53 s and 7 h 5 min of CPU time and failed: 286 tests passed, 0 failed, 4 known issues; formal passed every task; coverage failed on an exclusion whose line the register bridge had changed and on the cover point c_ack_at_fall, which the traffic of this RTL no longer reached in wake_in_entry or wake_random (none of 18 further seeds of wake_random hit it); the mutant run left six rows not run, because the clean benches of tb_adapt adapt_random and tb_err scan timed out on the loaded machine, and killed 67 with the two waived survivors. The exclusion was corrected and wake_in_entry now walks its header over ten offsets toward the acknowledge, which hits c_ack_at_fall once on each of seeds 44, 45 and 46; `dv/coverage/report.py` on that run's data with the new wake_in_entry seed 44 and the corrected exclusion passes (2,674 of 2,706 lines, 780 of 792 branches, 19 of 19 cover points). The whole run was not repeated with those changes, so the time on a quiet machine and on two cores is not known for this RTL. It remains far over the 30 minutes that CI aims at on 8 cores.
@@ -512,19 +512,18 @@ the model keeps out of line (`syn/gate_top.vlt`). Flops with asynchronous set
 or reset and the clock gates stay cells. The testbench's row credit checker,
 which reads RTL internals, is left out of this model. A copy of the netlist
 with the D input of one output flit flop tied low failed the test when that
-check was made on an earlier release. The figures below were measured with
-2 jobs under an 8 GB address-space limit, beside layouts on an 8-core
-machine, on this RTL before the last two changes to the register bridge's
-next state and settle count, which the csr bench and the reset test of the
-`elh_csr` layout cover. Peak memory was not recorded in this run.
+check was made on an earlier release. The figures below were measured on
+this RTL with 2 jobs under an 8 GB address-space limit, beside the layouts of
+`elh_in_port` and `elh_csr` on an 8-core machine. The largest process held
+6.1 GB.
 
 | Step                                 | Time     |
 |--------------------------------------|---------:|
-| Synthesis, 767,584 cells             |   1291 s |
-| Merge and cell inlining              |    125 s |
-| Model build                          |    661 s |
-| Test `pairs`, seed 1, PASS           |     55 s |
-| Whole target                         |   36 min |
+| Synthesis, 767,069 cells             |   1539 s |
+| Merge and cell inlining              |    151 s |
+| Model build                          |    911 s |
+| Test `pairs`, seed 1, PASS           |     58 s |
+| Whole target                         |   44 min |
 
 Hold is repaired to zero slack at clock tree synthesis and to a margin on
 global-route parasitics (`ELH_GRT_HOLD_MARGIN`, `syn/grt_hold.tcl`) of 10
