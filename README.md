@@ -158,8 +158,8 @@ full-preset target, applied to the mid preset. The figures are listed below.
 | Header through one input port, line rate, one bank      | at most 5 cycles (zero-load)                    | 5 cycles, queue at most 4 flits                                                                 | `make test` (in_port bank_return)         |
 | Throughput, 4-flit                                      | at least 95 % (full)                            | 98.52 % mean (98.17 to 98.69), every seed met                                                   | `make measure PRESET=mid` (throughput4)   |
 | Throughput, 9-flit                                      | at least 92 % (full)                            | 96.17 % mean (95.91 to 96.37), every seed met                                                   | `make measure PRESET=mid` (throughput9)   |
-| Throughput under congestion                             | at least 80 %                                   | 65.25 %, missed (bound 83.58 %)                                                                 | `make test` (top congestion)              |
-| Same, cold start with every port asleep                 | at least 80 %                                   | 66.61 %, missed                                                                                 | `make test` (top congestion +cold=1)      |
+| Throughput under congestion                             | at least 80 %                                   | 65.86 %, missed (bound 83.58 %)                                                                 | `make test` (top congestion)              |
+| Same, cold start with every port asleep                 | at least 80 %                                   | 66.02 %, missed                                                                                 | `make test` (top congestion +cold=1)      |
 | Ordered flow beside a backed-up column, same input VC   | test bound: 80 % of its share, in order         | met                                                                                             | `make test` (top ordered_share)           |
 | Other columns of an input VC behind a backed-up one     | test bound: 80 % of the rate beside it          | met                                                                                             | `make test` (top column_block)            |
 | Fast output passing a blocked row-buffer list           | test bound: 80 % of line rate                   | met                                                                                             | `make test` (top row_pass)                |
@@ -182,18 +182,17 @@ full-preset target, applied to the mid preset. The figures are listed below.
 | Watchdog event after a stall                            | limit x 2^shift to (limit + 1) x 2^shift cycles | met                                                                                             | `make test` (top watchdog)                |
 | Watchdog quiet while a port wakes                       | no event                                        | met                                                                                             | `make test` (top watchdog_sleep)          |
 | Counters against the scoreboard                         | equal                                           | met, every port                                                                                 | `make test` (top random)                  |
-| Line coverage of the RTL                                | at least 90 %                                   | 2,674 of 2,707 points (98.8 %)                                                                  | `make coverage`                           |
+| Line coverage of the RTL                                | at least 90 %                                   | 2,674 of 2,706 points (98.8 %)                                                                  | `make coverage`                           |
 | Branch coverage of the RTL                              | at least 90 %                                   | 780 of 792 (98.5 %)                                                                             | `make coverage`                           |
-| Cover points of the test plan                           | every one hit                                   | 18 of 19 in that run; 19 of 19 with the new wake_in_entry data                                  | `make coverage`                           |
+| Cover points of the test plan                           | every one hit                                   | 22 of 22                                                                                        | `make coverage`                           |
 | Formal proofs, formal preset and smaller models         | every proof closed                              | 14 of 16 by induction, path and chain_in bounded at 10 and 15, 16 of 16 covers reached          | `make formal`                             |
 | Input port to 22 cycles on a reduced model, chain_in    | delivery behind a full queue and a credit stall | passed on the release 1.0 RTL, 31.8 CPU min; that delivery is at step 21, 4 of 4 covers reached | `make formal-deep`                        |
 | Sleep handshake model                                   | no error, no deadlock                           | 506 states, no error (release 1.0 RTL)                                                          | `make model`                              |
-| Mutants killed                                          | every row, at most 2 waived                     | 67 killed, 2 waived, 6 not run of 75 (Section 5)                                                | `make mutants`                            |
+| Mutants killed                                          | every row, at most 2 waived                     | 73 killed, 2 waived of 75 (Section 6.5)                                                         | `make mutants`                            |
 | Waived mutant m013 equivalent                           | proved                                          | proved, 15 s                                                                                    | `make eqy`                                |
 
-The coverage, mutant and formal figures come from one `.ci/run` of this RTL
-before its last changes to the coverage exclusions and the wake_in_entry
-test (Section 6.5). `make eqy` is outside CI and was run on this RTL;
+The coverage, mutant and formal figures come from the `.ci/run` of this RTL
+in Section 6.5. `make eqy` is outside CI and was run on this RTL.
 `make model` and `make formal-deep` were not run again after release 1.0. The mutant rows are listed in the test plan, section 9, and the
 conditions of the 10 % load rows in its section 4.
 
@@ -279,17 +278,16 @@ Each line names a missing part, a missed target or a known weakness, with its
 reason. Failing tests are also listed in `dv/known_issues.txt`.
 
 - On the full preset ecc_traffic seed 88 fails (`make measure`), because the held packet of round 4 is delivered 6,400 cycles after its output is released, against the test's wait of 4,000. The test moves one remote group to another port of the same role in every round. On the full preset one group's traffic is an eighth of a port's line rate, so after a few rounds ports 13 and 27 are offered about 25 % and port 17 about 12 % more than they can send. Their packets then fill the row-buffer entries of their input VCs in their tile columns, and packets of the same input VC toward other ports of those columns wait behind them (the row-buffer item below). The ten fillers and the held packet of input port 60 for port 57 waited behind packets for port 17. A copy of the test with a wait of 60,000 cycles passed on this RTL: every packet arrived exactly once, the errors were corrected, poisoned and counted, and the longest wait of any packet was 16,008 cycles, to port 13. No queue stalled. On the mid preset one group is 3 % of a port's line rate and the test passes (`make test`, top ecc_traffic seed 82).
-- Use case 2 misses its 80 % after two attempts. The full preset (`make measure`) accepts 48.24 and 48.07 % of offered warm and 45.80 and 47.36 % from a cold start (bound 86.46 %), and the mid preset 65.25 % and 66.61 % from a cold start on this RTL (`make test`, top congestion seeds 30 and 36, bound 83.58 %). The seeds of `make measure PRESET=mid` gave 65.66, 65.86 and 66.50 % on the release 1.0 logic (Section 4.1). Most of the loss goes to row-buffer heads of packets whose tail is not yet in the row buffer while another packet of their input VC is there (10.6 points of the offered output slots on mid-preset seed 30, 19.0 to 29.1 on the full preset), and the rest mainly to the column transit (8.6 and 9.6 to 10.7 points), held output VCs at the column (4.3) and row-buffer allocation (3.8), as the test plan, section 3.2, breaks it down. Proposing first the heads of a VC that holds such a packet was measured and not kept (66.57 % and 66.00 % on mid-preset seeds 30 and 36). Packet credits toward the row buffers (Section 4.2) are the first attempt of a third round and gave 65.86 % and 66.02 % on mid-preset seeds 30 and 36, because most heads find the credits of their whole packet taken and leave flit by flit. The second attempt of that round, a limit rule that also reads the input port's own row room toward each column, was measured on a prototype and not kept (66.46 % and 65.71 %, open-packet loss 10.84 and 12.44 points), because the row credits of a VC are held mostly by diverted flits for saturated candidates, not by flits for the slow port (1.49 per row buffer of its column on seed 30). A share of a VC's row credits per output port would aim at that and was not designed. The full preset was not measured with packet credits.
+- Use case 2 misses its 80 % after two attempts. The full preset (`make measure`) accepts 48.24 and 48.07 % of offered warm and 45.80 and 47.36 % from a cold start (bound 86.46 %), and the mid preset 65.86 % and 66.02 % from a cold start on this RTL (`make test`, top congestion seeds 30 and 36, bound 83.58 %). The seeds of `make measure PRESET=mid` gave 65.66, 65.86 and 66.50 % on the release 1.0 logic (Section 4.1). Most of the loss goes to row-buffer heads of packets whose tail is not yet in the row buffer while another packet of their input VC is there (10.6 points of the offered output slots on mid-preset seed 30, 19.0 to 29.1 on the full preset), and the rest mainly to the column transit (8.6 and 9.6 to 10.7 points), held output VCs at the column (4.3) and row-buffer allocation (3.8), as the test plan, section 3.2, breaks it down. Proposing first the heads of a VC that holds such a packet was measured and not kept (66.57 % and 66.00 % on mid-preset seeds 30 and 36). Packet credits toward the row buffers (Section 4.2) are the first attempt of a third round and gave 65.86 % and 66.02 % on mid-preset seeds 30 and 36, because most heads find the credits of their whole packet taken and leave flit by flit. The second attempt of that round, a limit rule that also reads the input port's own row room toward each column, was measured on a prototype and not kept (66.46 % and 65.71 %, open-packet loss 10.84 and 12.44 points), because the row credits of a VC are held mostly by diverted flits for saturated candidates, not by flits for the slow port (1.49 per row buffer of its column on seed 30). A share of a VC's row credits per output port would aim at that and was not designed. The full preset was not measured with packet credits.
 - A packet passes older packets of its input VC in the input buffer or a row buffer only once all of its flits are in that buffer, to keep deadlock freedom (specification, sections 6.5.2, 6.7 and 6.8). In a row buffer the lists of one input VC share the VC's 9 entries, so a 9-flit packet passes no waiting flit of its VC, and no cap limits the flits of one output port in a row buffer.
 - Marking sees only the flits held in an output port's own column buffers and egress FIFO. An overload whose sources all sit in one tile row raises that measure to at most one column buffer and the FIFO (20 flits on the full and mid presets), so thresholds meant to catch it must lie below 20 (specification, Section 7.6).
 - The unit budgets of Section 6.1 are checked out of context in every unit. The assembled top is not timed from the unit netlists, so a boundary is only as good as the shares that `syn/elh.sdc` gives its two sides. The top's own 64-input OR of the input ports' sweep flags into `elh_pwr` is in no share and has only the 50 ps that the connection leaves (Section 6.1).
 - Subswitch matching seed 1 reaches 199 % of one flit per cycle in the last CI run (200 % in the one before; the cause of the change was not looked into) against the bench bound of 204 % (`make test`, sub matching), because the row buffer takes its output ports in round-robin order and proposes a contended port more often. Seeds 1 to 8 give 199 to 243 %, the same mean as before.
 - The scan pointer of an input port stays on a stuck queue until it moves, so a second stuck queue of the same port is reported only after the first moves (specification, section 9.2).
-- `.ci/run` on this RTL in a fresh clone with an empty `HOME` on 8 cores, beside two layouts and further simulations, took 92 min 53 s and 7 h 5 min of CPU time and failed: 286 tests passed, 0 failed, 4 known issues; formal passed every task; coverage failed on an exclusion whose line the register bridge had changed and on the cover point c_ack_at_fall, which the traffic of this RTL no longer reached in wake_in_entry or wake_random (none of 18 further seeds of wake_random hit it); the mutant run left six rows not run, because the clean benches of tb_adapt adapt_random and tb_err scan timed out on the loaded machine, and killed 67 with the two waived survivors. The exclusion was corrected and wake_in_entry now walks its header over ten offsets toward the acknowledge, which hits c_ack_at_fall once on each of seeds 44, 45 and 46; `dv/coverage/report.py` on that run's data with the new wake_in_entry seed 44 and the corrected exclusion passes (2,674 of 2,706 lines, 780 of 792 branches, 19 of 19 cover points). The whole run was not repeated with those changes, so the time on a quiet machine and on two cores is not known for this RTL. It remains far over the 30 minutes that CI aims at on 8 cores.
+- `.ci/run` takes far longer than the 30 minutes that CI aims at on 8 cores (Section 6.5), and its time on two cores is not known for this RTL.
 - In cost_saturated one packet to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329 (`make test`, top cost_saturated), because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake. The choice under test passes, and every probe diverts onto a sleeping port.
 - The hold rule is checked per packet only in the adaptive unit bench. At the top level the scoreboard checks that every route is legal, not which legal candidate was taken.
 - `elh_csr` has no layout of this RTL (`make pnr UNIT=elh_csr`, Section 6.4). Its run on the RTL before the last two changes of the register bridge missed `pclk` by 74.3 ps from PSEL into the bridge state, and the run on this RTL was killed in detailed routing for lack of memory. Its reset tests on the netlist were not run.
-- `elh_in_port` misses hold at BC by 0.3 ps in its layout under the constraints of this RTL (`make pnr UNIT=elh_in_port`, Section 6.4), after one run with a 15 ps margin on global-route parasitics. The rerun with a 20 ps margin and a larger hold-buffer limit was stopped for lack of memory and time, so the unit has no passing layout on this RTL and its netlist reset tests were not run. Its setup slack is +82.7 ps at WC.
 - The hold slack at BC of the other laid-out units ends within a few picoseconds (+0.1 ps in `elh_row`, +1.0 ps in `elh_pwr`, +2.9 ps in `elh_sub`), because the repair on global-route parasitics aims at a margin of 10 to 20 ps and detailed routing takes up to 13 ps of it (Section 6.4). `elh_in_port`, `elh_sub`, `elh_col` and `elh_row` are laid out only at the formal preset, so none of them has a mid-preset layout.
 - The commit limit bounds the sum of the flits committed to a port, not the share of one input, so one input can still fill its own row credit toward the port's column with flits for a slow port below the limit, and with two interleaved VCs per input the bound at a burst start exceeds the row buffers of one column (specification, section 8.9). Flits queued behind another port's head count for their own port, so an idle port can show a count (specification, section 7.5).
 - The congestion test sets its ordered share from the port count (1.0 % of packets on the mid preset, 0.3 % on the full preset), because ordered hot packets must take the slow port and above its drain rate no route choice can hold the target (specification, section 8.9).
@@ -528,8 +526,8 @@ this RTL with 2 jobs under an 8 GB address-space limit, beside the layouts of
 Hold is repaired to zero slack at clock tree synthesis and to a margin on
 global-route parasitics (`ELH_GRT_HOLD_MARGIN`, `syn/grt_hold.tcl`) of 10
 ps, or more where detailed routing took more than that off the fast corner
-(15 ps in `elh_csr`, `elh_err`, `elh_in_port` and `elh_out_port`, 20 ps in
-`elh_col` and `elh_status`). The worst hold paths are short flop-to-flop and
+(15 ps in `elh_csr`, `elh_err` and `elh_out_port`, 20 ps in `elh_col`,
+`elh_in_port` and `elh_status`). The worst hold paths are short flop-to-flop and
 input-to-flop paths at BC, where the 50 ps clock uncertainty also applies.
 
 Every row below was measured by `make pnr UNIT=<unit>` on this RTL under the
@@ -543,7 +541,7 @@ routed netlist. Cells leave out fill and tap cells.
 
 | Unit           | Preset |  Cells | Area (um2) | Setup WC and BC (ps) | Hold WC and BC (ps)  | Reset test    | Run time | Peak memory |
 |----------------|--------|-------:|-----------:|----------------------|----------------------|---------------|---------:|------------:|
-| `elh_in_port`  | formal | 54,888 |    7,037.3 | +82.7 and +1070.1    | +23.6 and -0.3       | not run       | not kept |     11.2 GB |
+| `elh_in_port`  | formal | 59,398 |    7,366.1 | +83.9 and +1071.7    | +23.9 and +7.4       | PASS, PASS    |  120 min |     16.9 GB |
 | `elh_sub`      | formal | 26,776 |    3,362.9 | +126.6 and +219.4    | +55.1 and +2.9       | PASS, PASS    |   71 min |      8.2 GB |
 | `elh_col`      | formal | 27,765 |    3,392.3 | +237.3 and +524.0    | +25.5 and +10.0      | PASS, PASS    |  100 min |      7.7 GB |
 | `elh_row`      | formal |  4,454 |      526.8 | +226.4 and +430.2    | +43.0 and +0.1       | PASS, PASS    |   12 min |      2.7 GB |
@@ -596,9 +594,20 @@ cores below.
 
 | Revision                                   | Cores                     | Wall time   | CPU time   | Result                               |
 |--------------------------------------------|---------------------------|-------------|------------|--------------------------------------|
-| this RTL, before the last coverage changes | 8, beside two layouts     | 92 min 53 s | 7 h 5 min  | 286 passed, 0 failed, 4 known issues; coverage and mutants failed (Section 5) |
-| this release (1.0)                         | 8, nothing else running   | 23 min 23 s | 2 h 48 min | 231 passed, 0 failed, 4 known issues |
+| this RTL                                   | 8, see below              | 82 min 52 s | 7 h 27 min | 293 passed, 0 failed, 4 known issues |
+| the RTL before the last bridge change      | 8, beside two layouts     | 92 min 53 s | 7 h 5 min  | 286 passed, 0 failed, 4 known issues |
+| release 1.0                                | 8, nothing else running   | 23 min 23 s | 2 h 48 min | 231 passed, 0 failed, 4 known issues |
 | the release before                         | 8, beside one full test   | 30 min 43 s | 3 h 45 min | 231 passed, 0 failed, 4 known issues |
 | an earlier release                         | 8, nothing else running   | 26 min 34 s | 3 h 27 min | 218 passed, 0 failed, 3 known issues |
 | an earlier release, first run              | 6, beside a layout        | 44 min 54 s | 3 h 13 min | 218 passed, 0 failed, 3 known issues |
 | before the cost broadcast and the priority | 2 (`taskset -c 0,1`)      | 79 min 55 s | 2 h 39 min | 195 passed, 0 failed, 3 known issues |
+
+The run of this RTL had the machine to itself for its first 51 minutes and
+then ran beside the detailed routing of `elh_csr`. In that part the kernel
+stopped two mutant builds (m054 and m067) for lack of memory and the test of
+m028 found no verdict within 900 s, so its mutant step failed, while every
+test, coverage and formal task passed. Those three rows, run again alone with the same flags (`dv/mutants/run.sh
+--coverage m028 m054 m067`), were all killed, which gives 73 killed and the 2
+waived survivors of 75. The run of the RTL before
+the last bridge change failed on coverage and mutants, for reasons that
+were mended before the run of this RTL.
