@@ -16,7 +16,7 @@ and give every unit boundary a budget that fits one period. Section 4 gives
 the figures measured on this RTL and says which figures still come from the
 release 1.0 RTL, Section 6 the synthesis and layout of this RTL, and Section
 5 the known issues, among them the missed throughput target under congestion
-(use case 2).
+(use case 2) and the register block's layout, which misses `pclk` by 21.7 ps.
 
 ## 1. Block diagram
 
@@ -287,7 +287,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - `.ci/run` takes far longer than the 30 minutes that CI aims at on 8 cores (Section 6.5), and its time on two cores is not known for this RTL.
 - In cost_saturated one packet to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329 (`make test`, top cost_saturated), because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake. The choice under test passes, and every probe diverts onto a sleeping port.
 - The hold rule is checked per packet only in the adaptive unit bench. At the top level the scoreboard checks that every route is legal, not which legal candidate was taken.
-- `elh_csr` has no layout of this RTL (`make pnr UNIT=elh_csr`, Section 6.4). Its run on the RTL before the last two changes of the register bridge missed `pclk` by 74.3 ps from PSEL into the bridge state, and the run on this RTL was killed in detailed routing for lack of memory. Its reset tests on the netlist were not run.
+- `elh_csr` misses its layout after two complete runs (`make pnr UNIT=elh_csr`, Section 6.4). The layout of this RTL ends at -21.7 ps of setup on `pclk` at WC, on the path from PSEL and PENABLE straight through to PREADY and PSLVERR, which takes 171.6 ps against the unit's through share of 150 ps, and at -4.3 ps of hold at BC into the write data of a counter RAM. Forming PREADY and PSLVERR as PSEL and PENABLE and one register each, and a 20 ps hold margin, would aim at both and were not tried. Its netlist reset tests were not run on this RTL. The earlier run missed `pclk` by 74.3 ps from PSEL into the bridge state, which the RTL then mended.
 - The hold slack at BC of the other laid-out units ends within a few picoseconds (+0.1 ps in `elh_row`, +1.0 ps in `elh_pwr`, +2.9 ps in `elh_sub`), because the repair on global-route parasitics aims at a margin of 10 to 20 ps and detailed routing takes up to 13 ps of it (Section 6.4). `elh_in_port`, `elh_sub`, `elh_col` and `elh_row` are laid out only at the formal preset, so none of them has a mid-preset layout.
 - The commit limit bounds the sum of the flits committed to a port, not the share of one input, so one input can still fill its own row credit toward the port's column with flits for a slow port below the limit, and with two interleaved VCs per input the bound at a burst start exceeds the row buffers of one column (specification, section 8.9). Flits queued behind another port's head count for their own port, so an idle port can show a count (specification, section 7.5).
 - The congestion test sets its ordered share from the port count (1.0 % of packets on the mid preset, 0.3 % on the full preset), because ordered hot packets must take the slow port and above its drain rate no route choice can hold the target (specification, section 8.9).
@@ -442,11 +442,11 @@ increments and reset synchronizers.
 | `elh_col`      | 253,341 |      0 |    34,798.4 |         +166.3 |            0 |        64 |  16,213,824 |
 | `elh_out_port` |   6,897 |      0 |       996.9 |          +58.4 |            0 |        64 |     441,408 |
 | `elh_row`      |  70,257 |      0 |    12,096.9 |         +372.5 |            0 |         8 |     562,056 |
-| `elh_csr`      |  81,804 |      8 |    13,981.0 |          +11.4 |            0 |         1 |      81,804 |
+| `elh_csr`      |  81,747 |      8 |    13,976.9 |          +11.4 |            0 |         1 |      81,747 |
 | `elh_pwr`      |  51,996 |      0 |     6,771.6 |          +91.0 |            0 |         1 |      51,996 |
 | `elh_err`      |  41,475 |      0 |     6,005.6 |         +322.0 |            0 |         1 |      41,475 |
 | `elh_status`   |  90,904 |      0 |    11,579.2 |          +92.3 |            0 |         1 |      90,904 |
-| Total          |         |  1,672 | 7,955,752.6 |                |              |           |  56,719,755 |
+| Total          |         |  1,672 | 7,955,748.5 |                |              |           |  56,719,698 |
 
 Every unit meets 333 MHz within the shares of Section 6.1, with no
 unconstrained endpoint. The worst setup path of each unit, read from its
@@ -531,8 +531,8 @@ ps, or more where detailed routing took more than that off the fast corner
 input-to-flop paths at BC, where the 50 ps clock uncertainty also applies.
 
 Every row below was measured by `make pnr UNIT=<unit>` on this RTL under the
-constraints of Section 6.1, with two to four units side by side on an
-8-core machine with 24 GB and `NUM_CORES` of 2 to 4. Run time is the sum of
+constraints of Section 6.1, with one to four units side by side on an
+8-core machine with 24 GB and `NUM_CORES` of 2 to 8. Run time is the sum of
 the flow's stage times of the run that gave the layout, and peak memory is
 that of its largest stage. Setup slacks include the reference latency that
 the layout check gives back to a path straight through the unit (Section
@@ -546,26 +546,29 @@ routed netlist. Cells leave out fill and tap cells.
 | `elh_col`      | formal | 27,765 |    3,392.3 | +237.3 and +524.0    | +25.5 and +10.0      | PASS, PASS    |  100 min |      7.7 GB |
 | `elh_row`      | formal |  4,454 |      526.8 | +226.4 and +430.2    | +43.0 and +0.1       | PASS, PASS    |   12 min |      2.7 GB |
 | `elh_out_port` | mid    |  9,816 |    1,245.5 | +32.6 and +226.9     | +40.9 and +5.1       | PASS, PASS    |   26 min |      3.1 GB |
-| `elh_csr`      | mid    | 38,500 |    6,143.6 | -74.3 and +85.6      | +38.4 and +0.5       | not run       | not kept |     10.6 GB |
+| `elh_csr`      | mid    | 37,481 |    6,058.1 | -21.7 and +70.9      | +41.2 and -4.3       | not run       |   45 min |     11.4 GB |
 | `elh_pwr`      | mid    | 11,055 |    1,369.6 | +9.0 and +189.5      | +39.2 and +1.0       | PASS, PASS    |   27 min |      3.8 GB |
 | `elh_err`      | mid    | 14,783 |    1,867.6 | +262.3 and +460.9    | +31.6 and +4.3       | PASS, PASS    |   34 min |      4.5 GB |
 | `elh_status`   | mid    | 22,390 |    2,492.0 | +40.7 and +559.9     | +29.6 and +6.8       | PASS, PASS    |   57 min |      5.8 GB |
 
-Every unit but `elh_in_port` and `elh_csr` passes every check. The
-`elh_csr` row comes from the RTL before the register bridge formed its next
-state ahead of PSEL and PENABLE and cleared its settle count outside the
-settle state. That run missed `pclk` by 74.3 ps from PSEL into the state
-register, which those two changes mend in `make synth` (+95.1 ps from the APB
-inputs at the full preset). The run on this RTL was killed in detailed
-routing for lack of memory, beside the continuous integration run, so
-`elh_csr` has no layout of this RTL. `elh_in_port` ends at
--0.3 ps of hold at BC, because its detailed routing took 15.3 ps of its 15
-ps margin, so `make pnr` stops before its reset tests. Its first run was
-killed twice in detailed routing for lack of memory beside other layouts and
-went on from global routing, so its run time was not kept, and its peak
-memory is that of detailed routing. A run with a 20 ps margin was started
-and stopped when the continuous integration run needed the memory (Section
-5). The status network, the error block and the output port reached their
+Every unit but `elh_csr` passes every check. Its setup slack of -21.7 ps
+at WC is on `pclk`, from PSEL and PENABLE straight through to PREADY and
+PSLVERR. That path takes 171.6 ps inside the unit against its share of 150
+ps, of which the input and output buffers that the flow adds take 58.9 ps,
+because PREADY and PSLVERR are formed from PSEL, PENABLE and the state
+through a NAND, a slow three-input OR and an inverter. Its hold slack of
+-4.3 ps at BC is from a counter flop into the write data of a counter RAM,
+whose hold time is 50 ps, after detailed routing took 19.3 ps of the 15 ps
+margin. `make pnr` stops before the reset tests of a unit that fails, so
+`elh_csr` has no netlist reset test of this RTL (Section 5). Its earlier run
+on the RTL before the bridge formed its next state ahead of PSEL missed
+`pclk` by 74.3 ps from PSEL into the state register.
+
+`elh_in_port` reached its row with a 20 ps margin and a 35 % hold-buffer
+limit, after a 15 ps margin ended at -0.3 ps. It and `elh_csr` ran with
+`NUM_CORES` of 2 or 3 up to global routing and 7 or 8 in detailed routing,
+which then held 16.9 GB and 11.4 GB, beside one other layout or the netlist
+test. The status network, the error block and the output port reached their
 rows in a second run with a larger margin, and the output port in a third,
 after a 20 ps margin ran out of hold buffers.
 
