@@ -86,7 +86,7 @@ the ports behave as follows.
    in_hint               0                                           router backlog
    out_valid             low                                         flits as credits allow
    out_sleep_req         low                                         Section 10
-   PREADY / PSLVERR      every access completes with PSLVERR         normal accesses
+   PREADY / PSLVERR      PSLVERR, except as Table 2a gives           normal accesses
    irq                   low                                         enabled causes (Section 9.1)
    ====================  ==========================================  ============================
 
@@ -109,8 +109,9 @@ presented while ``in_ready`` is low is not taken.
 ``in_ready`` is registered, so it rises in the cycle after the sweep ends,
 at the (``groups`` + 2)th rising edge of ``clk`` after ``rst_n`` rises (515
 on the full and mid presets, 7 on the formal preset). The
-first flit presented in the cycle in which ``in_ready`` rises is accepted. The
-first APB access that starts after the sweep ends completes normally.
+first flit presented in the cycle in which ``in_ready`` rises is accepted. On
+the full and mid presets, the first APB access that starts after the sweep
+ends completes normally (Section 3.4 gives the formal preset).
 
 3.3 APB reset
 -------------
@@ -159,24 +160,46 @@ core from before the reset, is therefore never performed.
 The ``pclk`` side learns of a core reset from a two-flop reset synchronizer
 on ``pclk`` whose reset input is the core's internal reset, which asserts as
 soon as ``rst_n`` falls and releases two core cycles after it. While that
-synchronizer is asserted, two ``pclk`` registers are forced at once: a
-core-lost flag is set and the bridge's ready for the core's response is
-cleared. Once the synchronizer has released, the flag is cleared at every
-``pclk`` edge at which the bridge is idle, also while an access waits there
-for the alive level, or waits out its settle time, which it does throughout
-an APB reset. ``presetn`` neither sets nor clears the flag. The bridge reads
-the flag through a two-flop synchronizer that ``presetn`` sets, and raises
-its request level only in a cycle in which it sees the flag clear and the
-alive level high. It completes an access with PSLVERR and PRDATA of 0 in
-the following cases.
+synchronizer is asserted, a core-lost flag is set. The flag is the only
+``pclk`` register that the core reset changes, and the bridge reads it, like
+the alive level, only through a two-flop synchronizer, so PREADY, PSLVERR and
+PRDATA change only at a rising edge of ``pclk`` or with PSEL and PENABLE.
+PREADY and PSLVERR are each a register gated by PSEL and PENABLE, and PSLVERR
+is never high while PREADY is low. Once the reset synchronizer has released,
+the flag is cleared at every ``pclk`` edge at which the bridge is idle, also
+while an access waits there for the alive level, or waits out its settle
+time, which it does throughout an APB reset. ``presetn`` neither sets nor
+clears the flag. The synchronizer that reads it is set by ``presetn``. The
+bridge raises its request level only in a cycle in which it sees the flag
+clear and the alive level high.
 
-* The flag is seen and the core's alive level is low when the access
-  starts. The access completes in its first access phase.
-* The flag or a low alive level is seen while the access waits for the
-  core's acknowledge, or after the response has been taken but before the
-  access phase in which PREADY would rise. The access completes at the
-  latest at the fifth rising edge of ``pclk`` after ``rst_n`` falls, or in
-  its first access phase after that edge.
+The outcome of an access that meets a core reset depends on the rising edges
+of ``pclk`` that follow the fall of ``rst_n``, numbered from the first. The completing
+edge of an access is the edge at which it would complete with the core's
+response had the core not been reset. A fall of ``rst_n`` within the setup
+or hold time of an edge can be counted from that edge or from the next.
+
+.. table:: Table 2a. Access outcome after ``rst_n`` falls
+
+   ==================================  ==============================================
+   Completing edge                     Outcome
+   ==================================  ==============================================
+   first, second or third              the core's whole response at that edge (read
+                                       data, or PSLVERR where Section 12.1 has it)
+   fourth                              the core's whole response at that edge, or
+                                       PSLVERR with PRDATA of 0 at the fourth or
+                                       fifth edge
+   fifth or later                      PSLVERR with PRDATA of 0 at the fourth or
+                                       fifth edge, or in the first access phase
+                                       after the fifth edge
+   ==================================  ==============================================
+
+The first three edges are too close to be answered with PSLVERR, because the
+synchronized flag and alive level reach the bridge's decisions at the third
+edge at the earliest and the response is registered one edge before it
+completes. An access that starts while the flag is seen and the core's alive
+level is low completes with PSLVERR and PRDATA of 0 in its first access
+phase.
 
 An access that starts once the flag is seen clear, while the core is not yet
 alive again, waits with PREADY low until it is and is then performed. The
@@ -186,17 +209,11 @@ an access that starts within five ``pclk`` cycles of the core's internal
 release completes with PSLVERR. On the full and mid presets the table sweep
 lasts far longer. On the formal preset, whose sweep lasts four core cycles,
 such an access can start after the sweep has ended when the ``pclk`` period
-is longer than 2400 ps, and then completes with PSLVERR although Section 3.2
-has it complete normally.
+is longer than 2400 ps, and it then completes with PSLVERR.
 
-A core reset asserted within the setup time of the ``pclk`` edge that would
-complete an access with the core's response lets that access complete
-either with the response or, later, with PSLVERR. Only PREADY depends on the
-cleared ready, so the master sees one of the two whole outcomes. PSLVERR can
-then be high for up to three cycles while PREADY is low. After an access that
-completed with PSLVERR because of a core reset, the bridge waits the settle
-time of Section 3.1 and for its synchronized handshake to be idle before it
-starts another.
+After an access that completed with PSLVERR because of a core reset, the
+bridge waits the settle time of Section 3.1 and for its synchronized
+handshake to be idle before it starts another.
 
 4. Ports
 ========
@@ -2177,7 +2194,8 @@ and has no effect when
 * TBL_DATA is accessed with a table select of 3 or an index beyond its table,
 * a read-only register or a counter is written,
 * the core is in reset or the table sweep is running, also when the core
-  enters reset while the access waits.
+  enters reset while the access waits, except near its completing edge
+  (Table 2a).
 
 PPROT is ignored. Bits outside the listed fields read as 0 and are ignored
 on write. Writes to SWAP and TBL_DATA are held with PREADY low while
@@ -2362,7 +2380,9 @@ Where two requests meet on one resource, the outcome is as follows.
                                          appended to its queue and read later (Section 6.6.5)
    entry allocation and bank shutdown    the allocation wins. The shutdown of that bank waits for a
                                          cycle without an allocation, write or read in it (Section 11.2).
-   core reset and APB access             the access completes with PSLVERR.
+   core reset and APB access             the access completes with PSLVERR, or with the core's whole
+                                         response when ``rst_n`` falls close to its completing edge
+                                         (Table 2a).
    APB reset and core access             the abandoned access may take effect. The next access waits
                                          until the core has finished it (Section 3.3).
    ====================================  ===============================================================
