@@ -162,10 +162,13 @@ on ``pclk`` whose reset input is the core's internal reset, which asserts as
 soon as ``rst_n`` falls and releases two core cycles after it. While that
 synchronizer is asserted, a core-lost flag is set. The flag is the only
 ``pclk`` register that the core reset changes, and the bridge reads it, like
-the alive level, only through a two-flop synchronizer, so PREADY, PSLVERR and
-PRDATA change only at a rising edge of ``pclk`` or with PSEL and PENABLE.
-PREADY and PSLVERR are each a register gated by PSEL and PENABLE, and PSLVERR
-is never high while PREADY is low. Once the reset synchronizer has released,
+the alive level, only through a two-flop synchronizer. PREADY, PSLVERR and
+PRDATA are ``pclk`` registers, so they change only at a rising edge of
+``pclk`` or when ``presetn`` is asserted. PREADY rises only at an edge at
+which PSEL is high and falls at the edge at which the access completes, so
+with a master that follows the APB protocol it is high only in an access
+phase. PSLVERR is high only with PREADY, and PRDATA is 0 unless it holds the
+core's read data. Once the reset synchronizer has released,
 the flag is cleared at every ``pclk`` edge at which the bridge is idle, also
 while an access waits there for the alive level, or waits out its settle
 time, which it does throughout an APB reset. ``presetn`` neither sets nor

@@ -35,16 +35,21 @@ module elh_apb_bridge #(
 
   localparam int unsigned SettleW = $clog2(SettleCycles + 1);
 
-  // The codes are chosen for the decisions that read respond_q, which a core
-  // reset clears at any point of a pclk cycle (see Handshake state).
   typedef enum logic [2:0] {
-    StSettle  = 3'b000,
-    StIdle    = 3'b001,
-    StRequest = 3'b011,
-    StRespond = 3'b100,
-    StDrain   = 3'b110,
-    StAbandon = 3'b111
+    StSettle,
+    StIdle,
+    StRequest,
+    StRespond,
+    StDrain,
+    StAbandon
   } state_e;
+
+  // next state with the registered PREADY and PSLVERR that go with it
+  typedef struct packed {
+    state_e state;
+    logic   ready;
+    logic   fail;
+  } step_t;
 
   // --------------------------------------------------------------------------
   // Core levels into pclk
@@ -67,7 +72,7 @@ module elh_apb_bridge #(
   // Core reset into pclk
   // --------------------------------------------------------------------------
   // core_up falls as soon as the core reset is asserted and rises two pclk
-  // edges after its release (Section 3.4).
+  // edges after its release. It drives only the asynchronous set of lost_q.
   logic core_up;
 
   elh_rst_sync u_rst_sync_core (
@@ -85,65 +90,40 @@ module elh_apb_bridge #(
   // request never meets the acknowledge of an old one. SettleCycles pclk
   // periods must exceed three clk periods plus three pclk periods.
   //
-  // Asynchronous inputs of the decisions. Every input of the state machine
-  // is a pclk flop or an APB input except respond_q, whose clear (core_up
-  // low) falls at any point of a pclk cycle and holds for at least the two
-  // pclk edges that lost_sync takes to follow. lost_q and core_up, which
-  // also change at any point of a cycle, reach no decision: lost_q is read
-  // through lost_sync only, and core_up drives only the asynchronous set of
-  // lost_q and clear of respond_q. respond_q is read in two places:
-  //  * PREADY in StRespond. The master samples one bit: it sees the core's
-  //    response (PSLVERR and PRDATA are registers that do not depend on
-  //    respond_q) or PREADY low, in which case the access completes later
-  //    in StAbandon with PSLVERR.
-  //  * The StRespond decision, which goes to StDrain with respond_q and
-  //    otherwise stays in StRespond, or with lost_sync goes to StAbandon.
-  //    lost_sync is a synchronized flop, so in one cycle the choice is
-  //    StDrain (110) against StRespond (100), bit 1 alone, or StDrain (110)
-  //    against StAbandon (111), bit 0 alone. Whichever way that bit resolves,
-  //    the state is one of the two. StDrain after an access whose PREADY the
-  //    master saw low meets the same access in StIdle, with alive_sync low
-  //    or lost_sync high, so it completes with PSLVERR in StAbandon or waits
-  //    there; StAbandon after an access that the master completed answers
-  //    only the next access phase, which falls in the core reset and would
-  //    be refused as well. The registers written in StRespond, respond_q
-  //    and abandoned_q, are written without reading respond_q.
-  // The attribute keeps this encoding, as Yosys would recode the state
-  // one-hot and give the choice to two flops.
-  (* fsm_encoding = "none" *)
+  // Every decision reads pclk flops and APB inputs only. The core reset
+  // reaches them through lost_sync and alive_sync, so no APB output moves
+  // between pclk edges when rst_n falls.
   state_e               state_q;
   logic   [SettleW-1:0] settle_q;
   logic                 abandoned_q;
   logic                 req_q;
   logic   [  DataW-1:0] rdata_q;
-  logic                 err_q;
-  logic                 respond_q;
+  logic                 ready_q;
+  logic                 fail_q;
   logic                 lost_q;
   logic                 lost_sync;
-  logic                 respond_rst_n;
-  logic                 respond_step;
   logic                 handshake_idle;
   logic                 access_phase;
 
   assign handshake_idle = !ack_sync && !busy_sync;
   assign access_phase   = apb_req_i.psel && apb_req_i.penable;
 
-  // the acknowledge taken, unless the core was lost first
-  assign respond_step   = state_q == StRequest && !lost_sync && alive_sync && ack_sync;
-
   // --------------------------------------------------------------------------
   // Next state
   // --------------------------------------------------------------------------
-  // PSEL and PENABLE arrive late in the pclk cycle, so the next state is
-  // formed for each of their three cases from registers alone and picked by
-  // them last.
-  function automatic state_e state_step(input logic select, input logic access);
-    state_e next;
-    next = state_q;
+  // PSEL and PENABLE arrive late in the pclk cycle, so the step is formed for
+  // each of their three cases from registers alone and picked by them last.
+  // PREADY and PSLVERR are registered with the state. Each rises only at an
+  // edge with PSEL high, in the access phase or at the end of its setup
+  // phase, and falls at the edge that completes the access, so no path runs
+  // from an APB input to an APB output.
+  function automatic step_t state_step(input logic select, input logic access);
+    step_t next;
+    next.state = state_q;
     unique case (state_q)
       StSettle: begin
         if (settle_q == SettleW'(SettleCycles) && handshake_idle) begin
-          next = StIdle;
+          next.state = StIdle;
         end
       end
 
@@ -152,68 +132,75 @@ module elh_apb_bridge #(
       // takes a few core cycles after the flag is seen low there.
       StIdle: begin
         if (select && !alive_sync && lost_sync) begin
-          next = StAbandon;
+          next.state = StAbandon;
         end else if (select && alive_sync && !lost_sync) begin
-          next = StRequest;
+          next.state = StRequest;
         end
       end
 
       // a core reset wins over an acknowledge seen in the same cycle
       StRequest: begin
         if (lost_sync || !alive_sync) begin
-          next = StAbandon;
+          next.state = StAbandon;
         end else if (ack_sync) begin
-          next = StRespond;
+          next.state = StRespond;
         end
       end
 
+      // The response was taken before the core reset was seen, so the access
+      // completes with it.
       StRespond: begin
-        if (access && respond_q) begin
-          next = StDrain;
-        end else if (lost_sync) begin
-          next = StAbandon;
+        if (access) begin
+          next.state = StDrain;
         end
       end
 
       StAbandon: begin
         if (access) begin
-          next = abandoned_q ? StSettle : StDrain;
+          next.state = abandoned_q ? StSettle : StDrain;
         end
       end
 
       StDrain: begin
         if (handshake_idle) begin
-          next = StIdle;
+          next.state = StIdle;
         end
       end
 
-      default: next = StSettle;
+      default: next.state = StSettle;
     endcase
+
+    next.ready = next.state == StRespond || next.state == StAbandon;
+    next.fail  = next.state == StAbandon ||
+                 next.state == StRespond && (state_q == StRespond ? fail_q : core_err_i);
     return next;
   endfunction
 
-  state_e state_next;
+  step_t step_next;
 
   always_comb begin
     if (access_phase) begin
-      state_next = state_step(1'b1, 1'b1);
+      step_next = state_step(1'b1, 1'b1);
     end else if (apb_req_i.psel) begin
-      state_next = state_step(1'b1, 1'b0);
+      step_next = state_step(1'b1, 1'b0);
     end else begin
-      state_next = state_step(1'b0, 1'b0);
+      step_next = state_step(1'b0, 1'b0);
     end
   end
 
   always_ff @(posedge pclk or negedge presetn) begin
     if (!presetn) begin
       state_q     <= StSettle;
+      ready_q     <= 1'b0;
+      fail_q      <= 1'b0;
       settle_q    <= '0;
       abandoned_q <= 1'b0;
       req_q       <= 1'b0;
       rdata_q     <= '0;
-      err_q       <= 1'b0;
     end else begin
-      state_q <= state_next;
+      state_q <= step_next.state;
+      ready_q <= step_next.ready;
+      fail_q  <= step_next.fail;
       unique case (state_q)
         StSettle: begin
           if (settle_q != SettleW'(SettleCycles)) begin
@@ -221,7 +208,11 @@ module elh_apb_bridge #(
           end
         end
 
+        // PRDATA reads 0 unless the core's response is loaded.
         StIdle: begin
+          if (apb_req_i.psel) begin
+            rdata_q <= '0;
+          end
           if (apb_req_i.psel && !alive_sync && lost_sync) begin
             abandoned_q <= 1'b0;
           end else if (apb_req_i.psel && alive_sync && !lost_sync) begin
@@ -236,15 +227,10 @@ module elh_apb_bridge #(
           end else if (ack_sync) begin
             req_q   <= 1'b0;
             rdata_q <= core_err_i ? '0 : core_rdata_i;
-            err_q   <= core_err_i;
           end
         end
 
-        StRespond: begin
-          if (lost_sync) begin
-            abandoned_q <= 1'b1;
-          end
-        end
+        StRespond: ;
 
         // the settle count starts from 0 in every entry to StSettle
         default: settle_q <= '0;
@@ -258,9 +244,8 @@ module elh_apb_bridge #(
   // Set while the core is in reset, the set winning, and cleared once core_up
   // is high in every cycle in which the bridge holds no access (StSettle or
   // StIdle). The APB reset holds the bridge in StSettle, so a core reset
-  // inside it is forgotten before the first access. No decision reads the
-  // flag in StSettle. It changes at any point of a pclk cycle, so it is read
-  // only through lost_sync.
+  // inside it is forgotten before the first access. The flag changes at any
+  // point of a pclk cycle, so it is read only through lost_sync.
   //
   // lost_sync resets to 1: after an APB reset the bridge does not know
   // whether the core was reset meanwhile, and 1 only makes an access wait in
@@ -287,26 +272,6 @@ module elh_apb_bridge #(
   );
 
   // --------------------------------------------------------------------------
-  // Ready for the response
-  // --------------------------------------------------------------------------
-  // Set with the step to StRespond and cleared when the access completes or
-  // leaves StRespond otherwise. The core reset clears it at once, so PREADY
-  // never rises on a response taken across a core reset. Both clear inputs
-  // are released on pclk, core_up by its reset synchronizer and presetn by
-  // the one in the top level.
-  assign respond_rst_n = core_up && presetn;
-
-  always_ff @(posedge pclk or negedge respond_rst_n) begin
-    if (!respond_rst_n) begin
-      respond_q <= 1'b0;
-    end else if (state_q == StRequest) begin
-      respond_q <= respond_step;
-    end else if (state_q != StRespond || access_phase || lost_sync) begin
-      respond_q <= 1'b0;
-    end
-  end
-
-  // --------------------------------------------------------------------------
   // Payload
   // --------------------------------------------------------------------------
   // Data, loaded only at the start of an access and cleared by neither reset,
@@ -325,17 +290,11 @@ module elh_apb_bridge #(
   // --------------------------------------------------------------------------
   // Response
   // --------------------------------------------------------------------------
-  // Only PREADY reads respond_q. PSLVERR and PRDATA come from pclk registers
-  // and the state, so the master samples one whole outcome.
-  logic own_error;
-
-  assign own_error = state_q == StAbandon;
-
   always_comb begin
     apb_rsp_o         = '0;
-    apb_rsp_o.pready  = access_phase && ((state_q == StRespond && respond_q) || own_error);
-    apb_rsp_o.pslverr = access_phase && ((state_q == StRespond && err_q) || own_error);
-    apb_rsp_o.prdata  = own_error ? '0 : rdata_q;
+    apb_rsp_o.pready  = ready_q;
+    apb_rsp_o.pslverr = fail_q;
+    apb_rsp_o.prdata  = rdata_q;
   end
 
   // --------------------------------------------------------------------------
@@ -377,15 +336,18 @@ module elh_apb_bridge #(
   ));
   a_own_error :
   assert property (@(posedge pclk) disable iff (!presetn)
-    apb_rsp_o.pready && state_q == StAbandon |-> apb_rsp_o.pslverr && apb_rsp_o.prdata == '0);
+    state_q == StAbandon |-> fail_q && apb_rsp_o.prdata == '0);
   a_req_core_seen :
   assert property (@(posedge pclk) disable iff (!presetn) $rose(
       req_q
   ) |-> $past(
       alive_sync && !lost_sync
   ));
-  a_respond_taken :
-  assert property (@(posedge pclk) disable iff (!presetn) respond_q |-> state_q == StRespond);
+  a_ready_state :
+  assert property (@(posedge pclk) disable iff (!presetn)
+    ready_q == (state_q == StRespond || state_q == StAbandon));
+  a_fail_with_ready :
+  assert property (@(posedge pclk) disable iff (!presetn) fail_q |-> ready_q);
   a_abandon_settles :
   assert property (@(posedge pclk) disable iff (!presetn)
     apb_rsp_o.pready && state_q == StAbandon && abandoned_q |=> state_q == StSettle);

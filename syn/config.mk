@@ -91,14 +91,15 @@ export TNS_END_PERCENT    = 100
 # ran out of hold buffers in an earlier layout.
 # The column unit's detailed routing takes up to 13 ps off its fast corner
 # after that repair, so it keeps a 20 ps margin. The register block's took
-# 9.4 ps of a 10 ps margin, so it keeps 15 ps, and the input port's 15.3 ps
-# of 15 ps, so it keeps 20 ps with a larger buffer limit (below).
+# 19.3 ps of a 15 ps margin into the write data of a counter RAM, so it
+# keeps 25 ps with a larger buffer limit (below), and the input port's 15.3
+# ps of 15 ps, so it keeps 20 ps with a larger buffer limit.
 # The error block's took 12.8 ps of 10 ps, so it keeps 15 ps, and the status
 # network's 12.3 ps, so it keeps 20 ps. The output port's took 11.3 ps of 10
 # ps, and at 20 ps its repair ran out of hold buffers, so it keeps 15 ps with
 # a larger buffer limit (below).
 ELH_GRT_HOLD_MARGIN_elh_col      = 20
-ELH_GRT_HOLD_MARGIN_elh_csr      = 15
+ELH_GRT_HOLD_MARGIN_elh_csr      = 25
 ELH_GRT_HOLD_MARGIN_elh_err      = 15
 ELH_GRT_HOLD_MARGIN_elh_in_port  = 20
 ELH_GRT_HOLD_MARGIN_elh_status   = 20
@@ -113,8 +114,10 @@ export PRE_CTS_TCL          = $(ELH_SYN_DIR)/buffer_limit.tcl
 # tree stage adds about 5,600 hold buffers, more than the default allows.
 # The output port's repair, which now holds every output for 100 ps, stopped
 # at the 20 % limit after 1,782 buffers, and the input port's repair at a
-# 20 ps margin reached that limit in an earlier layout.
+# 20 ps margin reached that limit in an earlier layout. The register block
+# gets the same limit for its 25 ps margin.
 ELH_BUFFER_PERCENT_elh_row      = 60
+ELH_BUFFER_PERCENT_elh_csr      = 35
 ELH_BUFFER_PERCENT_elh_in_port  = 35
 ELH_BUFFER_PERCENT_elh_out_port = 35
 export ELH_BUFFER_PERCENT       = $(or $(ELH_BUFFER_PERCENT_$(UNIT)),20)

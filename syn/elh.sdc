@@ -31,7 +31,7 @@ set elh_budgets {
   elh_col       {1400 1200  700}
   elh_out_port  { 800  950  400}
   elh_row       { 700  600    0}
-  elh_csr       {1000  800    0   310  360  150}
+  elh_csr       {1000  800    0   310  360    0}
   elh_pwr       { 350 1300    0}
   elh_err       { 600  800    0}
   elh_status    {1000 1350    0}
@@ -159,8 +159,8 @@ if {$apb_clock} {
   set_false_path -hold -from [get_clocks pclk] -to [get_clocks clk]
 
   # The core reset enters pclk at the asynchronous pins of the bridge's reset
-  # synchronizer and, through its output, of the core-lost flag and the
-  # response ready. Only the assertion takes that path. The release leaves the
-  # synchronizer's second flop on pclk and is timed there.
+  # synchronizer and, through its output, of the core-lost flag. Only the
+  # assertion takes that path. The release leaves the synchronizer's second
+  # flop on pclk and is timed there.
   set_false_path -from [get_ports rst_n] -to [get_clocks pclk]
 }
