@@ -65,9 +65,12 @@ counters). The BUILD register reports them.
 -----------------
 
 The core runs on ``clk`` (333 MHz). The APB4 slave runs on ``pclk``, which is
-asynchronous to ``clk`` and must not run faster than four times ``clk``,
+asynchronous to ``clk``. It must not run faster than four times ``clk``,
 because the bridge waits a fixed 16 ``pclk`` cycles for its synchronizers to
-settle. Every port signal except the APB pins is synchronous to ``clk``.
+settle, and not slower than 5 MHz (a period of 200 ns), so that the bridge
+learns of the end of a core reset before the table sweep of the full and mid
+presets ends (Section 3.4). Every port signal except the APB pins is
+synchronous to ``clk``.
 
 3.2 Core reset
 --------------
@@ -148,14 +151,16 @@ word that the other domain may be sampling. The levels are cleared by the
 reset of their own domain, and the synchronizer on the other side takes
 that change like any other.
 
-An access starts in the ``pclk`` cycle in which the bridge, idle, finds PSEL
-high. The core judges its own reset and the table sweep (Section 12.1) in
-the core cycle in which it captures the request. After a core reset the
-core raises its alive level only once its synchronizers have refilled and
-it has seen the request level low and the bridge's core-lost flag (below)
-cleared, which crosses to it through a two-flop synchronizer. A request that
-was high across a core reset, or that the bridge raised on a view of the
-core from before the reset, is therefore never performed.
+An access starts at the rising edge of ``pclk`` at which the bridge, idle,
+samples PSEL high, which is the edge that ends the setup phase unless the
+bridge is still finishing the previous access. The core judges its own reset
+and the table sweep (Section 12.1) in the core cycle in which it captures
+the request. After a core reset the core raises its alive level only once
+its synchronizers have refilled and it has seen the request level low and
+the bridge's core-lost flag (below) cleared, which crosses to it through a
+two-flop synchronizer. A request that was high across a core reset, or that
+the bridge raised on a view of the core from before the reset, is therefore
+never performed.
 
 The ``pclk`` side learns of a core reset from a two-flop reset synchronizer
 on ``pclk`` whose reset input is the core's internal reset, which asserts as
@@ -164,23 +169,29 @@ synchronizer is asserted, a core-lost flag is set. The flag is the only
 ``pclk`` register that the core reset changes, and the bridge reads it, like
 the alive level, only through a two-flop synchronizer. PREADY, PSLVERR and
 PRDATA are ``pclk`` registers, so they change only at a rising edge of
-``pclk`` or when ``presetn`` is asserted. PREADY rises only at an edge at
-which PSEL is high and falls at the edge at which the access completes, so
-with a master that follows the APB protocol it is high only in an access
-phase. PSLVERR is high only with PREADY, and PRDATA is 0 unless it holds the
-core's read data. Once the reset synchronizer has released,
-the flag is cleared at every ``pclk`` edge at which the bridge is idle, also
-while an access waits there for the alive level, or waits out its settle
-time, which it does throughout an APB reset. ``presetn`` neither sets nor
-clears the flag. The synchronizer that reads it is set by ``presetn``. The
-bridge raises its request level only in a cycle in which it sees the flag
-clear and the alive level high.
+``pclk`` or when ``presetn`` is asserted. With a master that follows the APB
+protocol, PREADY rises only at an edge at which PSEL is high and falls at
+the edge at which the access completes, so it is high only in an access
+phase. PSLVERR is high only with PREADY, and PRDATA is 0 from the start of
+an access until the core's read data is loaded. Once the reset synchronizer
+has released, the flag is cleared at every ``pclk`` edge at which the bridge
+is idle, also while an access waits there for the alive level, or waits out
+its settle time, which it does throughout an APB reset. ``presetn`` neither
+sets nor clears the flag. The synchronizer that reads it is set by
+``presetn``. The bridge raises its request level only in a cycle in which it
+sees the flag clear and the alive level high.
 
-The outcome of an access that meets a core reset depends on the rising edges
-of ``pclk`` that follow the fall of ``rst_n``, numbered from the first. The completing
-edge of an access is the edge at which it would complete with the core's
-response had the core not been reset. A fall of ``rst_n`` within the setup
-or hold time of an edge can be counted from that edge or from the next.
+The bridge lowers its request level at the edge at which it decides to
+complete an access with PSLVERR.
+
+The outcome of an access that is in its setup or access phase when ``rst_n``
+falls depends on the rising edges of ``pclk`` after the fall, numbered from
+the first. Where ``rst_n`` falls more than once during the access, the edges
+are numbered from the first fall. The completing edge of an access is the
+edge at which the same access completes when the core is not reset, as a
+testbench measures it by repeating the access without the reset. A fall
+within 100 ps of an edge can be numbered from that edge or from the next, so
+both numberings are allowed for it.
 
 .. table:: Table 2a. Access outcome after ``rst_n`` falls
 
@@ -197,26 +208,35 @@ or hold time of an edge can be counted from that edge or from the next.
                                        after the fifth edge
    ==================================  ==============================================
 
-The first three edges are too close to be answered with PSLVERR, because the
-synchronized flag and alive level reach the bridge's decisions at the third
-edge at the earliest and the response is registered one edge before it
-completes. An access that starts while the flag is seen and the core's alive
-level is low completes with PSLVERR and PRDATA of 0 in its first access
-phase.
+An access that completes at one of the first three edges was acknowledged by
+the core before the reset reached it, so a write has taken effect and the
+reset then clears it with the other registers of Table 10. These edges are
+too close to be answered with PSLVERR, because the synchronized flag and
+alive level reach the bridge's decisions at the third edge at the earliest
+and the response is registered one edge before it completes. The last row
+also holds for an access that waits with PREADY low for the core's
+acknowledge or for its alive level when ``rst_n`` falls.
 
-An access that starts once the flag is seen clear, while the core is not yet
-alive again, waits with PREADY low until it is and is then performed. The
-flag is cleared at the earliest at the first ``pclk`` edge after the
-``pclk`` reset synchronizer releases, and is seen clear two edges later, so
-an access that starts within five ``pclk`` cycles of the core's internal
-release completes with PSLVERR. On the full and mid presets the table sweep
-lasts far longer. On the formal preset, whose sweep lasts four core cycles,
-such an access can start after the sweep has ended when the ``pclk`` period
-is longer than 2400 ps, and it then completes with PSLVERR.
+After an access whose request level had been raised completed with PSLVERR
+because of a core reset, the bridge waits the settle time of Section 3.1 and
+for its synchronized handshake to be idle before it starts another. The next
+access is therefore held with PREADY low until at least 16 ``pclk`` cycles
+after that completion and then starts as below.
 
-After an access that completed with PSLVERR because of a core reset, the
-bridge waits the settle time of Section 3.1 and for its synchronized
-handshake to be idle before it starts another.
+An access that starts while the flag is seen and the core's alive level is
+low completes with PSLVERR and PRDATA of 0 in its first access phase. An
+access that starts once the flag is seen clear, while the core is not yet
+alive again, waits with PREADY low until it is and is then performed, and
+the core answers it as Section 12.1 gives, with PSLVERR while the table sweep
+runs. Counted from the core's internal release, the flag is cleared at the
+third ``pclk`` edge at the earliest and seen clear two edges later. An access
+that starts at one of the first five edges after the release therefore
+completes with PSLVERR, and one that starts at the seventh edge or later is
+performed, unless the core is reset again. At the sixth edge either can
+happen. On the full and mid presets the table sweep lasts 1536 ns, longer
+than seven ``pclk`` periods. On the formal preset, whose sweep lasts four
+core cycles, an access that starts after the sweep has ended can still
+complete with PSLVERR when the ``pclk`` period is longer than 2400 ps.
 
 4. Ports
 ========
