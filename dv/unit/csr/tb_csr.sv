@@ -973,13 +973,6 @@ module tb_csr;
   // --------------------------------------------------------------------------
   // APB master
   // --------------------------------------------------------------------------
-  // A core reset clears the bridge's ready for the core's response, which
-  // can leave PSLVERR high for three pclk cycles before PREADY. The ready
-  // stays cleared until the pclk reset synchronizer releases, a few cycles
-  // after rst_n, so only a transfer that overlaps that span may show it.
-  localparam int unsigned EarlyErrCycles = 3;
-  localparam int unsigned ReadyClearCycles = 4;
-
   bit          apb_abort = 1'b0;
   time         last_done_time = 0;
   time         rst_fall_time = 0;
@@ -997,21 +990,13 @@ module tb_csr;
 
   always @(posedge rst_n) rst_rise_time = $time;
 
-  function automatic bit core_reset_met(time start);
-    return !rst_n || rst_fall_time >= start ||
-        rst_rise_time + time'(ReadyClearCycles) * 2 * pclk_half >= start;
-  endfunction
-
   // Drives one transfer. Returns 0 when the transfer was cut off by apb_abort.
   task automatic apb_raw(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
                          input logic [3:0] strb, output logic [31:0] rdata, output bit err);
     int unsigned waited;
-    int unsigned early_err;
-    time         start;
     rdata = '0;
     err   = 1'b0;
     @(posedge pclk);
-    start = $time;
     if (apb_abort) return;
     apb_req.psel    <= 1'b1;
     apb_req.penable <= 1'b0;
@@ -1023,19 +1008,12 @@ module tb_csr;
     @(posedge pclk);
     if (apb_abort) return;
     apb_req.penable <= 1'b1;
-    waited    = 0;
-    early_err = 0;
+    waited = 0;
     forever begin
       @(negedge pclk);
       if (apb_abort) return;
       if (apb_rsp.pready) break;
-      if (apb_rsp.pslverr) begin
-        early_err++;
-        if (!core_reset_met(start)) fail("PSLVERR without PREADY");
-        if (early_err > EarlyErrCycles) begin
-          fail($sformatf("PSLVERR without PREADY in %0d cycles after a core reset", early_err));
-        end
-      end
+      if (apb_rsp.pslverr) fail($sformatf("PSLVERR without PREADY in an access to 0x%04h", addr));
       waited++;
       if (waited > AccessTimeout) fail($sformatf("access to 0x%04h never completed", addr));
     end
@@ -1130,6 +1108,114 @@ module tb_csr;
 
   task automatic rd(logic [15:0] addr);
     apb_check(1'b0, addr, 32'h0);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // APB output timing
+  // --------------------------------------------------------------------------
+  // PREADY, PSLVERR and PRDATA may change only at a rising pclk edge, with a
+  // change of PSEL, PENABLE, PADDR, PWRITE, PWDATA or PSTRB, or while presetn
+  // is low. A change is judged 1 ps after it, because the edge or input that
+  // caused it may be logged later in the same time step.
+  typedef enum int {
+    ApbReady,
+    ApbError,
+    ApbData,
+    NumApbOutputs
+  } apb_output_e;
+
+  localparam string ApbOutputNames[NumApbOutputs] = '{"PREADY", "PSLVERR", "PRDATA"};
+
+  typedef struct {
+    apb_output_e output_id;
+    time         at;
+    bit          preset_low;
+  } apb_change_t;
+
+  apb_change_t apb_changes          [            $];
+  event        apb_changed;
+  bit          apb_watch_on = 1'b0;
+  time         pclk_rise_times      [            $];
+  time         preset_fall_time = 0;
+  time         preset_rise_time = 0;
+  int unsigned apb_change_count     [NumApbOutputs];
+
+  // The last few distinct times of an event
+  function automatic void note_time(ref time times[$]);
+    if (times.size() == 0 || times[times.size()-1] != $time) times.push_back($time);
+    if (times.size() > 4) void'(times.pop_front());
+  endfunction
+
+  function automatic bit time_listed(const ref time times[$], input time t);
+    foreach (times[i]) if (times[i] == t) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void note_apb_change(apb_output_e output_id);
+    if (apb_watch_on) apb_changes.push_back('{output_id, $time, presetn !== 1'b1});
+  endfunction
+
+  always @(posedge pclk) note_time(pclk_rise_times);
+  always @(negedge presetn) preset_fall_time = $time;
+  always @(posedge presetn) preset_rise_time = $time;
+
+  // Outputs before the first APB reset are not judged
+  initial begin
+    for (int i = 0; i < int'(NumApbOutputs); i++) apb_change_count[i] = 0;
+    wait (presetn === 1'b0);
+    apb_watch_on = 1'b1;
+  end
+
+  always @(apb_rsp.pready) begin
+    note_apb_change(ApbReady);
+    ->apb_changed;
+  end
+  always @(apb_rsp.pslverr) begin
+    note_apb_change(ApbError);
+    ->apb_changed;
+  end
+  always @(apb_rsp.prdata) begin
+    note_apb_change(ApbData);
+    ->apb_changed;
+  end
+
+  task automatic judge_apb_change(apb_change_t change);
+    time last_rise;
+    apb_change_count[change.output_id]++;
+    if (change.preset_low || change.at == preset_fall_time) return;
+    if (time_listed(pclk_rise_times, change.at)) return;
+    last_rise = 0;
+    foreach (pclk_rise_times[i]) if (pclk_rise_times[i] < change.at) last_rise = pclk_rise_times[i];
+    fail($sformatf(
+         "%s changed at %0d ps between pclk edges, %0d ps after the rising edge at %0d ps (rst_n last fell at %0d ps and rose at %0d ps, presetn last fell at %0d ps and rose at %0d ps)",
+         ApbOutputNames[change.output_id],
+         change.at,
+         change.at - last_rise,
+         last_rise,
+         rst_fall_time,
+         rst_rise_time,
+         preset_fall_time,
+         preset_rise_time
+         ));
+  endtask
+
+  initial begin
+    forever begin
+      if (apb_changes.size() == 0) @(apb_changed);
+      #1;
+      while (apb_changes.size() != 0 && apb_changes[0].at < $time) begin
+        judge_apb_change(apb_changes.pop_front());
+      end
+    end
+  end
+
+  // The check must have seen every output move
+  task automatic check_apb_watch();
+    $display("NOTE APB outputs judged: %0d PREADY, %0d PSLVERR and %0d PRDATA changes",
+             apb_change_count[ApbReady], apb_change_count[ApbError], apb_change_count[ApbData]);
+    if (apb_change_count[ApbReady] < 2 || apb_change_count[ApbData] == 0) begin
+      fail("APB output check saw PREADY or PRDATA stand still");
+    end
   endtask
 
   // --------------------------------------------------------------------------
@@ -2710,11 +2796,82 @@ module tb_csr;
     return t;
   endfunction
 
+  // Rising pclk edges since the last fall of rst_n. The sweeps keep every
+  // core reset EdgeGap ps away from a pclk edge, so the two never meet.
+  localparam int unsigned EdgeLogSize = 1 << 16;
+
+  time pclk_rises_after_fall[$];
+
+  always @(negedge rst_n) pclk_rises_after_fall.delete();
+  always @(posedge pclk) begin
+    if (pclk_rises_after_fall.size() < EdgeLogSize) pclk_rises_after_fall.push_back($time);
+  end
+
+  // Number of the rising pclk edge at t among those after rst_n fell, from
+  // 1, 0 for an edge before the fall, and -1 for a time off the log
+  function automatic int rise_number(time t);
+    if (t < rst_fall_time) return 0;
+    foreach (pclk_rises_after_fall[i]) if (pclk_rises_after_fall[i] == t) return i + 1;
+    return -1;
+  endfunction
+
+  // PSLVERR with PRDATA 0 at the fourth or fifth edge after the fall, or in
+  // the first access phase after the fifth. phase is the number of the first
+  // edge that can end the access phase.
+  function automatic bit refused_in_time(bit err, logic [31:0] rdata, int seen, int phase);
+    if (!err || rdata != 32'h0) return 1'b0;
+    if (phase > 5) return seen == phase;
+    return (seen == 4 || seen == 5) && seen >= phase;
+  endfunction
+
+  // Band of a completing edge: 0 before the fall, 1 to 4 by its number, and
+  // 5 for the fifth or a later edge
+  function automatic int edge_band(int due);
+    if (due <= 0) return 0;
+    return due > 5 ? 5 : due;
+  endfunction
+
+  function automatic string edge_name(int number);
+    return number > 0 ? $sformatf("edge %0d after the fall", number) : "an edge before the fall";
+  endfunction
+
+  function automatic string band_outcome(int band, string response);
+    if (band < 4) return {"the whole response ", response, " at that edge"};
+    if (band == 4) begin
+      return {
+        "the whole response ", response, " at that edge or PSLVERR 1 PRDATA 0 at edge 4 or 5"
+      };
+    end
+    return "PSLVERR 1 PRDATA 0 at edge 4 or 5 or in the first access phase after edge 5";
+  endfunction
+
+  // Edge numbers of the undisturbed completing edge due, of the edge that
+  // completed the last apb_timed transfer, and of the first edge that could
+  // end its access phase. It waits until both edges are logged.
+  task automatic number_edges(input time due, output int due_edge, output int seen_edge,
+                              output int phase_edge);
+    time logged;
+    logged = due > timed_complete ? due : timed_complete;
+    if (logged >= $time) #(logged - $time + 1);
+    due_edge   = rise_number(due);
+    seen_edge  = rise_number(timed_complete);
+    phase_edge = rise_number(timed_start + 2 * pclk_full);
+    if (due_edge < 0 || seen_edge < 0 || phase_edge < 0) begin
+      fail($sformatf(
+           "pclk edges at %0d, %0d or %0d ps missing from the %0d logged after rst_n fell at %0d ps",
+           due,
+           timed_complete,
+           timed_start + 2 * pclk_full,
+           pclk_rises_after_fall.size(),
+           rst_fall_time
+           ));
+    end
+  endtask
+
   // One transfer as apb_raw, with the response sampled 1 ps before each
   // rising pclk edge, so that the edge that completes the transfer is known
   // to the picosecond. timed_done stays 0 when apb_abort cuts it off.
-  // PSLVERR while PREADY is low is counted for the caller to judge, because
-  // Section 3.4 allows one such cycle after a core reset.
+  // Cycles with PSLVERR high and PREADY low are counted for the caller.
   task automatic apb_timed(input bit write, input logic [15:0] addr, input logic [31:0] wdata);
     int unsigned waited;
     timed_err_early = 0;
@@ -2815,12 +2972,16 @@ module tb_csr;
   // --------------------------------------------------------------------------
   // core_reset_sweep
   // --------------------------------------------------------------------------
+  // Fine points in each of the last pclk cycles before the completing edge
+  localparam int unsigned FineCycles = 4;
+  localparam int unsigned FinePoints = 16;
+  localparam int unsigned EdgeBands = 6;
+
   int unsigned sweep_trials = 0;
-  int unsigned sweep_expect_err = 0;
-  int unsigned sweep_expect_ok = 0;
-  int unsigned sweep_late[NumRstKinds];
+  int unsigned sweep_bands[NumRstKinds][EdgeBands];
+  int unsigned sweep_fourth_whole = 0;
+  int unsigned sweep_fourth_refused = 0;
   int unsigned sweep_firsts = 0;
-  int unsigned sweep_drift = 0;
 
   function automatic logic [15:0] kind_addr(rst_kind_e kind);
     case (kind)
@@ -2847,9 +3008,15 @@ module tb_csr;
     bit                 first_err;
     bit                 first_run;
     bit                 err;
+    bit                 whole;
+    bit                 refused;
     time                t_assert;
+    time                due;
     int unsigned        assert_cycle;
-    int                 outcome;
+    int                 due_edge;
+    int                 seen_edge;
+    int                 phase_edge;
+    int                 band;
     string              where;
 
     addr  = kind_addr(kind);
@@ -2896,85 +3063,44 @@ module tb_csr;
     took = timed_complete - timed_start;
     sweep_trials++;
 
-    // in progress when rst_n fell: PSLVERR, completed before: normal. A
-    // reset in the last picosecond before the completing edge may go
-    // either way.
-    if (rst_fall_time < timed_complete) outcome = 1;
-    else outcome = 0;
-    if (rst_fall_time > timed_complete - 1 && rst_fall_time <= timed_complete) outcome = 2;
-    if (outcome == 1) sweep_expect_err++;
-    if (outcome == 0) sweep_expect_ok++;
-    if (measure) begin
-      where = $sformatf(
-          "%s, core reset at cycle %0d, %0d ps after PSEL and after the access completed at cycle %0d",
-          RstKindNames[kind],
-          assert_cycle,
-          rst_fall_time - timed_start,
-          timed_complete_cycle
-      );
-    end else begin
-      where = $sformatf(
-          "%s, core reset at cycle %0d, %0d ps after PSEL, %.2f core cycles before the undisturbed PREADY edge (%0d ps after PSEL), access completed at cycle %0d, %0d ps after PSEL",
-          RstKindNames[kind],
-          assert_cycle,
-          rst_fall_time - timed_start,
-          (real'(t0) - real'(rst_fall_time - timed_start)) / real'(2 * clk_half),
-          t0,
-          timed_complete_cycle,
-          took
-      );
-      if (outcome == 1 && t0 > rst_fall_time - timed_start &&
-          t0 - (rst_fall_time - timed_start) <= 4 * 2 * clk_half) begin
-        sweep_late[kind]++;
-      end
-      if (outcome == 0 && took != t0) sweep_drift++;
-    end
+    // completing edge of the undisturbed access, numbered after the fall
+    due = measure ? timed_complete : timed_start + t0;
+    number_edges(due, due_edge, seen_edge, phase_edge);
+    band = edge_band(due_edge);
+    sweep_bands[kind][band]++;
+    where = $sformatf(
+        "%s, rst_n fell at %0d ps (cycle %0d), %0d ps after PSEL, the undisturbed completing edge %0d ps after PSEL is %s",
+        RstKindNames[kind],
+        rst_fall_time,
+        assert_cycle,
+        rst_fall_time - timed_start,
+        measure ? took : t0,
+        edge_name(
+            due_edge
+        )
+    );
 
-    // Section 3.4: by the fifth pclk edge after the reset, or in the first
-    // access phase if that comes later.
-    if (outcome == 1 && timed_complete > rst_fall_time + 10 * pclk_half &&
-        timed_complete > timed_start + 4 * pclk_half) begin
+    // outcome by the number of the completing edge
+    whole = (measure || took == t0) && !timed_err && (write || timed_rdata == exp_rdata);
+    refused = refused_in_time(timed_err, timed_rdata, seen_edge, phase_edge);
+    if (band == 4 && whole) sweep_fourth_whole++;
+    if (band == 4 && refused) sweep_fourth_refused++;
+    if (band < 4 && !whole || band == 4 && !whole && !refused || band == 5 && !refused) begin
       report_case($sformatf(
-                  "%s: expected completion by the fifth pclk edge after the core reset, seen %0d ps after it",
+                  "%s: expected %s, seen PSLVERR %0d PRDATA 0x%08h at edge %0d, %0d ps after PSEL",
                   where,
-                  timed_complete - rst_fall_time
-                  ));
-    end
-    if (timed_err_early > (outcome == 0 ? 0 : 1)) begin
-      report_case($sformatf(
-                  "%s: PSLVERR high with PREADY low in %0d pclk cycles, expected %s",
-                  where,
-                  timed_err_early,
-                  outcome == 0 ? "none" : "at most one"
-                  ));
-    end
-    if (outcome == 1 && !(timed_err && timed_rdata == 32'h0)) begin
-      report_case($sformatf(
-                  "%s: expected PSLVERR 1 PRDATA 0x00000000, seen PSLVERR %0d PRDATA 0x%08h",
-                  where,
-                  timed_err,
-                  timed_rdata
-                  ));
-    end
-    if (outcome == 0 && (timed_err || !write && timed_rdata != exp_rdata)) begin
-      report_case($sformatf(
-                  "%s: expected PSLVERR 0%s, seen PSLVERR %0d PRDATA 0x%08h",
-                  where,
-                  write ? "" : $sformatf(
-                      " PRDATA 0x%08h", exp_rdata
+                  band_outcome(
+                      band, write ? "PSLVERR 0" : $sformatf("PSLVERR 0 PRDATA 0x%08h", exp_rdata)
                   ),
                   timed_err,
-                  timed_rdata
+                  timed_rdata,
+                  seen_edge,
+                  took
                   ));
     end
-    if (outcome == 2 && !(timed_err && timed_rdata == 32'h0) &&
-        (timed_err || !write && timed_rdata != exp_rdata)) begin
+    if (timed_err_early != 0) begin
       report_case($sformatf(
-                  "%s: expected PSLVERR 1 PRDATA 0 or a normal completion, seen PSLVERR %0d PRDATA 0x%08h",
-                  where,
-                  timed_err,
-                  timed_rdata
-                  ));
+                  "%s: PSLVERR high with PREADY low in %0d pclk cycles", where, timed_err_early));
     end
     if (first_run) begin
       sweep_firsts++;
@@ -3016,7 +3142,9 @@ module tb_csr;
 
   task automatic test_core_reset_sweep();
     grid_ps = clock_grid();
-    for (int k = 0; k < int'(NumRstKinds); k++) sweep_late[k] = 0;
+    for (int k = 0; k < int'(NumRstKinds); k++) begin
+      for (int r = 0; r < int'(EdgeBands); r++) sweep_bands[k][r] = 0;
+    end
     // a first release on the grid starts the time line of the trials
     core_reset_at(off_edges($time + 3 * clk_half), 3);
     for (int k = 0; k < int'(NumRstKinds); k++) begin
@@ -3024,7 +3152,8 @@ module tb_csr;
       time       t0;
       time       took;
       time       cyc;
-      time       points[$];
+      time       fine_start;
+      time       points     [$];
       kind = rst_kind_e'(k);
       cyc  = 2 * clk_half;
       reset_trial(kind, 0, 1'b1, 0, 0, t0);
@@ -3032,28 +3161,46 @@ module tb_csr;
           "NOTE undisturbed %s completes %0d ps (%.2f core cycles, %.2f pclk cycles) after PSEL",
           RstKindNames[kind], t0, real'(t0) / real'(cyc), real'(t0) / real'(2 * pclk_half));
 
-      // every core cycle of the access at two points, then the last five
-      // cycles before PREADY and one after it in eighths of a cycle
+      // every core cycle of the access at two points, the last four pclk
+      // cycles before PREADY at FinePoints each, and the rest of the last
+      // five core cycles and one after PREADY in eighths of a core cycle
       points.delete();
       for (time c = 0; c <= t0 / cyc + 1; c++) begin
         points.push_back(c * cyc + cyc * 3 / 10);
         points.push_back(c * cyc + cyc * 8 / 10);
       end
+      fine_start = t0 - time'(FineCycles) * pclk_full;
       for (int j = 0; j <= 48; j++) begin
-        if (t0 + time'(j) * cyc / 8 >= 5 * cyc) points.push_back(t0 - 5 * cyc + time'(j) * cyc / 8);
+        time d;
+        d = t0 - 5 * cyc + time'(j) * cyc / 8;
+        if (t0 + time'(j) * cyc / 8 >= 5 * cyc && (d <= fine_start || d >= t0)) points.push_back(d);
+      end
+      for (int i = 0; i < int'(FineCycles * FinePoints); i++) begin
+        points.push_back(fine_start + time'(2 * i + 1) * pclk_full / time'(2 * FinePoints));
       end
       foreach (points[i]) reset_trial(kind, i + 1, 1'b0, points[i], t0, took);
     end
 
     $display(
-        "NOTE %0d trials, %0d expected PSLVERR, %0d a normal completion, %0d accesses in the first pclk cycle after a core reset, %0d undisturbed completions off the measured time",
-        sweep_trials, sweep_expect_err, sweep_expect_ok, sweep_firsts, sweep_drift);
+        "NOTE %0d trials, %0d accesses in the first pclk cycle after a core reset, at the fourth edge %0d whole responses and %0d with PSLVERR",
+        sweep_trials, sweep_firsts, sweep_fourth_whole, sweep_fourth_refused);
     for (int k = 0; k < int'(NumRstKinds); k++) begin
-      if (sweep_late[k] == 0) begin
-        fail($sformatf("no core reset fell in the last four core cycles of a %s", RstKindNames[k]));
+      $display(
+          "NOTE %s: completing edge before the fall in %0d trials, edge 1 to 4 in %0d, %0d, %0d and %0d, a later edge in %0d",
+          RstKindNames[k], sweep_bands[k][0], sweep_bands[k][1], sweep_bands[k][2],
+          sweep_bands[k][3], sweep_bands[k][4], sweep_bands[k][5]);
+      for (int r = 0; r < int'(EdgeBands); r++) begin
+        if (sweep_bands[k][r] < (r >= 1 && r <= 4 ? FinePoints : 1)) begin
+          fail($sformatf(
+               "%0d trials of a %s in completing-edge band %0d",
+               sweep_bands[k][r],
+               RstKindNames[k],
+               r
+               ));
+        end
       end
     end
-    if (sweep_expect_ok == 0 || sweep_firsts == 0) fail("sweep missed a class of trials");
+    if (sweep_firsts == 0) fail("sweep missed a class of trials");
     if (case_count != 0)
       fail($sformatf(
            "%0d failed checks in %0d trials, the first: %s", case_count, sweep_trials, first_case));
@@ -3513,6 +3660,7 @@ module tb_csr;
   // core cycles from the fall of the longest reset to the end of its sweep
   localparam int unsigned ShortLeadCycles = ShortHoldMax + 3 + ShortSweepMax;
   localparam int unsigned FreshGap = 20;
+  localparam int unsigned IdleCycles = 8;
   localparam logic [31:0] ResetAdapt = 32'h0602_0102;
   localparam logic [31:0] ShortOwnValue = 32'h0015_02A5;
 
@@ -3544,7 +3692,8 @@ module tb_csr;
   int unsigned        short_trials = 0;
   int unsigned        short_count          [NumShortKinds];
   int unsigned        short_refused        [NumShortKinds];
-  int unsigned        short_late = 0;
+  int unsigned        short_bands          [    EdgeBands];
+  time                idle_gap = 0;
 
   // After the release the register output holds its reset value, or takes
   // the new value once and keeps it
@@ -3582,25 +3731,36 @@ module tb_csr;
     logic        [31:0] rdata;
     bit                 err;
     bit                 applies;
+    time                earliest;
     time                t_psel;
     time                t_assert;
     time                t_start;
     time                t_fresh;
     time                window;
     int unsigned        assert_cycle;
-    int unsigned        early_limit;
+    int                 due_edge;
+    int                 seen_edge;
+    int                 phase_edge;
+    int                 band;
+    bit                 whole;
+    bit                 refused;
     longint             fall_at;
     longint             release_at;
     longint             sweep_at;
     short_kind_e        kind;
     string              where;
 
-    old_value     = target == RegOwn ? 32'h0 : ResetAdapt;
-    new_value     = target == RegOwn ? ShortOwnValue : SweepAdaptValue;
-    window        = time'(ReleaseWindow) * 2 * pclk_half;
+    old_value = target == RegOwn ? 32'h0 : ResetAdapt;
+    new_value = target == RegOwn ? ShortOwnValue : SweepAdaptValue;
+    window    = time'(ReleaseWindow) * 2 * pclk_half;
 
-    // PSEL on the clock grid, the raw core reset offset ps from it
-    t_psel        = grid_edge($time + time'(offset < 0 ? -offset : 0) + 4 * pclk_half);
+    // PSEL on the clock grid, the raw core reset offset ps from it. PSEL
+    // also comes IdleCycles core and pclk cycles after the previous access,
+    // because a write that starts before the handshake of that access has
+    // settled takes a core cycle longer than the measured one.
+    earliest = $time + time'(offset < 0 ? -offset : 0) + 4 * pclk_half;
+    if (earliest < last_done_time + idle_gap) earliest = last_done_time + idle_gap;
+    t_psel        = grid_edge(earliest);
     t_assert      = off_edges(time'(longint'(t_psel) + offset));
     short_target  = target;
     short_old     = old_value;
@@ -3657,60 +3817,61 @@ module tb_csr;
     fall_at    = since(rst_fall_time, timed_start);
     release_at = since(rst_rise_time, timed_start);
     sweep_at   = since(sweep_end_time, timed_start);
-    if (kind == ShortInReset && fall_at < longint'(t0) &&
-        fall_at > longint'(t0) - longint'(2 * clk_half)) begin
-      short_late++;
-    end
+    number_edges(timed_start + t0, due_edge, seen_edge, phase_edge);
+    band = edge_band(due_edge);
+    if (kind == ShortInReset) short_bands[band]++;
     // a write that met the reset while PSEL was high never takes effect,
     // whatever its response
     applies = !timed_err && kind != ShortDone && kind != ShortInReset;
     where = $sformatf(
-        "write of 0x%08h to 0x%04h, sweep of %0d cycles, %s: core reset of %0d cycles at cycle %0d, %0d ps from PSEL (%.2f core cycles, the undisturbed write completes at %0d ps), released at %0d ps, sweep ended at %0d ps, write completed at cycle %0d, %0d ps from PSEL",
+        "write of 0x%08h to 0x%04h, sweep of %0d cycles, %s: core reset of %0d cycles at cycle %0d, rst_n fell at %0d ps, %0d ps from PSEL (%.2f core cycles), the undisturbed write completes at %0d ps from PSEL at %s, released at %0d ps, sweep ended at %0d ps, write completed at cycle %0d, %0d ps from PSEL at edge %0d",
         new_value,
         target,
         sweep,
         ShortKindNames[kind],
         hold,
         assert_cycle,
+        rst_fall_time,
         fall_at,
         real'(fall_at) / real'(2 * clk_half),
         t0,
+        edge_name(
+            due_edge
+        ),
         release_at,
         sweep_at,
         timed_complete_cycle,
-        took
+        took,
+        seen_edge
     );
 
-    // response on the pins
-    if (kind == ShortDone && timed_err) begin
-      report_case($sformatf("%s: expected PSLVERR 0, seen PSLVERR 1", where));
+    // response on the pins, by the completing edge while PSEL was high in
+    // the reset
+    whole = took == t0 && !timed_err;
+    refused = refused_in_time(timed_err, timed_rdata, seen_edge, phase_edge);
+    if ((kind == ShortDone || kind == ShortInReset) &&
+        (band < 4 && !whole || band == 4 && !whole && !refused || band == 5 && !refused)) begin
+      report_case($sformatf(
+                  "%s: expected %s, seen PSLVERR %0d PRDATA 0x%08h",
+                  where,
+                  band_outcome(
+                      band, "PSLVERR 0"
+                  ),
+                  timed_err,
+                  timed_rdata
+                  ));
     end
-    if ((kind == ShortInReset || kind == ShortAfter) && timed_err == (kind == ShortAfter)) begin
-      report_case(
-          $sformatf(
-          "%s: expected PSLVERR %0d, seen PSLVERR %0d", where, kind == ShortInReset, timed_err));
+    if (kind == ShortAfter && timed_err) begin
+      report_case($sformatf("%s: expected PSLVERR 0, seen PSLVERR 1", where));
     end
     if (timed_err && timed_rdata != 32'h0) begin
       report_case(
           $sformatf(
           "%s: expected PRDATA 0x00000000 with PSLVERR, seen PRDATA 0x%08h", where, timed_rdata));
     end
-    early_limit = kind == ShortInReset || kind == ShortWindow ? EarlyErrCycles : 0;
-    if (timed_err_early > early_limit) begin
+    if (timed_err_early != 0) begin
       report_case($sformatf(
-                  "%s: expected PSLVERR with PREADY low in at most %0d pclk cycles, seen %0d",
-                  where,
-                  early_limit,
-                  timed_err_early
-                  ));
-    end
-    if (kind == ShortInReset && timed_complete > rst_fall_time + 10 * pclk_half &&
-        timed_complete > timed_start + 4 * pclk_half) begin
-      report_case($sformatf(
-                  "%s: expected completion by the fifth pclk edge after the core reset or in the first access phase, seen %0d ps after the core reset",
-                  where,
-                  timed_complete - rst_fall_time
-                  ));
+                  "%s: PSLVERR high with PREADY low in %0d pclk cycles", where, timed_err_early));
     end
 
     // fresh read well after the sweep
@@ -3769,12 +3930,14 @@ module tb_csr;
     time         cyc;
     grid_ps    = clock_grid();
     cyc        = 2 * clk_half;
+    idle_gap   = time'(IdleCycles) * (cyc + pclk_full);
     targets[0] = setting_addr(SetAdapt);
     targets[1] = RegOwn;
     for (int k = 0; k < int'(NumShortKinds); k++) begin
       short_count[k]   = 0;
       short_refused[k] = 0;
     end
+    for (int r = 0; r < int'(EdgeBands); r++) short_bands[r] = 0;
 
     foreach (targets[t]) begin
       time    t0;
@@ -3806,11 +3969,15 @@ module tb_csr;
                short_refused[k]);
     end
     $display(
-        "NOTE %0d trials, %0d core resets in the last core cycle before the undisturbed completion",
-        short_trials, short_late);
+        "NOTE %0d trials. Of the writes with PSEL high in core reset, %0d have their undisturbed completing edge before the fall, %0d, %0d, %0d and %0d at edge 1 to 4 after it, and %0d later",
+        short_trials, short_bands[0], short_bands[1], short_bands[2], short_bands[3],
+        short_bands[4], short_bands[5]);
     if (short_count[ShortDone] == 0 || short_count[ShortInReset] == 0 ||
-        short_count[ShortWindow] == 0 || short_count[ShortAfter] == 0 || short_late == 0) begin
+        short_count[ShortWindow] == 0 || short_count[ShortAfter] == 0) begin
       fail("sweep missed a class of trials");
+    end
+    for (int r = 1; r < int'(EdgeBands); r++) begin
+      if (short_bands[r] == 0) fail($sformatf("no write in completing-edge band %0d", r));
     end
     if (case_count != 0)
       fail($sformatf(
@@ -3878,6 +4045,7 @@ module tb_csr;
     endcase
 
     repeat (10) @(posedge pclk);
+    check_apb_watch();
     if (!verdict_done) begin
       verdict_done = 1'b1;
       $display("PASS %s", test_name);

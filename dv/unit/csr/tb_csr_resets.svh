@@ -12,7 +12,6 @@
 /* verilator lint_off ZERODLY */
 
 localparam time MixEdgeGap = 20;
-localparam time MixFallBand = 10;
 localparam time MixNever = 64'h1000_0000_0000_0000;
 localparam int unsigned MixReportLines = 60;
 
@@ -22,13 +21,16 @@ typedef struct packed {
 } mix_pending_t;
 
 bit                     mix_running = 1'b0;
-time                    mix_rst_fall              [$];
-time                    mix_rst_rise              [$];
-time                    mix_sweep_end             [$];
-int unsigned            mix_rst_fall_cycle        [$];
-time                    mix_preset_fall           [$];
-time                    mix_preset_rise           [$];
-mix_pending_t           mix_pending               [$];
+time                    mix_rst_fall               [$];
+time                    mix_rst_rise               [$];
+time                    mix_sweep_end              [$];
+int unsigned            mix_rst_fall_cycle         [$];
+bit                     mix_rst_fall_ready         [$];
+bit                     mix_rst_fall_err           [$];
+logic            [31:0] mix_rst_fall_rdata         [$];
+time                    mix_preset_fall            [$];
+time                    mix_preset_rise            [$];
+mix_pending_t           mix_pending                [$];
 longint unsigned        mix_reset_hash = 0;
 longint unsigned        mix_hash_last = 0;
 bit                     mix_was_in_reset = 1'b1;
@@ -44,6 +46,18 @@ string                  mix_context = "";
 time                    mix_write_time = 0;
 int unsigned            mix_lines = 0;
 
+// APB response 1 ps before the next rst_n fall
+time                    mix_before_time = MixNever;
+bit                     mix_before_ready = 1'b0;
+bit                     mix_before_err = 1'b0;
+logic            [31:0] mix_before_rdata = '0;
+
+// Transfer in flight and its read values at the first rst_n fall
+bit                     mix_flight_write = 1'b0;
+logic            [15:0] mix_flight_addr = '0;
+time                    mix_flight_fall = MixNever;
+logic            [31:0] mix_flight_values          [$];
+
 // Last transfer
 bit                     access_aborted;
 bit                     access_err;
@@ -53,9 +67,9 @@ time                    access_complete;
 int unsigned            access_early;
 
 // Tallies
-int unsigned            mix_kind_count            [6];
-int unsigned            mix_need                  [3];
-int unsigned            mix_need_err              [3];
+int unsigned            mix_kind_count             [6];
+int unsigned            mix_need                   [3];
+int unsigned            mix_need_err               [3];
 int unsigned            mix_abandoned = 0;
 int unsigned            mix_pending_made = 0;
 int unsigned            mix_pending_landed = 0;
@@ -69,10 +83,15 @@ int unsigned            mix_held = 0;
 int unsigned            mix_core_resets = 0;
 int unsigned            mix_apb_resets = 0;
 int unsigned            mix_accesses = 0;
-int unsigned            mix_past_total            [3];
-int unsigned            mix_past_err              [3];
+int unsigned            mix_past_total             [3];
+int unsigned            mix_past_err               [3];
 int unsigned            mix_past_first = 0;
 int unsigned            mix_past_first_err = 0;
+int unsigned            mix_met_whole = 0;
+int unsigned            mix_met_err = 0;
+int unsigned            mix_met_either = 0;
+int unsigned            mix_met_other = 0;
+int unsigned            mix_met_ok_seen = 0;
 
 localparam string MixKindNames[6] = '{
     "both resets during an access",
@@ -124,6 +143,25 @@ always @(negedge rst_n) begin
   mix_rst_rise.push_back(MixNever);
   mix_sweep_end.push_back(MixNever);
   mix_rst_fall_cycle.push_back(clk_cycles);
+  if (mix_before_time + 1 == $time) begin
+    mix_rst_fall_ready.push_back(mix_before_ready);
+    mix_rst_fall_err.push_back(mix_before_err);
+    mix_rst_fall_rdata.push_back(mix_before_rdata);
+  end else begin
+    mix_rst_fall_ready.push_back(1'b0);
+    mix_rst_fall_err.push_back(1'b0);
+    mix_rst_fall_rdata.push_back('0);
+  end
+  if (mix_running && mix_transfer_busy && !mix_flight_write && mix_flight_fall == MixNever) begin
+    logic [31:0] value;
+    mix_flight_fall = $time;
+    mix_flight_values.delete();
+    void'(ref_access(1'b0, mix_flight_addr, 32'h0, 4'h0, value, 1'b0));
+    mix_flight_values.push_back(value);
+    foreach (mix_pending[i]) begin
+      if (mix_pending[i].addr == mix_flight_addr) mix_flight_values.push_back(mix_pending[i].value);
+    end
+  end
   if (mix_running) begin
     ref_reset();
     mix_pending.delete();
@@ -341,15 +379,8 @@ function automatic int mix_class_at(time s);
   return 2;
 endfunction
 
-function automatic int mix_outcome(time s, time done);
-  foreach (mix_rst_fall[k]) begin
-    if (mix_rst_fall[k] > s && mix_rst_fall[k] + MixFallBand < done) return 1;
-    if (mix_rst_fall[k] > s && mix_rst_fall[k] < done) return 2;
-  end
-  return mix_class_at(s);
-endfunction
-
-function automatic int mix_expect(time lo, time hi, time done);
+// Outcome of every start in lo to hi, combined as in mix_class_at
+function automatic int mix_class_range(time lo, time hi);
   time cands[$];
   int result;
   int outcome;
@@ -377,11 +408,46 @@ function automatic int mix_expect(time lo, time hi, time done);
   end
   result = -1;
   foreach (cands[c]) begin
-    outcome = mix_outcome(cands[c], done);
+    outcome = mix_class_at(cands[c]);
     if (result < 0) result = outcome;
     else if (result != outcome) result = 2;
   end
   return result;
+endfunction
+
+function automatic int mix_union(int a, int b);
+  if (a < 0) return b;
+  if (b < 0 || a == b) return a;
+  return 2;
+endfunction
+
+// ----------------------------------------------------------------------------
+// Completing edge after a core reset
+// ----------------------------------------------------------------------------
+// Edges are counted from the first pclk rise after rst_n falls. Every fall
+// lies MixEdgeGap clear of the clock edges, so its count is never in doubt.
+
+// First clk rise after t
+function automatic time clk_rise_after(time t);
+  if (t < clk_half) return clk_half;
+  return clk_half + ((t - clk_half) / (2 * clk_half) + 1) * 2 * clk_half;
+endfunction
+
+// Number of the pclk edge at t after a fall at f, 0 for an edge before it
+function automatic int mix_edge_number(time f, time t);
+  time first;
+  first = pclk_rise_after(f);
+  if (t < first) return 0;
+  return int'((t - first) / pclk_full) + 1;
+endfunction
+
+// Earliest completion of an undisturbed access that starts at the pclk edge
+// s. The request reaches the core through two clk flops and is
+// captured one clk edge later, the acknowledge rises at least one clk cycle
+// after the response is loaded, and it passes two pclk flops ahead of the
+// PREADY register, which completes the access at the next edge.
+function automatic time mix_earliest_done(time s);
+  return pclk_rise_after(clk_rise_after(s) + 6 * clk_half) + 3 * pclk_full;
 endfunction
 
 // Reset edges near an access, for the report
@@ -462,6 +528,9 @@ task automatic mix_transfer(bit write, logic [15:0] addr, logic [31:0] wdata, bi
     access_aborted = 1'b1;
     return;
   end
+  mix_flight_write  = write;
+  mix_flight_addr   = addr;
+  mix_flight_fall   = MixNever;
   mix_transfer_busy = 1'b1;
   apb_req.psel    <= 1'b1;
   apb_req.penable <= 1'b0;
@@ -510,6 +579,59 @@ task automatic mix_transfer(bit write, logic [15:0] addr, logic [31:0] wdata, bi
   mix_transfer_busy = 1'b0;
 endtask
 
+// Completing edge and response of a transfer that rst_n met after its start
+task automatic mix_judge_met(bit write, logic [15:0] addr, string what, string outcome, int met,
+                             int core_class, int first_edge, int done_edge);
+  logic [31:0] seen;
+  bit          matched;
+  if (mix_rst_fall_ready[met]) begin
+    if (done_edge != 1 || access_err != mix_rst_fall_err[met] ||
+        (!write && !access_err && access_rdata != mix_rst_fall_rdata[met])) begin
+      mix_report($sformatf(
+                 "%s%s: expected PSLVERR %0d PRDATA 0x%08h at pclk edge 1, seen PSLVERR %0d PRDATA 0x%08h at edge %0d",
+                 what,
+                 outcome,
+                 mix_rst_fall_err[met],
+                 mix_rst_fall_rdata[met],
+                 access_err,
+                 access_rdata,
+                 done_edge
+                 ));
+    end
+  end else if (!access_err && (done_edge < first_edge || done_edge > 4)) begin
+    mix_report($sformatf(
+               "%s%s: expected PSLVERR 0 only at pclk edges %0d to 4, seen it at edge %0d",
+               what,
+               outcome,
+               first_edge,
+               done_edge
+               ));
+  end else if (access_err && done_edge < 4 && core_class == 0) begin
+    mix_report(
+        $sformatf(
+        "%s%s: expected PSLVERR from pclk edge 4 on, seen it at edge %0d", what, outcome, done_edge
+        ));
+  end
+
+  // read data of the whole response, as the registers held when rst_n fell
+  if (write || access_err || mix_flight_fall != mix_rst_fall[met]) return;
+  seen = access_rdata;
+  if (addr == RegStatus) seen[1] = 1'b0;
+  matched = 1'b0;
+  foreach (mix_flight_values[i]) begin
+    if (seen == mix_flight_values[i]) matched = 1'b1;
+  end
+  if (!matched) begin
+    mix_report($sformatf(
+               "%s%s: expected PRDATA 0x%08h as read before rst_n fell, seen 0x%08h",
+               what,
+               outcome,
+               mix_flight_values[0],
+               seen
+               ));
+  end
+endtask
+
 // Check of the last transfer
 task automatic mix_judge(bit write, logic [15:0] addr, logic [31:0] wdata, string label);
   time          see;
@@ -523,6 +645,16 @@ task automatic mix_judge(bit write, logic [15:0] addr, logic [31:0] wdata, strin
   logic  [31:0] seen;
   string        what;
   string        edges;
+  string        outcome;
+  string        when;
+  int           met;
+  int           core_class;
+  int           after_class;
+  int           met_class;
+  int           first_edge;
+  int           done_edge;
+  bit           exact;
+  time          fall;
 
   mix_accesses++;
   see = access_psel + pclk_full;
@@ -536,7 +668,6 @@ task automatic mix_judge(bit write, logic [15:0] addr, logic [31:0] wdata, strin
   if (access_aborted) begin
     mix_abandoned++;
     if (write && mix_preset_fall.size() > 0) begin
-      time fall;
       fall = mix_preset_fall[mix_preset_fall.size()-1];
       if (fall > see && !ref_access(write, addr, wdata, 4'hF, exp_rdata, 1'b0)) begin
         mix_add_pending(addr, wdata);
@@ -562,7 +693,60 @@ task automatic mix_judge(bit write, logic [15:0] addr, logic [31:0] wdata, strin
   if (hi < see) hi = see;
 
   decode_err = ref_access(write, addr, wdata, 4'hF, exp_rdata, 1'b0);
-  need = decode_err ? 1 : mix_expect(see, hi, access_complete);
+
+  // First rst_n fall after the earliest start. A start before it is judged
+  // by the number of its completing edge after the fall, a start after it
+  // by the reset and sweep edges at the start.
+  met = -1;
+  foreach (mix_rst_fall[k]) begin
+    if (met < 0 && mix_rst_fall[k] > see && mix_rst_fall[k] < access_complete) met = k;
+  end
+  core_class  = -1;
+  after_class = -1;
+  met_class   = -1;
+  first_edge  = 0;
+  done_edge   = 0;
+  exact       = 1'b0;
+  outcome     = "";
+  if (met < 0) begin
+    need = mix_class_range(see, hi);
+  end else begin
+    // PREADY high as rst_n falls was registered before the fall, so the
+    // access had started and undisturbed it completes at the next edge.
+    fall       = mix_rst_fall[met];
+    exact      = mix_rst_fall_ready[met];
+    core_class = mix_class_range(see, hi < fall ? hi : fall - 1);
+    if (hi > fall && !exact) after_class = mix_class_range(fall + 1, hi);
+    done_edge = mix_edge_number(fall, access_complete);
+    if (exact) begin
+      first_edge = 1;
+      met_class  = core_class;
+    end else begin
+      first_edge = mix_edge_number(fall, mix_earliest_done(see));
+      if (first_edge < 2) first_edge = 2;
+      met_class = first_edge >= 5 || core_class == 1 ? 1 : 2;
+    end
+    need = mix_union(met_class, after_class);
+    if (exact) when = $sformatf("%0d (PREADY high as rst_n fell)", first_edge);
+    else when = $sformatf("%0d at the earliest", first_edge);
+    outcome = $sformatf(
+        " [rst_n fell at %0d ps, completion at pclk edge %0d after it, undisturbed completing edge %s]",
+        fall,
+        done_edge,
+        when
+    );
+  end
+  if (decode_err) need = 1;
+
+  // strictly judged cases
+  if (met >= 0 && !decode_err) begin
+    if (need == 0 && exact) mix_met_whole++;
+    else if (need == 1 && !exact && first_edge >= 5 && core_class != 1) mix_met_err++;
+    else if (need == 2) mix_met_either++;
+    else mix_met_other++;
+    if (!access_err) mix_met_ok_seen++;
+  end
+
   mix_need[need]++;
   if (access_err) mix_need_err[need]++;
   edges = mix_edges(access_psel - 400 * clk_half, access_complete, access_psel);
@@ -580,25 +764,20 @@ task automatic mix_judge(bit write, logic [15:0] addr, logic [31:0] wdata, strin
       edges
   );
 
-  if (need == 1 && !access_err) mix_report({what, ": expected PSLVERR 1, seen PSLVERR 0"});
-  if (need == 0 && access_err) mix_report({what, ": expected PSLVERR 0, seen PSLVERR 1"});
+  if (need == 1 && !access_err) begin
+    mix_report({what, outcome, ": expected PSLVERR 1, seen PSLVERR 0"});
+  end else if (need == 0 && access_err) begin
+    mix_report({what, outcome, ": expected PSLVERR 0, seen PSLVERR 1"});
+  end else if (met >= 0 && after_class < 0 && !decode_err) begin
+    mix_judge_met(write, addr, what, outcome, met, core_class, first_edge, done_edge);
+  end
   if (access_err && access_rdata != 32'h0) begin
     mix_report($sformatf("%s: PSLVERR with PRDATA 0x%08h, expected 0", what, access_rdata));
   end
 
-  // PSLVERR ahead of PREADY only next to a core reset, three cycles at most
+  // PSLVERR only with PREADY
   if (access_early > 0) begin
-    bit near;
-    near = 1'b0;
-    foreach (mix_rst_fall[k]) begin
-      if (mix_rst_fall[k] <= access_complete &&
-          (mix_rst_rise[k] == MixNever || mix_rst_rise[k] + 6 * pclk_full >= access_psel)) begin
-        near = 1'b1;
-      end
-    end
-    if (!near || access_early > EarlyErrCycles) begin
-      mix_report($sformatf("%s: PSLVERR high with PREADY low in %0d cycles", what, access_early));
-    end
+    mix_report($sformatf("%s: PSLVERR high with PREADY low in %0d cycles", what, access_early));
   end
 
   // completion bounds after rst_n falls
@@ -725,7 +904,12 @@ endtask
 task automatic mix_core_reset(time t, int hold, int sweep);
   mix_core_busy = 1'b1;
   if (t <= $time) t = mix_off_edges($time + 1);
-  #(t - $time);
+  #(t - $time - 1);
+  mix_before_ready = apb_rsp.pready === 1'b1 && apb_req.psel === 1'b1 && apb_req.penable === 1'b1;
+  mix_before_err   = apb_rsp.pslverr === 1'b1;
+  mix_before_rdata = apb_rsp.prdata;
+  mix_before_time  = $time;
+  #1;
   if (rst_n_raw == 1'b0) begin
     mix_core_busy = 1'b0;
     return;
@@ -736,6 +920,21 @@ task automatic mix_core_reset(time t, int hold, int sweep);
   repeat (hold) @(negedge clk);
   rst_n_raw = 1'b1;
   mix_core_busy = 1'b0;
+endtask
+
+// Core reset in the pclk cycle in which PREADY is high, or none when the
+// transfer ends without it
+task automatic mix_core_reset_at_ready(time t_psel);
+  time t;
+  #(t_psel - $time);
+  forever begin
+    @(posedge pclk);
+    #1;
+    if (!mix_transfer_busy) return;
+    if (apb_rsp.pready === 1'b1 && apb_req.penable === 1'b1) break;
+  end
+  t = mix_off_edges($time + time'(64'($urandom) % 64'(pclk_full - 4 * MixEdgeGap)));
+  mix_core_reset(t, mix_hold(), mix_sweep());
 endtask
 
 // APB reset at t, held for hold falling pclk edges. The master drops PSEL
@@ -848,6 +1047,9 @@ task automatic mix_case_dual(int n);
   int            variant;
   bit            use_core;
   bit            use_apb;
+  bit            at_ready;
+  string         apb_when;
+  string         core_when;
   mix_kind_count[0]++;
   mix_random_access(write, addr, data);
   span = longint'(mix_write_time + 6 * pclk_full);
@@ -856,24 +1058,31 @@ task automatic mix_case_dual(int n);
   use_core = draw(0, 5) != 0;
   use_apb = draw(0, 5) != 0;
   variant = draw(0, 2);
+  at_ready = use_core && draw(0, 3) == 0;
   t_psel = pclk_rise_after($time + 8 * pclk_full + 8 * clk_half);
-  mix_context = $sformatf(
-      "case %0d (%s), presetn %0d ps and rst_n %0d ps from PSEL of A",
-      n,
-      MixKindNames[0],
-      use_apb ? dp : 0,
-      use_core ? dr : 0
-  );
+  apb_when = $sformatf("presetn %0d ps", use_apb ? dp : 0);
+  core_when = $sformatf("rst_n %0d ps from PSEL of A", use_core ? dr : 0);
+  if (at_ready) begin
+    if (use_apb) apb_when = "presetn after A";
+    core_when = "rst_n in the PREADY cycle of A";
+  end
+  mix_context = $sformatf("case %0d (%s), %s and %s", n, MixKindNames[0], apb_when, core_when);
   fork
     begin
       #(t_psel - pclk_half - $time);
       mix_transfer(write, addr, data, 1'b0);
       mix_judge(write, addr, data, "access A,");
     end
-    if (use_core) begin
+    if (at_ready) begin
+      mix_core_reset_at_ready(t_psel);
+    end else if (use_core) begin
       mix_core_reset(mix_off_edges(time'(longint'(t_psel) + dr)), mix_hold(), mix_sweep());
     end
-    if (use_apb) begin
+    if (use_apb && at_ready) begin
+      #(t_psel + pclk_full - $time);
+      wait (!mix_transfer_busy);
+      mix_apb_reset(mix_off_edges($time + time'(64'($urandom) % 64'(3 * pclk_full))), draw(1, 6));
+    end else if (use_apb) begin
       mix_apb_reset(mix_off_edges(time'(longint'(t_psel) + dp)), draw(1, 6));
     end
   join
@@ -1135,8 +1344,18 @@ task automatic test_reset_mix();
   end
   $display("NOTE of them presetn asserted before rst_n: %0d cases, %0d B with PSLVERR",
            mix_past_first, mix_past_first_err);
+  $display(
+      "NOTE rst_n fell after the start: %0d needed the whole response, %0d PSLVERR, %0d either, %0d other (%0d PSLVERR 0 seen)",
+      mix_met_whole, mix_met_err, mix_met_either, mix_met_other, mix_met_ok_seen);
   if (case_count != 0) begin
     fail($sformatf("%0d failed checks in %0d cases, the first: %s", case_count, cases, first_case));
+  end
+  if (mix_met_whole == 0 || mix_met_err == 0) begin
+    fail($sformatf(
+         "rst_n fell after the start of %0d accesses that needed the whole response and %0d that needed PSLVERR, expected some of each",
+         mix_met_whole,
+         mix_met_err
+         ));
   end
 endtask
 /* verilator lint_on ZERODLY */
