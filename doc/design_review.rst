@@ -1310,3 +1310,121 @@ and the changed text of Sections 3.1 to 3.4 and found F12 to F15.
      - Section 3.3 now names the settle time and refers to Section 3.4 when
        the core is also reset.
      - csr apb_reset (9), reset_mix
+
+Bridge outputs on ``pclk`` edges
+================================
+
+A core reset that fell in the middle of a ``pclk`` cycle made PREADY fall at
+that instant, because the bridge's ready for the response was cleared by
+the output of its reset synchronizer, which asserts with the core reset. A
+master that sampled PREADY near that instant could go metastable. PREADY,
+PSLVERR and PRDATA are now ``pclk`` registers that the core reset reaches
+only through the synchronized core-lost flag and alive level, and Table 2a
+gives the outcome by the number of the completing edge after ``rst_n``
+falls. G1 is the fault that started the change. One reviewer read the
+requirements and the changed text of Sections 3.1 to 3.4, 12.1 and Table 11,
+worked cases at ``pclk`` periods of 750 to 9000 ps and at 400 ns, and found
+G2 to G11. The design was not changed for them. The text was.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 9 35 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - G1
+     - A read of ID has its response taken, and PREADY is high for the
+       coming ``pclk`` edge. ``rst_n`` falls in the middle of that cycle.
+       PREADY falls at once, between edges, and the access completes with
+       PSLVERR by the fifth edge. A master sampling PREADY near the fall can
+       go metastable, and one that takes it into two flops can resolve it
+       two ways.
+     - Serious
+     - The ready register is gone. PREADY and PSLVERR are registers formed
+       with the next state, PRDATA is the response register, and the core
+       reset reaches them only through two-flop synchronizers. An access
+       whose response was taken completes with it (Table 2a). This replaces
+       the ready cleared at once of F1 and F3.
+     - csr core_reset_sweep (25 to 31), the output check of every csr test, top core_reset
+   * - G2
+     - ``pclk`` at 750 ps, a core reset of 40 cycles. A read of ID gets
+       PSLVERR at the fourth edge, and a write set up right after it is held
+       by the settle time and gets PSLVERR near the 21st edge. Table 2a, read
+       as covering every access after the fall, allowed only the fourth to
+       sixth edge.
+     - Serious
+     - Table 2a covers only an access in its setup or access phase at the
+       fall. Section 3.4 now says that the next access is held until 16
+       cycles after the PSLVERR and then starts by the start rules.
+     - csr reset_mix (access streams)
+   * - G3
+     - Formal preset, ``pclk`` at 3000 ps. A read that starts at the 20th
+       edge after a short core reset finds the flag clear and the core alive
+       and completes normally, while Table 2a's last row had no upper end and
+       asked for PSLVERR.
+     - Serious
+     - As G2. A later access follows the start rules of Section 3.4.
+     - csr core_reset_short_sweep, reset_mix
+   * - G4
+     - ``pclk`` at 750 ps. A read waits for the alive level after a first
+       short reset when a second reset of 40 cycles falls. Section 3.4 said
+       that such an access waits and is performed, Section 12.1 and Table 11
+       that it completes with PSLVERR.
+     - Serious
+     - Section 3.4 now says that the last row of Table 2a also holds for an
+       access that waits for the acknowledge or the alive level when
+       ``rst_n`` falls, and that a started access is performed unless the
+       core is reset again.
+     - csr core_reset_wait (8), reset_mix
+   * - G5
+     - Formal preset, ``pclk`` at 3000 ps. A read whose setup phase starts
+       4.03 cycles after the core's internal release is performed, while the
+       text asked for PSLVERR within five cycles. The text counted the start
+       from the setup phase and the window from the edge that samples PSEL.
+     - Serious
+     - An access now starts at the edge at which the idle bridge samples
+       PSEL. Section 3.4 gives the window in edges after the release:
+       PSLVERR at the first five, performed from the seventh, either at the
+       sixth.
+     - csr reset_mix (PSLVERR before the window, normal after it)
+   * - G6
+     - Full preset, ``pclk`` at 400 ns. A read that starts after the 1536 ns
+       sweep still sees the flag set and completes with PSLVERR, against
+       Section 3.2. Any period above 307 ns does this.
+     - Serious
+     - Section 3.1 now asks for a ``pclk`` of at least 5 MHz, so that seven
+       periods fit in the sweep.
+     - None, a stated limit
+   * - G7
+     - A fall 20 ps before an edge could not be numbered.
+     - Minor
+     - A fall within 100 ps of an edge may be numbered from either edge.
+     - None. The csr benches keep every fall at least 20 ps from an edge
+   * - G8
+     - Two falls 3 ns apart give an access two numberings.
+     - Minor
+     - Edges are numbered from the first fall during the access.
+     - csr reset_mix (first fall an access meets)
+   * - G9
+     - The completing edge is not seen at the ports.
+     - Minor
+     - It is the edge of the same access without the reset, which the
+       testbench measures.
+     - csr core_reset_sweep (undisturbed run first)
+   * - G10
+     - At 9000 ps a write completes without error at the third edge, inside
+       the core reset, and its effect is then gone. That read as a transfer
+       accepted in reset.
+     - Minor
+     - Section 3.4 says that such an access was acknowledged before the
+       reset reached the core and that the reset then clears its effect.
+     - csr core_reset_sweep, core_reset_short_sweep
+   * - G11
+     - The text did not say when the bridge lowers a request that ends with
+       PSLVERR.
+     - Minor
+     - Section 3.4 says that it falls at the edge of that decision.
+     - csr reset_mix

@@ -406,12 +406,16 @@ described in Section 4.
                 core_reset_wait (8)              a waiting access completes with PSLVERR across a core reset
                 apb_reset (9), abandoned_write   APB reset at every offset of an access, and an abandoned
                 (10)                             write that waits for the copy (review cases DR11 and R6)
-                core_reset_sweep (25 to 31)      a core reset in every core cycle and every eighth of the
-                                                 last five of a read of ID, a counter read and an ADAPT
-                                                 write, pclk of 750 to 4500 ps: PSLVERR and PRDATA 0 when
-                                                 rst_n fell before the completing edge, normal when after
-                                                 it, PSLVERR in the first pclk cycle after the reset, reset
-                                                 values after the sweep
+                core_reset_sweep (25 to 31)      a core reset in every core cycle of a read of ID, a counter
+                                                 read and an ADAPT write, and in sixteenths of a pclk cycle
+                                                 over the last four before the completing edge, pclk of 750
+                                                 to 4500 ps (Table 2a): the whole response at edges 1 to 3
+                                                 after the fall, either outcome at edge 4, PSLVERR and
+                                                 PRDATA 0 by edge 5 otherwise, every edge class hit,
+                                                 PSLVERR in the first pclk cycle after the reset, reset
+                                                 values after the sweep. Every csr test fails a change of
+                                                 PREADY, PSLVERR or PRDATA away from a pclk edge while
+                                                 presetn is high, and PSLVERR with PREADY low
                 apb_reset_capture (32 to 34)     presetn at four offsets in every pclk cycle of an ADAPT
                                                  or OWN write and of a counter read, pclk of 750 to 4500
                                                  ps: all or nothing, every writable register read back, the
@@ -421,18 +425,22 @@ described in Section 4.
                 40)                              at every sixteenth of a core cycle from well before an
                                                  ADAPT or OWN write to its completion, pclk of 750 to 9000
                                                  ps (review case F4): PSLVERR, PRDATA 0 and no effect when
-                                                 PSEL was high in reset, normal when the write completed
-                                                 first or started after the sweep, either outcome but all
-                                                 or nothing in the release window and the sweep, a normal
-                                                 read 20 pclk cycles after the sweep
+                                                 PSEL was high in reset, Table 2a by edge number when the
+                                                 fall met the write, normal when it started after the
+                                                 sweep, either outcome but all or nothing in the release
+                                                 window and the sweep, a normal read 20 pclk cycles after
+                                                 the sweep
                 reset_mix (41 to 46)             150 cases of both resets during an access, an APB reset
                                                  inside a core reset, accesses at the end of the sweep, a
                                                  write held in APB reset and access streams hit by either
                                                  reset, pclk of 750 to 9000 ps (2999 and 3001 among them):
                                                  PSLVERR or a normal completion as the reset and sweep edges
-                                                 decide, PRDATA 0 with PSLVERR, completion by the fifth pclk
-                                                 edge after rst_n falls, every write read back and the
-                                                 outputs changed only while an access is open
+                                                 decide (Table 2a from the first fall an access meets, the
+                                                 whole response required where PREADY was high at the
+                                                 fall), PRDATA 0 with PSLVERR, completion by the fifth pclk
+                                                 edge after rst_n falls, every write read back, the
+                                                 outputs changed only while an access is open, and both
+                                                 strict classes judged
                 random (11, 12)                  random accesses against a register model
                 err_regs (15)                    error registers and their fields
                 commit_regs (20, 21)             ADAPT_LIMIT reset and read back, COMMIT reads with one
@@ -470,7 +478,11 @@ measurements on the full preset in ``make measure``.
    swap_traffic      two single-entry updates, each followed by a swap, under traffic
    core_reset        core reset in mid-traffic, a packet in the first cycle after the sweep.
                      ADAPT_LIMIT returns to its reset value, and COMMIT of every port
-                     reads a count and a peak of 0
+                     reads a count and a peak of 0. A read of ID met by rst_n half a
+                     pclk period before its completing edge completes there with ID.
+                     In every top-level test the APB agent fails a change of PREADY,
+                     PSLVERR or PRDATA away from a pclk edge while presetn is high, and
+                     PSLVERR with PREADY low in an access phase
    apb_reset         APB reset in mid-access, an access in the first cycle after it. A
                      written ADAPT_LIMIT is kept
    apb_reset_copy    APB reset while a table write waits for the background copy
