@@ -68,8 +68,10 @@ module elh_tb_apb (
   endtask
 
   task automatic drive();
-    int waited;
+    int          waited;
+    int unsigned rises;
     busy        = 1'b1;
+    rises       = ready_rises;
     res_aborted = 1'b0;
     res_err     = 1'b0;
     res_rdata   = '0;
@@ -94,6 +96,8 @@ module elh_tb_apb (
       end else if (pready) begin
         res_rdata = prdata;
         res_err   = pslverr;
+        if (ready_rises == rises)
+          env.fail($sformatf("APB access to %04h ended with no PREADY rise seen", req_addr));
         break;
       end
       waited++;
@@ -108,6 +112,89 @@ module elh_tb_apb (
     penable <= 1'b0;
     busy = 1'b0;
   endtask
+
+  // --------------------------------------------------------------------------
+  // Response pin checks
+  // --------------------------------------------------------------------------
+  // Every change is judged 1 ps later, after all events of its time step. The
+  // scheduler can wake a monitor on PREADY before the process that notes the
+  // pclk edge of the same step.
+  longint             cause_time;
+  longint             cause_before;
+  logic        [33:0] response_last;
+  int unsigned        ready_rises;
+  longint             error_time;
+  logic        [ 3:0] error_pins;
+  logic        [ 3:0] error_pins_before;
+
+  // Time zero is taken as a cause, for the settling of the random initial values
+  initial begin
+    cause_time    = 0;
+    cause_before  = 0;
+    error_time    = 0;
+    ready_rises   = 0;
+    response_last = {pready, pslverr, prdata};
+  end
+
+  function automatic void note_cause();
+    if ($time == cause_time) return;
+    cause_before = cause_time;
+    cause_time   = $time;
+  endfunction
+
+  always @(posedge pclk) note_cause();
+  always @(negedge presetn) note_cause();
+
+  function automatic string response_names(logic [33:0] changed);
+    string names = "";
+    if (changed[33]) names = "PREADY";
+    if (changed[32]) names = {names, names == "" ? "" : ", ", "PSLVERR"};
+    if (changed[31:0] != '0) names = {names, names == "" ? "" : ", ", "PRDATA"};
+    return names;
+  endfunction
+
+  task automatic judge_response(longint at, bit in_reset, logic [33:0] changed);
+    string names;
+    #1;
+    if (in_reset || at == cause_time || at == cause_before) return;
+    names = response_names(changed);
+    env.fail($sformatf("%s changed at %0t, away from a pclk edge", names, at));
+  endtask
+
+  initial
+    forever begin
+      @(pready or pslverr or prdata);
+      if (pready && !response_last[33]) ready_rises++;
+      fork
+        automatic longint at = $time;
+        automatic bit in_reset = !presetn;
+        automatic logic [33:0] changed = {pready, pslverr, prdata} ^ response_last;
+        judge_response(at, in_reset, changed);
+      join_none
+      response_last = {pready, pslverr, prdata};
+    end
+
+  // The last pin values of a time step are its settled ones
+  task automatic judge_error(longint at);
+    logic [3:0] pins;
+    #1;
+    pins = error_time == at ? error_pins : error_pins_before;
+    if (pins == 4'b1101) env.fail($sformatf("PSLVERR high with PREADY low at %0t", at));
+  endtask
+
+  initial
+    forever begin
+      @(psel or penable or pready or pslverr);
+      if ($time != error_time) begin
+        error_pins_before = error_pins;
+        error_time        = $time;
+        fork
+          automatic longint at = $time;
+          judge_error(at);
+        join_none
+      end
+      error_pins = {psel, penable, pready, pslverr};
+    end
 
   initial begin : bus_process
     forever begin

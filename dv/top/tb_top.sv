@@ -1189,6 +1189,7 @@ module tb_top;
     logic [31:0] limit;
     bit err;
     int src;
+    longint reset_time;
     int local_ports[$];
     dest_t dest;
     elh_tb_packet first;
@@ -1246,6 +1247,40 @@ module tb_top;
     run_cycles(1500);
     generate_all(1'b0);
     wait_quiet(20000);
+
+    // Core reset half a pclk period before the completing edge of an ID read.
+    // That edge is the first after the fall, so the read keeps its response.
+    generate_all(1'b1);
+    run_cycles(300);
+    fork
+      apb_read(reg_addr(RegId), data, err);
+      begin
+        wait (psel && penable && pready);
+        @(negedge pclk);
+        generate_all(1'b0);
+        rst_n = 1'b0;
+        env.core_reset();
+        reset_time = $time;
+        $display("core_reset: rst_n falls at %0t in the last pclk cycle of an ID read", reset_time);
+        run_cycles(40);
+        rst_n <= 1'b1;
+      end
+    join
+    if (err || data !== IdValue)
+      env.fail($sformatf("ID read met by a late core reset: PSLVERR %0d ID %08h", err, data));
+    if (u_apb.last_end != reset_time + PclkPeriod / 2) begin
+      env.fail($sformatf(
+               "ID read met by a core reset at %0t completed at %0t, expected %0t",
+               reset_time,
+               u_apb.last_end,
+               reset_time + PclkPeriod / 2
+               ));
+    end
+
+    // Back from the reset
+    if (in_ready[0] !== 1'b1) @(posedge in_ready[0]);
+    reg_expect(reg_addr(RegId), IdValue, "ID after the late core reset");
+    reg_expect(reg_addr(RegOwn), 32'h0, "OWN after the late core reset");
   endtask
 
   task automatic test_apb_reset();
