@@ -287,7 +287,6 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - `.ci/run` takes far longer than the 30 minutes that CI aims at on 8 cores (Section 6.5), and its time on two cores is not known for this RTL.
 - In cost_saturated one packet to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329 (`make test`, top cost_saturated), because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake. The choice under test passes, and every probe diverts onto a sleeping port.
 - The hold rule is checked per packet only in the adaptive unit bench. At the top level the scoreboard checks that every route is legal, not which legal candidate was taken.
-- `elh_csr` misses its layout after two complete runs (`make pnr UNIT=elh_csr`, Section 6.4). The layout of this RTL ends at -21.7 ps of setup on `pclk` at WC, on the path from PSEL and PENABLE straight through to PREADY and PSLVERR, which takes 171.6 ps against the unit's through share of 150 ps, and at -4.3 ps of hold at BC into the write data of a counter RAM. Forming PREADY and PSLVERR as PSEL and PENABLE and one register each, and a 20 ps hold margin, would aim at both and were not tried. Its netlist reset tests were not run on this RTL. The earlier run missed `pclk` by 74.3 ps from PSEL into the bridge state, which the RTL then mended.
 - The hold slack at BC of the other laid-out units ends within a few picoseconds (+0.1 ps in `elh_row`, +1.0 ps in `elh_pwr`, +2.9 ps in `elh_sub`), because the repair on global-route parasitics aims at a margin of 10 to 20 ps and detailed routing takes up to 13 ps of it (Section 6.4). `elh_in_port`, `elh_sub`, `elh_col` and `elh_row` are laid out only at the formal preset, so none of them has a mid-preset layout.
 - The commit limit bounds the sum of the flits committed to a port, not the share of one input, so one input can still fill its own row credit toward the port's column with flits for a slow port below the limit, and with two interleaved VCs per input the bound at a burst start exceeds the row buffers of one column (specification, section 8.9). Flits queued behind another port's head count for their own port, so an idle port can show a count (specification, section 7.5).
 - The congestion test sets its ordered share from the port count (1.0 % of packets on the mid preset, 0.3 % on the full preset), because ordered hot packets must take the slow port and above its drain rate no route choice can hold the target (specification, section 8.9).
@@ -300,7 +299,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - `dv/top/tb_loss.svh` is formatted by hand, because Verible cannot parse its generate loops at file scope (`syn/format_waivers.txt`).
 - The counter read path takes up to about 260 core cycles on the full preset, within the 400 the specification allows, and the counter sweeper reads or writes its RAM in every cycle.
 - On the formal preset, whose table sweep lasts four core cycles, an APB access that starts after the sweep has ended but within five `pclk` cycles of the core's internal reset release completes with PSLVERR when the `pclk` period is longer than 2400 ps, because the bridge learns of the end of a core reset only through its synchronizers (specification, Section 3.4). The csr bench's core_reset_short_sweep accepts either outcome in that window and checks that a PSLVERR answer has no effect. The full and mid presets sweep for 512 cycles and are not affected.
-- A core reset that falls within the setup time of the `pclk` edge that completes an access can reach PREADY in that cycle, because the bridge's ready for the core's response is cleared asynchronously (specification, Section 3.4). The master then sees either the whole response or a later PSLVERR, but its PREADY flop can go metastable, as at any asynchronous input.
+- The numbering of a core reset that falls within 100 ps of a `pclk` edge (specification, Table 2a) is not tested, because RTL simulation has no delays and the csr benches keep every fall at least 20 ps from an edge.
 - The Murphi model leaves out several VCs, the other ports, a core reset during the handshake and wake times above five cycles (specification, section 10.4).
 - STATUS bit 0 (sweep busy) can never be read as 1, because every APB access during the table sweep completes with PSLVERR (specification, Table 2). Software learns that the sweep has ended from the first access that completes normally.
 - Age stamps are 10 bits, so the oldest-first preference is only defined while the waiting packets arrived within 512 cycles of each other, and a queue head of the input port that has waited longer ranks as young. The read scheduler therefore gives no bound in grants on the wait of an eligible head. It affects fairness, never correctness.
@@ -343,8 +342,8 @@ does not depend on them.
 | `elh_col`           | 1400 | 1200 | 700 | 1134, 809, 534             |
 | `elh_out_port`      |  800 |  950 | 400 | 449, 620, 342              |
 | `elh_row`           |  700 |  600 |   0 | 328, 178, none             |
-| `elh_csr`           | 1000 |  800 |   0 | 655, 430, none             |
-| `elh_csr`, on pclk  |  310 |  360 | 150 | 299, 265, 124              |
+| `elh_csr`           | 1000 |  800 |   0 | 632, 442, none             |
+| `elh_csr`, on pclk  |  310 |  360 |   0 | 124, 274, none             |
 | `elh_pwr`           |  350 | 1300 |   0 | 198, 1209, none            |
 | `elh_err`           |  600 |  800 |   0 | 188, 478, none             |
 | `elh_status`        | 1000 | 1350 |   0 | 773, 1258, none            |
@@ -367,9 +366,8 @@ and every chain fits P.
 | Top `out_ready`, through `elh_out_port`, into `elh_pwr`                 |  1,250 left for the link layer |
 
 The outputs `queue_o` of `elh_out_port` and `rowbuf_clk_on_o` of `elh_sub`
-feed no unit. On `pclk` the APB master has 340 ps to drive its inputs, 390 ps
-to take PREADY, PSLVERR and PRDATA, and at most 550 ps for both on the path
-from PSEL and PENABLE to PREADY and PSLVERR.
+feed no unit. On `pclk` the APB master has 340 ps to drive its inputs and 390
+ps to take PREADY, PSLVERR and PRDATA, which are registers.
 
 Input delays are at least 100 ps and output delays at least -50 ps.
 OpenSTA adds the 50 ps hold uncertainty to an output hold check, so a sender
@@ -384,8 +382,8 @@ to one period of the receiving clock by `set_max_delay
 pin to the capturing pin and its setup. A false path or an asynchronous clock
 group would override that bound, so only hold is false between the clocks.
 The core reset reaches `pclk` at the asynchronous pins of the bridge's reset
-synchronizer and, through its output, at those of the core-lost flag and the
-response ready. Only the assertion takes that path, because the release
+synchronizer and, through its output, at that of the core-lost flag. Only
+the assertion takes that path, because the release
 leaves the synchronizer's second flop on `pclk` and is timed there, so the
 paths from `rst_n` to `pclk` are false.
 
@@ -431,7 +429,8 @@ Every row below was measured on this RTL with `make synth UNIT=<unit>
 PRESET=full`. The eight units other than `elh_csr` were synthesized side by
 side, and their netlists, which do not depend on the SDC, were timed again
 by the timing step of `make synth` (`syn/sta.tcl`) after the last change of
-`syn/elh.sdc`. A unit's cells include its macros. The totals multiply each
+`syn/elh.sdc` that reaches them, as the later one sets only the `pclk`
+through share of `elh_csr`. A unit's cells include its macros. The totals multiply each
 row by its instances in the full top and leave out the top's own counter
 increments and reset synchronizers.
 
@@ -442,11 +441,11 @@ increments and reset synchronizers.
 | `elh_col`      | 253,341 |      0 |    34,798.4 |         +166.3 |            0 |        64 |  16,213,824 |
 | `elh_out_port` |   6,897 |      0 |       996.9 |          +58.4 |            0 |        64 |     441,408 |
 | `elh_row`      |  70,257 |      0 |    12,096.9 |         +372.5 |            0 |         8 |     562,056 |
-| `elh_csr`      |  81,747 |      8 |    13,976.9 |          +11.4 |            0 |         1 |      81,747 |
+| `elh_csr`      |  81,928 |      8 |    13,996.1 |          +85.6 |            0 |         1 |      81,928 |
 | `elh_pwr`      |  51,996 |      0 |     6,771.6 |          +91.0 |            0 |         1 |      51,996 |
 | `elh_err`      |  41,475 |      0 |     6,005.6 |         +322.0 |            0 |         1 |      41,475 |
 | `elh_status`   |  90,904 |      0 |    11,579.2 |          +92.3 |            0 |         1 |      90,904 |
-| Total          |         |  1,672 | 7,955,748.5 |                |              |           |  56,719,698 |
+| Total          |         |  1,672 | 7,955,767.7 |                |              |           |  56,719,879 |
 
 Every unit meets 333 MHz within the shares of Section 6.1, with no
 unconstrained endpoint. The worst setup path of each unit, read from its
@@ -459,7 +458,7 @@ unconstrained endpoint. The worst setup path of each unit, read from its
 | `elh_col`      | `vc_credit_ok_i` straight through to `grant_valid_o`                              |
 | `elh_out_port` | `col_flits_i` straight through to `queue_o`                                       |
 | `elh_row`      | Row bus flit register through the tile decode to `tile_early_o`                  |
-| `elh_csr`      | The bridge state register to `prdata` of `apb_rsp_o`, on `pclk`                  |
+| `elh_csr`      | PSEL into the bridge's read-data register, on `pclk`                             |
 | `elh_pwr`      | `pwr_cfg_i` into the idle counters of the sleep logic                            |
 | `elh_err`      | `event_i` through the lowest-port pick into the registered corrected-error pick  |
 | `elh_status`   | `commit_i` through the port decode and the population count into the add registers |
@@ -511,23 +510,23 @@ or reset and the clock gates stay cells. The testbench's row credit checker,
 which reads RTL internals, is left out of this model. A copy of the netlist
 with the D input of one output flit flop tied low failed the test when that
 check was made on an earlier release. The figures below were measured on
-this RTL with 2 jobs under an 8 GB address-space limit, beside the layouts of
-`elh_in_port` and `elh_csr` on an 8-core machine. The largest process held
+this RTL with 2 jobs under an 8 GB address-space limit, beside the layout of
+`elh_csr` and testbench runs on an 8-core machine. The largest process held
 6.1 GB.
 
 | Step                                 | Time     |
 |--------------------------------------|---------:|
-| Synthesis, 767,069 cells             |   1539 s |
-| Merge and cell inlining              |    151 s |
-| Model build                          |    911 s |
+| Synthesis, 766,719 cells             |   1597 s |
+| Merge and cell inlining              |    191 s |
+| Model build                          |    829 s |
 | Test `pairs`, seed 1, PASS           |     58 s |
-| Whole target                         |   44 min |
+| Whole target                         |   45 min |
 
 Hold is repaired to zero slack at clock tree synthesis and to a margin on
 global-route parasitics (`ELH_GRT_HOLD_MARGIN`, `syn/grt_hold.tcl`) of 10
 ps, or more where detailed routing took more than that off the fast corner
-(15 ps in `elh_csr`, `elh_err` and `elh_out_port`, 20 ps in `elh_col`,
-`elh_in_port` and `elh_status`). The worst hold paths are short flop-to-flop and
+(15 ps in `elh_err` and `elh_out_port`, 20 ps in `elh_col`, `elh_in_port`
+and `elh_status`, 25 ps in `elh_csr`). The worst hold paths are short flop-to-flop and
 input-to-flop paths at BC, where the 50 ps clock uncertainty also applies.
 
 Every row below was measured by `make pnr UNIT=<unit>` on this RTL under the
@@ -546,29 +545,29 @@ routed netlist. Cells leave out fill and tap cells.
 | `elh_col`      | formal | 27,765 |    3,392.3 | +237.3 and +524.0    | +25.5 and +10.0      | PASS, PASS    |  100 min |      7.7 GB |
 | `elh_row`      | formal |  4,454 |      526.8 | +226.4 and +430.2    | +43.0 and +0.1       | PASS, PASS    |   12 min |      2.7 GB |
 | `elh_out_port` | mid    |  9,816 |    1,245.5 | +32.6 and +226.9     | +40.9 and +5.1       | PASS, PASS    |   26 min |      3.1 GB |
-| `elh_csr`      | mid    | 37,481 |    6,058.1 | -21.7 and +70.9      | +41.2 and -4.3       | not run       |   45 min |     11.4 GB |
+| `elh_csr`      | mid    | 41,744 |    6,378.2 | +7.9 and +172.6      | +29.8 and +6.4       | PASS, PASS    |   87 min |     13.1 GB |
 | `elh_pwr`      | mid    | 11,055 |    1,369.6 | +9.0 and +189.5      | +39.2 and +1.0       | PASS, PASS    |   27 min |      3.8 GB |
 | `elh_err`      | mid    | 14,783 |    1,867.6 | +262.3 and +460.9    | +31.6 and +4.3       | PASS, PASS    |   34 min |      4.5 GB |
 | `elh_status`   | mid    | 22,390 |    2,492.0 | +40.7 and +559.9     | +29.6 and +6.8       | PASS, PASS    |   57 min |      5.8 GB |
 
-Every unit but `elh_csr` passes every check. Its setup slack of -21.7 ps
-at WC is on `pclk`, from PSEL and PENABLE straight through to PREADY and
-PSLVERR. That path takes 171.6 ps inside the unit against its share of 150
-ps, of which the input and output buffers that the flow adds take 58.9 ps,
-because PREADY and PSLVERR are formed from PSEL, PENABLE and the state
-through a NAND, a slow three-input OR and an inverter. Its hold slack of
--4.3 ps at BC is from a counter flop into the write data of a counter RAM,
-whose hold time is 50 ps, after detailed routing took 19.3 ps of the 15 ps
-margin. `make pnr` stops before the reset tests of a unit that fails, so
-`elh_csr` has no netlist reset test of this RTL (Section 5). Its earlier run
-on the RTL before the bridge formed its next state ahead of PSEL missed
-`pclk` by 74.3 ps from PSEL into the state register.
+Every unit passes every check. The worst setup path of `elh_csr` at WC is
+on `pclk`, from PSEL into the bridge's read-data register (+7.9 ps), and the
+next is that register to PRDATA (+8.7 ps), through the buffers that hold the
+output for 100 ps. PREADY, PSLVERR and PRDATA are registers, so no path runs
+from an APB input to an APB output. Its worst hold path at BC runs from a
+counter flop into the write data of a counter RAM, whose hold time is 50 ps
+(+6.4 ps). No layout
+of this design has used an ECO or metal-change script, so the tree holds
+none.
 
 `elh_in_port` reached its row with a 20 ps margin and a 35 % hold-buffer
-limit, after a 15 ps margin ended at -0.3 ps. It and `elh_csr` ran with
-`NUM_CORES` of 2 or 3 up to global routing and 7 or 8 in detailed routing,
-which then held 16.9 GB and 11.4 GB, beside one other layout or the netlist
-test. The status network, the error block and the output port reached their
+limit, after a 15 ps margin ended at -0.3 ps, and `elh_csr` with a 25 ps
+margin and a 35 % limit, after a 15 ps margin ended at -4.3 ps. The input
+port ran with `NUM_CORES` of 2 or 3 up to global routing and 7 or 8 in
+detailed routing, which then held 16.9 GB, beside one other layout or the
+netlist test. `elh_csr` ran with `NUM_CORES` of 8 beside `make gate-top`
+and testbench runs, and its hold repair on global-route parasitics took 45
+of its 87 minutes. The status network, the error block and the output port reached their
 rows in a second run with a larger margin, and the output port in a third,
 after a 20 ps margin ran out of hold buffers.
 
