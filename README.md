@@ -182,17 +182,18 @@ full-preset target, applied to the mid preset. The figures are listed below.
 | Watchdog event after a stall                            | limit x 2^shift to (limit + 1) x 2^shift cycles | met                                                                                             | `make test` (top watchdog)                |
 | Watchdog quiet while a port wakes                       | no event                                        | met                                                                                             | `make test` (top watchdog_sleep)          |
 | Counters against the scoreboard                         | equal                                           | met, every port                                                                                 | `make test` (top random)                  |
-| Line coverage of the RTL                                | at least 90 %                                   | 2,674 of 2,706 points (98.8 %)                                                                  | `make coverage`                           |
-| Branch coverage of the RTL                              | at least 90 %                                   | 780 of 792 (98.5 %)                                                                             | `make coverage`                           |
+| Line coverage of the RTL                                | at least 90 %                                   | 2,669 of 2,701 points (98.8 %)                                                                  | `make coverage`                           |
+| Branch coverage of the RTL                              | at least 90 %                                   | 777 of 788 (98.6 %)                                                                             | `make coverage`                           |
 | Cover points of the test plan                           | every one hit                                   | 22 of 22                                                                                        | `make coverage`                           |
 | Formal proofs, formal preset and smaller models         | every proof closed                              | 14 of 16 by induction, path and chain_in bounded at 10 and 15, 16 of 16 covers reached          | `make formal`                             |
 | Input port to 22 cycles on a reduced model, chain_in    | delivery behind a full queue and a credit stall | passed on the release 1.0 RTL, 31.8 CPU min; that delivery is at step 21, 4 of 4 covers reached | `make formal-deep`                        |
 | Sleep handshake model                                   | no error, no deadlock                           | 506 states, no error (release 1.0 RTL)                                                          | `make model`                              |
 | Mutants killed                                          | every row, at most 2 waived                     | 73 killed, 2 waived of 75 (Section 6.5)                                                         | `make mutants`                            |
-| Waived mutant m013 equivalent                           | proved                                          | proved, 15 s                                                                                    | `make eqy`                                |
+| Waived mutant m013 equivalent                           | proved                                          | proved, 25 s                                                                                    | `make eqy`                                |
 
 The coverage, mutant and formal figures come from the `.ci/run` of this RTL
-in Section 6.5. `make eqy` is outside CI and was run on this RTL.
+in Section 6.5, the coverage figures from its report run again with the
+mended exclusion. `make eqy` is outside CI and was run on this RTL.
 `make model` and `make formal-deep` were not run again after release 1.0. The mutant rows are listed in the test plan, section 9, and the
 conditions of the 10 % load rows in its section 4.
 
@@ -596,20 +597,17 @@ cores below.
 
 | Revision                                   | Cores                     | Wall time   | CPU time   | Result                               |
 |--------------------------------------------|---------------------------|-------------|------------|--------------------------------------|
-| this RTL                                   | 8, see below              | 82 min 52 s | 7 h 27 min | 293 passed, 0 failed, 4 known issues |
-| the RTL before the last bridge change      | 8, beside two layouts     | 92 min 53 s | 7 h 5 min  | 286 passed, 0 failed, 4 known issues |
+| this RTL                                   | 8, nothing else running   | 43 min 49 s | 4 h 35 min | 293 passed, 0 failed, 4 known issues |
+| the bridge before its registered outputs   | 8, see below              | 82 min 52 s | 7 h 27 min | 293 passed, 0 failed, 4 known issues |
 | release 1.0                                | 8, nothing else running   | 23 min 23 s | 2 h 48 min | 231 passed, 0 failed, 4 known issues |
 | the release before                         | 8, beside one full test   | 30 min 43 s | 3 h 45 min | 231 passed, 0 failed, 4 known issues |
 | an earlier release                         | 8, nothing else running   | 26 min 34 s | 3 h 27 min | 218 passed, 0 failed, 3 known issues |
 | an earlier release, first run              | 6, beside a layout        | 44 min 54 s | 3 h 13 min | 218 passed, 0 failed, 3 known issues |
 | before the cost broadcast and the priority | 2 (`taskset -c 0,1`)      | 79 min 55 s | 2 h 39 min | 195 passed, 0 failed, 3 known issues |
 
-The run of this RTL had the machine to itself for its first 51 minutes and
-then ran beside the detailed routing of `elh_csr`. In that part the kernel
-stopped two mutant builds (m054 and m067) for lack of memory and the test of
-m028 found no verdict within 900 s, so its mutant step failed, while every
-test, coverage and formal task passed. Those three rows, run again alone with the same flags (`dv/mutants/run.sh
---coverage m028 m054 m067`), were all killed, which gives 73 killed and the 2
-waived survivors of 75. The run of the RTL before
-the last bridge change failed on coverage and mutants, for reasons that
-were mended before the run of this RTL.
+The run of this RTL passed every test, mutant and formal task. Its coverage
+step failed on one exclusion pattern that no longer matched the renamed
+state step of the bridge. With the pattern mended, the coverage report run
+again on the data of that run passes (2,669/2,701 lines, 777/788 branches,
+22/22 cover points). The run of the bridge before its registered outputs
+ran alone for 51 minutes and then beside the detailed routing of `elh_csr`.
