@@ -285,7 +285,7 @@ reason. Failing tests are also listed in `dv/known_issues.txt`.
 - The unit budgets of Section 6.1 are checked out of context in every unit. The assembled top is not timed from the unit netlists, so a boundary is only as good as the shares that `syn/elh.sdc` gives its two sides. The top's own 64-input OR of the input ports' sweep flags into `elh_pwr` is in no share and has only the 50 ps that the connection leaves (Section 6.1).
 - Subswitch matching seed 1 reaches 199 % of one flit per cycle in the last CI run (200 % in the one before; the cause of the change was not looked into) against the bench bound of 204 % (`make test`, sub matching), because the row buffer takes its output ports in round-robin order and proposes a contended port more often. Seeds 1 to 8 give 199 to 243 %, the same mean as before.
 - The scan pointer of an input port stays on a stuck queue until it moves, so a second stuck queue of the same port is reported only after the first moves (specification, section 9.2).
-- `.ci/run` takes far longer than the 30 minutes that CI aims at on 8 cores (Section 6.5), and its time on two cores is not known for this RTL.
+- `.ci/run` takes far longer than its aims of 30 minutes on 8 cores and 90 minutes on 2 cores (43 min 49 s and 205 min 35 s on this RTL, Section 6.5). On 2 cores it also exceeds the 120-minute limit of CI, and its mutant step fails, because two baseline top-level tests of the mutant table pass the 900 s limit of `dv/mutants/run.sh` at the lower priority beside the formal tasks.
 - In cost_saturated one packet to the saturated minimal port, which also sleeps, waits 376 cycles beyond zero load against the testbench's wake bound of W + 64 = 329 (`make test`, top cost_saturated), because that port's far buffer is full and its drain is stopped, so the wait includes credits as well as the wake. The choice under test passes, and every probe diverts onto a sleeping port.
 - The hold rule is checked per packet only in the adaptive unit bench. At the top level the scoreboard checks that every route is legal, not which legal candidate was taken.
 - The hold slack at BC of the other laid-out units ends within a few picoseconds (+0.1 ps in `elh_row`, +1.0 ps in `elh_pwr`, +2.9 ps in `elh_sub`), because the repair on global-route parasitics aims at a margin of 10 to 20 ps and detailed routing takes up to 13 ps of it (Section 6.4). `elh_in_port`, `elh_sub`, `elh_col` and `elh_row` are laid out only at the formal preset, so none of them has a mid-preset layout.
@@ -595,19 +595,26 @@ the objects built on it would otherwise miss.
 The run was timed in a fresh clone with an empty `HOME` on the revisions and
 cores below.
 
-| Revision                                   | Cores                     | Wall time   | CPU time   | Result                               |
-|--------------------------------------------|---------------------------|-------------|------------|--------------------------------------|
-| this RTL                                   | 8, nothing else running   | 43 min 49 s | 4 h 35 min | 293 passed, 0 failed, 4 known issues |
-| the bridge before its registered outputs   | 8, see below              | 82 min 52 s | 7 h 27 min | 293 passed, 0 failed, 4 known issues |
-| release 1.0                                | 8, nothing else running   | 23 min 23 s | 2 h 48 min | 231 passed, 0 failed, 4 known issues |
-| the release before                         | 8, beside one full test   | 30 min 43 s | 3 h 45 min | 231 passed, 0 failed, 4 known issues |
-| an earlier release                         | 8, nothing else running   | 26 min 34 s | 3 h 27 min | 218 passed, 0 failed, 3 known issues |
-| an earlier release, first run              | 6, beside a layout        | 44 min 54 s | 3 h 13 min | 218 passed, 0 failed, 3 known issues |
-| before the cost broadcast and the priority | 2 (`taskset -c 0,1`)      | 79 min 55 s | 2 h 39 min | 195 passed, 0 failed, 3 known issues |
+| Revision                                   | Cores                     | Wall time    | CPU time   | Result                               |
+|--------------------------------------------|---------------------------|--------------|------------|--------------------------------------|
+| this RTL                                   | 8, nothing else running   | 43 min 49 s  | 4 h 35 min | 293 passed, 0 failed, 4 known issues |
+| this RTL                                   | 2 (`taskset -c 0,1`)      | 205 min 35 s | 6 h 48 min | 293 passed, 0 failed, 4 known issues |
+| the bridge before its registered outputs   | 8, see below              | 82 min 52 s  | 7 h 27 min | 293 passed, 0 failed, 4 known issues |
+| release 1.0                                | 8, nothing else running   | 23 min 23 s  | 2 h 48 min | 231 passed, 0 failed, 4 known issues |
+| the release before                         | 8, beside one full test   | 30 min 43 s  | 3 h 45 min | 231 passed, 0 failed, 4 known issues |
+| an earlier release                         | 8, nothing else running   | 26 min 34 s  | 3 h 27 min | 218 passed, 0 failed, 3 known issues |
+| an earlier release, first run              | 6, beside a layout        | 44 min 54 s  | 3 h 13 min | 218 passed, 0 failed, 3 known issues |
+| before the cost broadcast and the priority | 2 (`taskset -c 0,1`)      | 79 min 55 s  | 2 h 39 min | 195 passed, 0 failed, 3 known issues |
 
 The run of this RTL passed every test, mutant and formal task. Its coverage
 step failed on one exclusion pattern that no longer matched the renamed
 state step of the bridge. With the pattern mended, the coverage report run
 again on the data of that run passes (2,669/2,701 lines, 777/788 branches,
-22/22 cover points). The run of the bridge before its registered outputs
+22/22 cover points). Its run on two cores, after that mend, passed every
+test, coverage and every formal task, but its mutant step failed: the top
+tests mark_ramp seed 105 and mark_zero seed 102, which take 204 s and 91 s
+in its own `make test`, ran past the 900 s limit of `dv/mutants/run.sh`
+without a mutant at the lower priority beside the formal tasks, so m081 and
+m082 were not run. The other 71 rows were killed and the 2 waived rows
+survived. The run of the bridge before its registered outputs
 ran alone for 51 minutes and then beside the detailed routing of `elh_csr`.
